@@ -1,0 +1,931 @@
+.. ===========================================================================
+.. interface.rst : ports, registers and unit interfaces
+.. ===========================================================================
+
+==========================================
+Smithers-MBIST Interface Specification
+==========================================
+
+1 Design
+========
+
+Smithers-MBIST tests and repairs the memory instances of one compute tile.
+Software or a tester programs groups of instances, a power weight per
+instance and a budget, and then invokes the test. A scheduler starts each
+group on one of four controllers when the controller is free and the group's
+weight fits the remaining budget. A controller runs one March program per
+group, with one lane per memory shape, so every instance sees one operation
+per clock inside an element. Each instance sits behind a collar that merges
+test and functional access into one register stage in front of the macro,
+and a comparator checks every read at speed.
+
+This document is the reference for the RTL, the testbench and the reference
+model. Where it and the RTL disagree, this document decides which one is
+fixed. Units marked *not built in this release* are specified here and are
+listed in the README's known issues. Their registers answer as unmapped and
+their outputs are held inactive.
+
+Cycle numbering used throughout: "cycle n" is the interval after rising edge
+n of ``clk``. A value "at the macro pins in cycle n" is held by the macro
+input register during cycle n and is sampled by the macro at edge n+1.
+
+2 Configurations
+================
+
+The same RTL builds two configurations through the parameters of
+``smb_top``. The full tile is the product. The reduced configuration has
+fewer instances per shape and is used by most simulation cases.
+
+The instance counts of both configurations are given in the following table.
+
+============  ======  ======  ======  ======  =========
+Build         NUM_A   NUM_B   NUM_C   NUM_D   Instances
+============  ======  ======  ======  ======  =========
+full tile     24      16      6       2       48
+reduced       4       2       2       2       10
+============  ======  ======  ======  ======  =========
+
+Instances are numbered shape by shape: shape A takes 0 to NUM_A-1, shape B
+follows, then C and D. In the full tile that is A 0-23, B 24-39, C 40-45 and
+D 46-47. In the reduced build it is A 0-3, B 4-5, C 6-7 and D 8-9. Every
+per-instance register, status bit and port bit uses this number.
+
+The macro geometry of each shape is given in the following table.
+
+=====  =================  ===========  ====  =====  =====  ====  =====  ==========
+Shape  Kind               Words x bits Addr  Rows   Col    Sp.   Sp.    Macro data
+                                       bits  bits   bits   rows  I/O    width
+=====  =================  ===========  ====  =====  =====  ====  =====  ==========
+A      single-port SRAM   8192 x 72    13    10     3      2     2      74
+B      single-port SRAM   2048 x 144   11    9      2      1     2      146
+C      1R1W reg. file     512 x 128    9     7      2      0     0      128
+D      ROM                4096 x 64    12    9      3      0     0      64
+=====  =================  ===========  ====  =====  =====  ====  =====  ==========
+
+The column field is the low address bits and the row field the bits above
+it, so a word address ``a`` has column ``a[COL_BITS-1:0]`` and row
+``a >> COL_BITS``. The spare I/O columns of shapes A and B are data bits
+DATA_W and DATA_W+1 of the macro's test interface.
+
+3 Clocks and resets
+===================
+
+``clk`` is the 533 MHz test clock, which is also the tile's memory clock and
+the APB clock. ``tck`` runs at up to 100 MHz, asynchronous to ``clk``, and
+clocks only the TAP and the TCK half of the command crossing.
+
+``rst_n`` is synchronized by ``smb_reset_sync`` (two flops) and then drives
+synchronous resets in the ``clk`` domain. The clk domain is in reset from the
+second rising edge after ``rst_n`` is sampled low until the second rising
+edge after it is sampled high. ``trst_n`` resets the TAP asynchronously,
+because IEEE 1149.1 requires TRST* to act without TCK. It is the one
+asynchronous reset in the block.
+
+A reset of one domain alone behaves as the following table shows.
+
+==================  ==========================================================
+Reset asserted      Effect
+==================  ==========================================================
+rst_n alone         APB transfers are not accepted (PREADY low) while the clk
+                    domain is in reset. A transfer that is in its access phase
+                    when reset ends is served normally. Collars drive no macro
+                    operation during reset and drop functional requests until
+                    ``repair_ready`` rises. Every status, lock and sticky flag
+                    returns to its reset value. The TAP stays usable and a TAP
+                    register access finishes as refused (section 16.1).
+trst_n alone        The clk domain keeps running. A TAP access already handed
+                    to the clk side completes exactly once and its response is
+                    discarded. The crossing returns to idle without a spurious
+                    request.
+==================  ==========================================================
+
+In this release the fuse controller is not built, so ``repair_ready`` rises
+in the first cycle after the clk domain leaves reset, with no repair applied.
+With the fuse controller it rises after the boot load (section 16.4).
+
+4 Top-level ports
+=================
+
+``smb_top`` has the parameters NUM_A, NUM_B, NUM_C and NUM_D (defaults of
+the full tile) and IDCODE. Per-instance buses are flattened per shape with
+instance 0 of the shape in the low bits. In the tables, Nx is the count of
+shape x and Wx, Ax and Mx its data, address and macro data widths.
+
+The clock, reset, APB and JTAG ports are given in the following table.
+
+==================  ===  =======  =============================================
+Port                Dir  Width    Description
+==================  ===  =======  =============================================
+clk                 in   1        test and memory clock, APB clock
+rst_n               in   1        clk domain reset, active low
+tck                 in   1        JTAG clock
+trst_n              in   1        TAP reset, active low, asynchronous
+s_apb_psel          in   1        APB4 select
+s_apb_penable       in   1        APB4 enable
+s_apb_pwrite        in   1        APB4 write
+s_apb_paddr         in   16       byte address, bits 1:0 ignored
+s_apb_pwdata        in   32       write data
+s_apb_pstrb         in   4        write byte strobes
+s_apb_pprot         in   3        ignored
+s_apb_pready        out  1        transfer complete
+s_apb_prdata        out  32       read data, zero on error
+s_apb_pslverr       out  1        transfer refused
+tms                 in   1        JTAG mode select
+tdi                 in   1        JTAG data in
+tdo                 out  1        JTAG data out, changes on the falling edge
+tdo_en              out  1        TDO drive enable (Shift-IR, Shift-DR)
+==================  ===  =======  =============================================
+
+The test control, scan, bitmap stream and fuse ports are given in the
+following table.
+
+==================  ===  =======  =============================================
+Port                Dir  Width    Description
+==================  ===  =======  =============================================
+mbist_hold          in   4        hold per controller, synchronous to clk
+mbist_done          out  1        global done, sticky until the next invoke
+mbist_fail          out  1        global fail, sticky until the next invoke
+mbist_busy          out  1        run in progress (equals the lock)
+mbist_paused        out  4        controller waits for release or resume
+mbist_dyn_fail      out  N        one-cycle fail per instance, N = NUM_A+NUM_B
+                                  +NUM_C+NUM_D
+repair_ready        out  1        repair registers loaded
+repair_error        out  1        fuse image rejected (0 in this release)
+scan_mode           in   1        scan test active, static during scan
+scan_iso_mode       in   2        isolation mode, static during scan
+m_bitmap_tvalid     out  1        bitmap stream valid (0 in this release)
+m_bitmap_tready     in   1        bitmap stream ready
+m_bitmap_tdata      out  64       bitmap stream data
+m_bitmap_tlast      out  1        last beat of a record
+m_fuse_addr         out  10       fuse word address
+m_fuse_rd           out  1        fuse read request, one cycle
+m_fuse_rdata        in   32       fuse read data
+m_fuse_rvalid       in   1        fuse read data valid
+m_fuse_prog         out  1        fuse program strobe
+m_fuse_wdata        out  32       fuse program data
+==================  ===  =======  =============================================
+
+The functional and macro ports of shapes A and B are given in the following
+table. Shape B has the same ports with prefix ``_b_``.
+
+======================  ===  =============  ===================================
+Port                    Dir  Width          Description
+======================  ===  =============  ===================================
+s_func_a_ce             in   NA             functional chip enable
+s_func_a_we             in   NA             functional write enable
+s_func_a_wmask          in   NA*WA          functional bit write mask
+s_func_a_addr           in   NA*AA          functional address
+s_func_a_wdata          in   NA*WA          functional write data
+s_func_a_rdata          out  NA*WA          functional read data
+m_mem_a_ce              out  NA             macro chip enable
+m_mem_a_we              out  NA             macro write enable
+m_mem_a_wmask           out  NA*MA          macro bit write mask
+m_mem_a_addr            out  NA*AA          macro address
+m_mem_a_wdata           out  NA*MA          macro write data
+m_mem_a_spare           out  NA             spare row access
+m_mem_a_rdata           in   NA*MA          macro read data
+m_mem_a_rep_row_en      out  NA*SR          row repair enables
+m_mem_a_rep_row         out  NA*SR*ROWS     repaired logical rows
+m_mem_a_rep_col_en      out  NA*SC          column repair enables
+m_mem_a_rep_col         out  NA*SC*IOW      repaired I/O indices
+======================  ===  =============  ===================================
+
+SR and SC are the spare rows and spare I/O of the shape, ROWS its row bits
+and IOW the width of an I/O index (7 for A, 8 for B). Repair entry k of an
+instance is at bits k*ROWS (rows) and k*IOW (columns) of that instance's
+slice.
+
+The register file (shape C) has separate ports, as the following table
+shows.
+
+======================  ===  =============  ===================================
+Port                    Dir  Width          Description
+======================  ===  =============  ===================================
+s_func_c_wen            in   NC             functional write enable
+s_func_c_waddr          in   NC*9           functional write address
+s_func_c_wmask          in   NC*128         functional bit write mask
+s_func_c_wdata          in   NC*128         functional write data
+s_func_c_ren            in   NC             functional read enable
+s_func_c_raddr          in   NC*9           functional read address
+s_func_c_rdata          out  NC*128         functional read data
+m_mem_c_wen             out  NC             macro write enable
+m_mem_c_waddr           out  NC*9           macro write address
+m_mem_c_wmask           out  NC*128         macro bit write mask
+m_mem_c_wdata           out  NC*128         macro write data
+m_mem_c_ren             out  NC             macro read enable
+m_mem_c_raddr           out  NC*9           macro read address
+m_mem_c_rdata           in   NC*128         macro read data
+======================  ===  =============  ===================================
+
+The ROM (shape D) ports are given in the following table.
+
+======================  ===  =============  ===================================
+Port                    Dir  Width          Description
+======================  ===  =============  ===================================
+s_func_d_ce             in   ND             functional chip enable
+s_func_d_addr           in   ND*12          functional address
+s_func_d_rdata          out  ND*64          functional read data
+m_mem_d_ce              out  ND             macro chip enable
+m_mem_d_addr            out  ND*12          macro address
+m_mem_d_rdata           in   ND*64          macro read data
+======================  ===  =============  ===================================
+
+5 Macro pin behaviour
+=====================
+
+The collars rely on the macro behaviour below, and the testbench models
+implement exactly this.
+
+A single-port SRAM acts at the rising edge when ``ce`` is high. With ``we``
+high, every bit whose ``wmask`` bit is set takes ``wdata``. With ``we`` low,
+the addressed word appears on ``rdata`` after the edge and stays until the
+next read. A read in the cycle after a write to the same word returns the
+written data. With ``spare`` high, the access goes to spare row
+``addr[COL_BITS]`` (shape A) or the single spare row (shape B), at column
+``addr[COL_BITS-1:0]``, and the row field is otherwise ignored.
+
+Repair acts inside the macro. When ``rep_row_en[k]`` is set and the row field
+of a main access equals ``rep_row[k]``, the access goes to spare row k at the
+same column. When two enabled entries match, the lower k wins. When
+``rep_col_en[k]`` is set, data bit ``rep_col[k]`` of every word is stored in
+spare column k instead of its own column. Data bit DATA_W+k always reaches
+spare column k directly.
+
+The register file writes on its write port and reads on its read port with
+the same timing. A read and a write of one address in the same cycle return
+the old data. The ROM reads like the SRAM and ignores writes.
+
+6 Command path
+==============
+
+6.1 APB slave
+-------------
+
+The APB4 slave turns each transfer into one access on the command port. The
+access is presented in the first cycle of the access phase. When the command
+port grants it at once, PREADY is asserted in the third cycle of the access
+phase, so every transfer has two wait states. When a TAP access is granted
+first, the transfer has three. A write takes effect at the rising edge that
+ends the cycle in which the command port grants it. PRDATA is zero for a
+write and for a refused read.
+
+PSLVERR is asserted with PREADY in each of these cases, and the write then
+has no effect:
+
+* the address is unmapped, including entries of instances or controllers
+  that the configuration does not have, and registers of units not built in
+  this release;
+* the register is read-only;
+* the register is locked (section 6.3);
+* a field value is reserved or out of range (section 7);
+* a CMD write is refused (section 7.2);
+* a microcode read while the registers are locked (the lanes own the
+  microcode port during a run).
+
+PSTRB selects the byte lanes that a write updates. Bits in lanes whose strobe
+is clear keep their old value, and in CMD they are taken as zero. Range
+checks apply to the merged value. PPROT is ignored.
+
+6.2 Command arbiter
+-------------------
+
+The APB slave and the TAP crossing feed one command port. The arbiter grants
+one access per cycle. When both sources wait, the grant alternates, starting
+with APB after reset, so the order between the two sources is free and each
+access is atomic.
+
+6.3 Lock
+--------
+
+Every register that a run reads is locked from the rising edge at which an
+invoke is accepted until the cycle in which ``mbist_done`` rises. A write to
+a locked register is refused. The locked registers are BUDGET, GROUP_ENABLE,
+GROUP_CFG, INST_CFG, every controller register except STATUS, TOPO, the
+microcode, and the log, diagnosis and expected-signature registers of the
+later units. HOLD and CMD are never locked. STATUS.BUSY and ``mbist_busy``
+show the lock.
+
+7 Register map
+==============
+
+7.1 Map
+-------
+
+All registers are 32 bits at word-aligned byte addresses. Reserved bits read
+as zero and ignore writes. The register map is given in the following table.
+
+===========  ====================  ====  ======  ===============  =============
+Offset       Name                  Type  Locked  Reset            Notes
+===========  ====================  ====  ======  ===============  =============
+0x000        ID                    RO    no      0x534D4201
+0x004        CMD                   WO    no      0                reads 0
+0x008        HOLD                  RW    no      0
+0x00C        STATUS                RO    no      see 7.3
+0x010        BUDGET                RW    yes     0x0000FFFF       bits 15:0
+0x014        ACTIVE_WEIGHT         RO    no      0                bits 15:0
+0x018        GROUP_ENABLE          RW    yes     0                bits 15:0
+0x01C        GROUP_DONE            RO    no      0                per group
+0x020        GROUP_FAIL            RO    no      0                per group
+0x024        GROUP_ERROR           RO    no      0                per group
+0x028        GROUP_ABORTED         RO    no      0                per group
+0x02C        GROUP_STARTED         RO    no      0                per group
+0x030        INST_FAIL_LO          RO    no      0                inst 31:0
+0x034        INST_FAIL_HI          RO    no      0                inst 47:32
+0x038        SPARE_FAIL_LO         RO    no      0                inst 31:0
+0x03C        SPARE_FAIL_HI         RO    no      0                inst 47:32
+0x040+4g     GROUP_CFG[g]          RW    yes     0                g = 0..15
+0x080+4i     INST_CFG[i]           RW    yes     0                i < N
+0x200+64c    controller c block    --    --      --               c = 0..3
+0x400+4s     TOPO[s]               RW    yes     see 9.1          s = A..D
+0x800        log block             --    --      --               not built
+0xA00        repair block          --    --      --               not built
+0xC00        ROM signature block   --    --      --               not built
+0x1000+256c  UCODE[c][0..63]       RW    yes     0                per word
+===========  ====================  ====  ======  ===============  =============
+
+The controller block at 0x200 + 64c holds the registers in the following
+table.
+
+======  ==========  ====  ======  ===========  ================================
+Offset  Name        Type  Locked  Reset        Fields
+======  ==========  ====  ======  ===========  ================================
+0x00    BG_COUNT    RW    yes     1            3:0 backgrounds, 1 to 8
+0x04    LFSR_SEED   RW    yes     1            31:0 seed, zero is used as 1
+0x08    BG_LIST     RW    yes     0            entry k at 4k+2:4k, kind 0 to 4
+0x0C    STATUS      RO    no      0            see below
+======  ==========  ====  ======  ===========  ================================
+
+Controller STATUS holds the lanes of the running group (3:0, bit s for shape
+s), the lanes that have finished (7:4), busy (8), paused (9), frozen (10) and
+the running group number (15:12).
+
+7.2 CMD
+-------
+
+CMD fields are pulses that act at the write's edge. The fields and their
+refusal rules are given in the following table. A refused write has no
+effect on any field.
+
+=======  =========  =========================================================
+Bits     Field      Action, and when the write is refused
+=======  =========  =========================================================
+0        INVOKE     start a run. Refused while BUSY, or with ABORT set.
+1        ABORT      abort the run. No effect when not BUSY.
+11:8     RELEASE    free controller c from a wait for release. Refused when
+                    any set bit names a controller whose ``mbist_paused``
+                    bit is low.
+15:12    RESUME     resume controller c after a stop (diagnostic log, not
+                    built). Refused in this release when any bit is set.
+=======  =========  =========================================================
+
+7.3 STATUS
+----------
+
+STATUS fields are given in the following table. DONE, FAIL, ABORTED, ERROR
+and SPARE_FAIL are cleared when an invoke is accepted.
+
+=======  ==============  ====================================================
+Bits     Field           Meaning
+=======  ==============  ====================================================
+0        BUSY            run in progress, registers locked
+1        DONE            run finished
+2        FAIL            a main-array fail in any group of the run
+3        ABORTED         the run was aborted
+4        ERROR           a group was over budget and never started
+5        INVOKE_PENDING  invoke held until repair_ready
+6        REPAIR_READY    repair registers loaded
+7        REPAIR_ERROR    fuse image rejected
+8        SPARE_FAIL      a fail seen only in spare rows or spare I/O
+15:12    PAUSED          per controller, as ``mbist_paused``
+19:16    CTRL_BUSY       per controller, a group is running
+=======  ==============  ====================================================
+
+7.4 Configuration fields
+------------------------
+
+GROUP_CFG[g] holds CTRL (1:0), the controller that runs the group, and PROG
+(5:4), the program: 0 built-in March C+, 1 built-in ROM read, 2 the
+controller's user microcode. PROG value 3 is refused.
+
+INST_CFG[i] holds EN (0), GROUP (7:4) and WEIGHT (15:8). An instance with EN
+clear is in no group. BUDGET and ACTIVE_WEIGHT are in the same units as
+WEIGHT.
+
+TOPO[s] holds ROW_BITS (3:0), COL_BITS (7:4, read-only), TWIST (8), MIRROR
+(9), SCR_ROW (10) and SCR_COL (11). ROW_BITS must be at least 1 and at most
+the shape's row bits, or the write is refused. A smaller ROW_BITS makes the
+lanes test only the first 2^(ROW_BITS+COL_BITS) words, which is how a
+smaller macro of the shape is covered.
+
+HOLD bits 3:0 are the software hold of each controller.
+
+8 Programs
+==========
+
+8.1 Microcode
+-------------
+
+Each controller has 64 words of user microcode. Instruction fields are given
+in the following table.
+
+========  ========  =======================================================
+Bits      Field     Meaning
+========  ========  =======================================================
+31:29     KIND      0 element, 1 loop, 2 pause, 3 wait, 4 end, 5-7 as end
+28        MARK      loop start (any kind)
+27:26     ORDER     element: 0 column-fast, 1 row-fast, 2 address
+                    complement, 3 as column-fast
+25        DIR       element: 0 up, 1 down
+24:22     NOPS      element: operations per word minus one
+15:0      OPS       element: op k at 2k+1:2k, bit 2k write, bit 2k+1 invert
+23:0      CYCLES    pause: cycle count, zero is used as one
+========  ========  =======================================================
+
+An element applies its operations, in order, to every word of the pass in
+the element's order before the next instruction. A read checks the word
+against the background (or its inverse) and a write stores it. LOOP advances
+to the next background and jumps to the loop start, which is the last
+instruction with MARK set executed in this pass, or instruction 0 when there
+is none. After the last background LOOP falls through. PAUSE issues nothing
+for its cycle count. WAIT stops the lane until a release (section 11.3). END
+ends the pass. Running past word 63 acts as END.
+
+8.2 Built-in programs
+---------------------
+
+The built-in March C+ is the program in the following table, which applies
+exactly 14 operations per word per background.
+
+====  ==========================================  ======
+Word  Instruction                                 Ops
+====  ==========================================  ======
+0     up (w0), MARK                               1
+1     up (r0, w1, r1)                             3
+2     up (r1, w0, r0)                             3
+3     down (r0, w1, r1)                           3
+4     down (r1, w0, r0)                           3
+5     down (r0)                                   1
+6     LOOP
+7     END
+====  ==========================================  ======
+
+Here 0 is the background and 1 its inverse, and every element is
+column-fast. The built-in ROM read program is up (r0) followed by END, and
+runs one pass whatever BG_COUNT says because it has no LOOP.
+
+9 Addresses and data
+====================
+
+9.1 Topology
+------------
+
+The topology table maps the logical word address to physical rows and
+columns. The reset values, which describe the tile's macros, are given in the
+following table.
+
+=====  ========  ========  =====  ======  =======  =======
+Shape  ROW_BITS  COL_BITS  TWIST  MIRROR  SCR_ROW  SCR_COL
+=====  ========  ========  =====  ======  =======  =======
+A      10        3         0      1       1        0
+B      9         2         1      1       0        1
+C      7         2         0      1       0        0
+D      9         3         0      0       0        0
+=====  ========  ========  =====  ======  =======  =======
+
+For a main-array word with row ``r`` and column ``c`` the physical row is
+``r ^ (TWIST & r[1])`` in bit 0 and ``r`` above it, where ``r[1]`` is zero
+when ROW_BITS is 1. Spare row k sits at physical row ROWS+k, so its row
+parity is ``k[0]`` and it is never twisted. The physical column of data bit
+``b`` is ``b*2^COL_BITS + c``, mirrored to ``b*2^COL_BITS + (2^COL_BITS-1-c)``
+when MIRROR is set and ``b`` is odd. The cell of bit ``b`` stores the
+inverse of the pin value when ``(SCR_ROW & prow[0]) ^ (SCR_COL & pcol[0])``
+is one, where ``prow`` and ``pcol`` are its physical row and column. Note
+that ``pcol[0] = c[0] ^ (MIRROR & b[0])``.
+
+9.2 Address orders
+------------------
+
+A pass covers N words. The main pass has N = 2^(ROW_BITS+COL_BITS). The
+spare pass of shape A has N = 2 x 2^COL_BITS with one row bit, and that of
+shape B has N = 2^COL_BITS with no row bits. A counter k runs from 0 to N-1
+for up and from N-1 to 0 for down, and the address is derived as the
+following table shows, with R the row bits of the pass and C = COL_BITS.
+
+================  ==========================================================
+Order             Address of step k
+================  ==========================================================
+column-fast       ``a = k``
+row-fast          ``a = ((k mod 2^R) << C) | (k >> R)``
+address comp.     ``j = k >> 1``, ``a = k[0] ? N-1-j : j``
+================  ==========================================================
+
+In the main pass ``a`` drives the macro address with ``spare`` low. In the
+spare pass ``a`` drives the macro address with ``spare`` high.
+
+9.3 Backgrounds
+---------------
+
+Backgrounds are defined on physical cells and the bit scramble is applied on
+top, so a checkerboard is a physical checkerboard. The background of bit
+``b`` has the physical value given in the following table, where ``pr`` is
+``prow[0]`` and ``pc`` is ``pcol[0]`` of the cell.
+
+=========  ====  ============================================================
+Kind       Code  Physical value of bit b
+=========  ====  ============================================================
+solid      0     0
+checker    1     ``pr ^ pc``
+row str.   2     ``pr``
+col str.   3     ``pc``
+LFSR       4     ``L[b mod 32]``
+=========  ====  ============================================================
+
+The pin value of bit ``b`` for an operation with invert bit ``v`` is the
+physical value XOR the cell's scramble XOR ``v``. The spare I/O bits follow
+the same rule as bits DATA_W and DATA_W+1.
+
+The LFSR word L starts each pass at LFSR_SEED (zero is used as one) and
+steps once at every taken LOOP. One step is ``L' = (L << 1) ^ (L[31] ?
+0x00400007 : 0)`` on 32 bits.
+
+9.4 Lane data code
+------------------
+
+The lane sends a small code and the collar expands it to the full width.
+Data bit ``b`` is ``(lfsr_sel & lfsr[b mod 32]) ^ (b[0] ? x_odd : x_even)``.
+For a read the same code gives the expected word.
+
+10 Lane execution and cycle count
+=================================
+
+10.1 Passes and lanes
+---------------------
+
+A controller has one lane per shape. The lanes of shapes with members in the
+group are active and start together. Each active lane runs the program once
+over its spare rows (shapes A and B) and then once over the main array. Each
+pass starts at instruction 0 with background 0 and the LFSR at its seed.
+Every instance of the lane's shape in the group sees the same operations in
+the same cycles.
+
+10.2 Instruction cost
+---------------------
+
+Each executed instruction occupies a fixed number of consecutive cycles at
+the macro pins, as the following table shows, with no gap between
+instructions.
+
+==========  ==============================================================
+Kind        Cycles
+==========  ==============================================================
+element     NOPS x N, one operation per cycle
+loop        1, taken or not
+pause       CYCLES (at least 1), no operation
+wait        until released (section 11.3), no operation
+end         1, no operation
+==========  ==============================================================
+
+So consecutive elements follow with no idle cycle, a background loop leaves
+one idle cycle, the step from the spare to the main pass leaves two (LOOP
+and END), and a pause of c cycles between two elements leaves exactly c idle
+cycles at the pins.
+
+10.3 Group cycle count
+----------------------
+
+Let s be the cycle in which the active lanes start their first instruction.
+When the program starts with an element, the first operation is at the macro
+pins in cycle s. The cost C of a lane is the sum of the costs of every
+instruction it executes in both passes. Its main-pass END occupies cycle
+s + C - 1. ``mbist_done`` rises, for a run whose last group this is, in cycle
+s + Cmax - 1 + 8, where Cmax is the largest C among the group's lanes
+(SMB_DONE_DELAY = 8). The group's GROUP_DONE bit is set in the same cycle.
+
+For the built-in March C+ with B backgrounds a pass over N words costs
+B x (14N + 1) + 1. Shape A at full depth costs 16 words of spare pass and
+8192 words of main pass, so C = B x 225 + 1 + B x 114689 + 1.
+
+The count is exact for the built-in programs. A user program is exact when
+every two consecutive executed instructions together last at least 8 cycles
+(SMB_FETCH_WINDOW), because the lanes share one microcode read port.
+Otherwise each executed instruction may add up to 8 stall cycles
+(SMB_FETCH_STALL_MAX).
+
+Every cycle in which the controller's freeze is set between s and the end
+cycle adds exactly one cycle to the count (section 11.1).
+
+10.4 Group bound
+----------------
+
+A group finishes within its bound, measured from s to done:
+
+Cmax + 8 + F x 8 + H + W
+
+where F is 0 for a built-in program and the number of instructions executed
+by all lanes for a user program, H the number of frozen cycles, and W the
+sum over waits for release of the cycles from the lane's arrival at the wait
+to the release plus 8 (SMB_RELEASE_MAX). A group that can start at once
+starts within NUM_INST + 16 cycles of the invoke's edge.
+
+11 Hold, pause, wait and abort
+==============================
+
+11.1 Hold
+---------
+
+``mbist_hold[c]`` and HOLD bit c set a registered freeze of controller c.
+The freeze stops every stage before the macro input register and loads an
+idle operation into the macro input register of every collar of the group.
+When ``mbist_hold[c]`` is high in cycle h, no operation of that controller
+is at the macro pins from cycle h+2 until the freeze drops. An operation at
+the pins in cycle h+1 completes normally. When the hold is low again from
+cycle r, the next operation is at the pins in cycle r+2. No operation is
+lost or repeated, and results equal those of an unheld run. A freeze also
+stops the pause counter. A software hold acts in the same way from the edge
+of its write.
+
+11.2 Retention pause
+--------------------
+
+A pause of c cycles between two elements leaves exactly c cycles with no
+operation at the macro pins between the last operation before it and the
+first after it, plus one cycle per frozen cycle during the pause.
+
+11.3 Wait for release
+---------------------
+
+A lane that reaches WAIT stops. ``mbist_paused[c]`` is set only when every
+active lane of the running group that has not executed its main-pass END is
+waiting. A release (CMD.RELEASE bit c) is accepted only while
+``mbist_paused[c]`` is set, and frees all waiting lanes together. A release
+that arrives earlier is refused, so a lane can never skip a wait. The first
+operation after the wait is at the macro pins within 8 cycles of the
+release's edge.
+
+11.4 Abort
+----------
+
+CMD.ABORT cancels an invoke held for the repair load and stops issue on every
+controller. Operations that have not reached the macro input register are
+discarded, so a held controller aborts at once. Operations already past it
+complete. Every running and queued group is marked aborted, every collar
+returns to functional mode, and then DONE rises with ABORTED set. No test
+operation is at the macro pins from 3 cycles after the abort's edge, and
+``mbist_done`` rises within 16 cycles of it. A group whose done is set in
+the cycle the abort acts is reported done and not aborted.
+
+12 Scheduling and power
+=======================
+
+Software places each instance in one of 16 groups, or in none, and gives it
+an 8-bit weight. Each enabled group names its controller and program.
+Invoke is accepted when BUSY is clear. If ``repair_ready`` is low, the
+invoke is held (INVOKE_PENDING) and acts when it rises.
+
+When the invoke acts, the scheduler scans the instance table, one instance
+per cycle (NUM_INST cycles), summing each group's weight and noting the
+shapes it contains. An enabled group whose weight exceeds BUDGET is marked in
+GROUP_ERROR and never starts. An enabled group with no member is done at once.
+
+A group starts only when its controller is idle and its weight does not
+exceed the headroom (BUDGET minus ACTIVE_WEIGHT). Groups on one controller
+run one after another in ascending group number, which is banked invocation.
+Groups on different controllers run concurrently. When several groups can
+start, the lowest group number starts first. At most one group is admitted
+every two cycles, and the headroom is a register updated by every start and
+completion, so ACTIVE_WEIGHT never exceeds BUDGET. A group with weight equal
+to the headroom starts. GROUP_STARTED[g] is set when group g starts.
+
+A group is done when every active lane has executed END and its operations
+have drained. Its fail is the OR of its members' main-array fails. The run is
+done when every enabled group is done, in error or aborted. FAIL is final
+before DONE rises.
+
+13 Collar and comparator
+========================
+
+13.1 Functional path
+--------------------
+
+When an instance is not in a running group, ``repair_ready`` is high and
+scan mode is off, its macro inputs equal its functional inputs delayed by
+one cycle and its functional read data is the macro read data with no delay.
+The spare I/O bits and ``spare`` are driven low. Before ``repair_ready`` and
+while the instance's group runs, functional requests are dropped and the
+macro sees no operation from the functional side. The repair inputs come
+from the collar's repair register, which changes only when the repair chain
+updates it (reset value zero).
+
+13.2 Test path
+--------------
+
+While its group runs, each collar takes the lane bus of its controller and
+shape. A write drives every data bit and every spare I/O bit whose spare
+column is not enabled in the repair register. A read drives the expected word
+on ``wdata``. The register file collar drives the write port for writes and
+the read port for reads, never both in one cycle. The ROM collar drives
+chip enable and address for reads and nothing for writes.
+
+13.3 Compare and fails
+----------------------
+
+The comparator compares every test read with its expected word over the data
+bits and the spare I/O bits in use. A spare I/O bit whose spare column is
+enabled in the repair register is not compared, because its data is checked
+through the repaired I/O. A read at the macro pins in cycle n that
+mismatches raises ``mbist_dyn_fail`` for that instance in cycle n+3, for one
+cycle, and sets a sticky flag in the same cycle.
+
+A mismatch in the data bits of a main-pass read sets the instance's fail
+(INST_FAIL), which feeds the group fail and the global fail. A mismatch only
+in spare I/O bits, or any mismatch in the spare pass, sets SPARE_FAIL instead,
+so a faulty unused spare does not fail a good or repaired instance. Spare
+fails still reach redundancy analysis and the log. The ROM has no comparator
+and is checked by its MISR (section 16.5).
+
+14 Unit interfaces
+==================
+
+14.1 Command port
+-----------------
+
+The APB slave, the TAP crossing and the arbiter talk to ``smb_csr`` over the
+command port in the following table. An access is accepted at the edge that
+ends a cycle with valid and ready high. The response is valid for one cycle,
+exactly two cycles after acceptance.
+
+==============  ====  ===========================================
+Signal          Bits  Meaning
+==============  ====  ===========================================
+cmd_valid       1     access presented
+cmd_ready       1     access accepted this cycle
+cmd_write       1     write
+cmd_addr        16    byte address
+cmd_wdata       32    write data
+cmd_wstrb       4     byte strobes
+cmd_rvalid      1     response valid
+cmd_rdata       32    read data
+cmd_rerr        1     refused (PSLVERR)
+==============  ====  ===========================================
+
+14.2 Lane bus
+-------------
+
+Each controller drives one lane bus per shape, registered at the
+controller, with ``valid`` gated by the freeze. A collar loads it into its
+macro input register at the next edge, so an operation on the lane bus in
+cycle n-1 is at the macro pins in cycle n. The lane bus signals are given in
+the following table.
+
+==============  ==========  =================================================
+Signal          Bits        Meaning
+==============  ==========  =================================================
+lane_valid      1           operation present
+lane_we         1           write
+lane_spare      1           spare pass
+lane_addr       Ax          word address
+lane_lfsr_sel   1           LFSR background
+lane_x_even     1           data code for even bits
+lane_x_odd      1           data code for odd bits
+lane_lfsr       32          LFSR word
+==============  ==========  =================================================
+
+Each lane also drives a tag (valid, pass, background index, instruction
+index, op index and address) aligned with ``mbist_dyn_fail``, for the
+diagnostic log. The part of the tag line before the macro input register
+freezes with the lane, and the part after it always shifts.
+
+14.3 Scheduler, controllers and collars
+---------------------------------------
+
+The scheduler gives controller c a one-cycle ``start`` with the group number,
+program and active lane mask, and a one-cycle ``abort``. The controller
+returns ``busy`` and a one-cycle ``done`` in the cycle before GROUP_DONE is
+set. Each collar receives ``test_sel`` (its group runs), ``ctrl_sel`` (its
+group's controller) and ``clear_fail`` (a one-cycle pulse when an invoke is
+accepted) and returns its sticky fail and spare fail.
+
+15 Requests that meet
+=====================
+
+The outcome where two requests meet on one resource is given in the
+following table.
+
+===================================  =======================================
+Requests                             Outcome
+===================================  =======================================
+APB and TAP access in one cycle      one per cycle, alternating, order free
+invoke and a write to a locked       served in grant order, the write after
+register                             the invoke is refused
+CMD invoke in the cycle DONE rises   accepted, the lock has dropped
+release before every lane waits      refused, no effect
+abort and group done in one cycle    group reported done
+abort while held                     aborts at once, frozen ops discarded
+abort with invoke pending            invoke cancelled, DONE with ABORTED
+two groups done in one cycle         both done, both weights freed
+hold pin and HOLD bit                OR of the two
+functional request as group starts   may be dropped, never half applied
+start and completion in one cycle    headroom takes both
+===================================  =======================================
+
+16 Later units
+==============
+
+The units in this section are not built in this release. Their rules are
+fixed here so that the built units leave room for them.
+
+16.1 TAP and crossing
+---------------------
+
+The TAP follows IEEE 1149.1 with a 5-bit instruction register. The
+instructions are given in the following table. Any other code selects
+BYPASS.
+
+=============  =====  ======================================================
+Instruction    Code   Data register
+=============  =====  ======================================================
+IDCODE         0x01   32 bits, the IDCODE parameter (bit 0 is one)
+MBIST_ACCESS   0x08   50-bit request and response
+MBIST_STATUS   0x09   50-bit request and response, reads STATUS
+BYPASS         0x1F   1 bit
+=============  =====  ======================================================
+
+The MBIST_ACCESS shift-in layout is valid (0), write (1), address (17:2) and
+write data (49:18). Capture-DR loads status (2:0: 0 idle, 1 done, 2 busy, 3
+refused, 4 overrun), error (3, PSLVERR) and read data (35:4). A scan with
+valid clear only polls. Update-DR with valid set hands the request to the clk
+side by a request and acknowledge handshake. The request fields are loaded
+only while the crossing is idle and are not reset. A completed response is
+held until a Capture-DR has returned it with status done, and no new request
+launches before that. A valid request that arrives while one is in flight or
+unreturned is ignored and sets overrun. At 100 MHz TCK a response is ready
+at the next capture when at least 8 TCK cycles are spent in Run-Test/Idle
+after Update-DR.
+
+After a clk-domain reset the clk side accepts a request only once it has
+seen the request line low. A synchronized reset flag makes the TAP side
+finish an outstanding access as refused. The clk side keeps that flag
+asserted after its reset until it has sampled the request line low, so a
+reset pulse shorter than a TCK period, or one that arrives while TCK is
+stopped between scans, still reaches the TAP side and the access ends as
+refused instead of locking up.
+
+16.2 Diagnostic log and bitmap stream
+-------------------------------------
+
+A pipelined priority tree over the failing vectors forwards the
+lowest-numbered eligible failing instance each cycle to a 32-entry log and
+counts every other fail in an overflow counter, so every detected fail
+reaches the log or the overflow count exactly once. In count mode every
+instance is eligible. In stop and stream mode only the diagnosis instance is
+eligible, and its controller issues a read only while the log has a free
+entry for every read in flight. Stop-on-Nth-fail stops that controller
+until RESUME, and resume continues with exactly the next operation. In
+stream mode the log drains to the bitmap stream in records of three beats:
+beat 0 holds instance (5:0), controller (7:6), pass (8), background (11:9),
+instruction (17:12), op (20:18), address (33:21) and fail bits 29:0 (63:34),
+beat 1 fail bits 93:30, and beat 2 fail bits 145:94 in 51:0 with
+``m_bitmap_tlast`` set.
+
+16.3 Redundancy analysis
+------------------------
+
+Each repairable instance has a slice that takes one failing word per cycle
+with no backpressure. A repair row is the logical row field, and a repair
+column is an I/O index. A fail in a spare I/O bit marks that spare column
+bad. For each spare row the slice records the I/Os that failed in the spare
+pass. A spare row is usable only if each of those I/Os is replaced by a good
+spare column, so one stuck I/O does not discard every spare row. A bad spare
+is never allocated. Must-repair lines are committed during the test and the
+remaining cells are covered exhaustively when the group ends. Spares that
+the repair register already uses are unavailable. The result is clean,
+repaired (rows and columns) or unrepairable, and the reference solver uses
+the same spare rules.
+
+16.4 Repair chain and fuse
+--------------------------
+
+A repair chain runs through the repairable instances. The fuse image holds a
+header with a record count and a check word, then one record per repaired
+instance. After every reset the fuse controller reads and applies the image
+and then raises ``repair_ready``. A bad header or check word applies no
+repair, sets ``repair_error`` and still raises ``repair_ready``. Programming
+holds ``m_fuse_prog`` for the programmed pulse count with address and data
+stable, verifies each word by reading it back with a bounded number of
+retries, and is refused when the array already holds an image.
+
+16.5 ROM MISR
+-------------
+
+Each ROM instance compacts every test read into a 64-bit MISR and compares
+the signature with its expected-signature register when the group ends. A
+mismatch sets the instance's fail.
+
+16.6 Scan isolation
+-------------------
+
+With ``scan_mode`` high the macro sees no chip enable and the macro input
+register observes the memory inputs. ``scan_iso_mode`` selects black box
+(0, read data forced to zero), transparency (1, read data is the registered
+write data) or fake word (2, read data is the last written word with the
+macro's one-cycle timing).

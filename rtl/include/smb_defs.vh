@@ -1,0 +1,192 @@
+// ============================================================================
+// smb_defs.vh : widths, fields and encodings of Smithers-MBIST
+// ============================================================================
+`ifndef SMB_DEFS_VH
+`define SMB_DEFS_VH
+
+// ----------------------------------------------------------------------------
+// Tile organisation
+// ----------------------------------------------------------------------------
+`define SMB_NUM_SHAPES        4
+`define SMB_SHAPE_A           0
+`define SMB_SHAPE_B           1
+`define SMB_SHAPE_C           2
+`define SMB_SHAPE_D           3
+
+`define SMB_NUM_CTRL          4
+`define SMB_CTRL_W            2
+`define SMB_NUM_GROUPS        16
+`define SMB_GROUP_W           4
+`define SMB_INST_W            6
+`define SMB_WEIGHT_W          8
+`define SMB_BUDGET_W          16
+
+// full tile instance counts
+`define SMB_FULL_NUM_A        24
+`define SMB_FULL_NUM_B        16
+`define SMB_FULL_NUM_C        6
+`define SMB_FULL_NUM_D        2
+
+// reduced test configuration
+`define SMB_RED_NUM_A         4
+`define SMB_RED_NUM_B         2
+`define SMB_RED_NUM_C         2
+`define SMB_RED_NUM_D         2
+
+// ----------------------------------------------------------------------------
+// Shape geometry
+// ----------------------------------------------------------------------------
+// shape A: 8192 x 72 single-port SRAM
+`define SMB_A_DATA_W          72
+`define SMB_A_SPARE_IO        2
+`define SMB_A_SPARE_ROWS      2
+`define SMB_A_ADDR_W          13
+`define SMB_A_ROW_BITS        10
+`define SMB_A_COL_BITS        3
+`define SMB_A_IO_IDX_W        7
+`define SMB_A_MACRO_W         74
+
+// shape B: 2048 x 144 single-port SRAM
+`define SMB_B_DATA_W          144
+`define SMB_B_SPARE_IO        2
+`define SMB_B_SPARE_ROWS      1
+`define SMB_B_ADDR_W          11
+`define SMB_B_ROW_BITS        9
+`define SMB_B_COL_BITS        2
+`define SMB_B_IO_IDX_W        8
+`define SMB_B_MACRO_W         146
+
+// shape C: 512 x 128 two-port register file
+`define SMB_C_DATA_W          128
+`define SMB_C_ADDR_W          9
+`define SMB_C_ROW_BITS        7
+`define SMB_C_COL_BITS        2
+
+// shape D: 4096 x 64 ROM
+`define SMB_D_DATA_W          64
+`define SMB_D_ADDR_W          12
+`define SMB_D_ROW_BITS        9
+`define SMB_D_COL_BITS        3
+
+// widest lane address
+`define SMB_ADDR_MAX_W        13
+
+// ----------------------------------------------------------------------------
+// Lane bus
+// ----------------------------------------------------------------------------
+// data code: value = (lfsr_sel & lfsr[b % 32]) ^ (b[0] ? x_odd : x_even)
+`define SMB_LFSR_W            32
+`define SMB_LFSR_TAPS         32'h0040_0007
+`define SMB_LFSR_ZERO_SEED    32'h0000_0001
+
+// ----------------------------------------------------------------------------
+// Programs
+// ----------------------------------------------------------------------------
+`define SMB_PROG_W            2
+`define SMB_PROG_MARCH_CP     2'd0
+`define SMB_PROG_ROM_READ     2'd1
+`define SMB_PROG_USER         2'd2
+
+// ----------------------------------------------------------------------------
+// Microcode instruction
+// ----------------------------------------------------------------------------
+`define SMB_UC_DEPTH          64
+`define SMB_UC_ADDR_W         6
+`define SMB_UC_W              32
+
+`define SMB_UC_KIND_HI        31
+`define SMB_UC_KIND_LO        29
+`define SMB_UC_MARK           28
+`define SMB_UC_ORDER_HI       27
+`define SMB_UC_ORDER_LO       26
+`define SMB_UC_DIR            25
+`define SMB_UC_NOPS_HI        24
+`define SMB_UC_NOPS_LO        22
+`define SMB_UC_OPS_HI         15
+`define SMB_UC_OPS_LO         0
+`define SMB_UC_PAUSE_HI       23
+`define SMB_UC_PAUSE_LO       0
+
+`define SMB_KIND_W            3
+`define SMB_KIND_ELEM         3'd0
+`define SMB_KIND_LOOP         3'd1
+`define SMB_KIND_PAUSE        3'd2
+`define SMB_KIND_WAIT         3'd3
+`define SMB_KIND_END          3'd4
+
+`define SMB_ORDER_W           2
+`define SMB_ORDER_COL_FAST    2'd0
+`define SMB_ORDER_ROW_FAST    2'd1
+`define SMB_ORDER_ADDR_COMP   2'd2
+
+`define SMB_DIR_UP            1'b0
+`define SMB_DIR_DOWN          1'b1
+
+// op k of an element sits at [2k+1:2k]
+`define SMB_OP_WRITE_BIT      0
+`define SMB_OP_INVERT_BIT     1
+`define SMB_MAX_OPS           8
+`define SMB_OP_IDX_W          3
+
+// ----------------------------------------------------------------------------
+// Backgrounds
+// ----------------------------------------------------------------------------
+`define SMB_MAX_BG            8
+`define SMB_BG_IDX_W          3
+`define SMB_BG_KIND_W         3
+`define SMB_BG_SOLID          3'd0
+`define SMB_BG_CHECKER        3'd1
+`define SMB_BG_ROW_STRIPE     3'd2
+`define SMB_BG_COL_STRIPE     3'd3
+`define SMB_BG_LFSR           3'd4
+
+// ----------------------------------------------------------------------------
+// Passes
+// ----------------------------------------------------------------------------
+`define SMB_PASS_SPARE        1'b0
+`define SMB_PASS_MAIN         1'b1
+
+// ----------------------------------------------------------------------------
+// Timing constants of the specification
+// ----------------------------------------------------------------------------
+// mbist_done rises this many cycles after the end cycle of the slowest lane
+`define SMB_DONE_DELAY        8
+// dyn_fail follows the read at the macro pins by this many cycles
+`define SMB_FAIL_DELAY        3
+// a user program runs without fetch stalls when every two consecutive
+// executed instructions together last at least this many cycles
+`define SMB_FETCH_WINDOW      8
+// worst-case fetch stall of one user instruction
+`define SMB_FETCH_STALL_MAX   8
+// release to first operation after a wait, upper bound
+`define SMB_RELEASE_MAX       8
+// abort to done, upper bound
+`define SMB_ABORT_MAX         16
+// invoke to start of a group that can start at once, beyond the weight scan
+`define SMB_START_MAX         16
+
+// ----------------------------------------------------------------------------
+// Log record (bitmap stream beats)
+// ----------------------------------------------------------------------------
+`define SMB_FAIL_VEC_W        146
+`define SMB_BITMAP_W          64
+`define SMB_BITMAP_BEATS      3
+`define SMB_LOG_DEPTH         32
+
+// ----------------------------------------------------------------------------
+// TAP
+// ----------------------------------------------------------------------------
+`define SMB_IR_W              5
+`define SMB_IR_IDCODE         5'h01
+`define SMB_IR_MBIST_ACCESS   5'h08
+`define SMB_IR_MBIST_STATUS   5'h09
+`define SMB_IR_BYPASS         5'h1f
+`define SMB_TAP_REQ_W         50
+`define SMB_TAP_RSP_W         50
+`define SMB_TAP_ST_IDLE       3'd0
+`define SMB_TAP_ST_DONE       3'd1
+`define SMB_TAP_ST_BUSY       3'd2
+`define SMB_TAP_ST_REFUSED    3'd3
+`define SMB_TAP_ST_OVERRUN    3'd4
+
+`endif

@@ -1,0 +1,143 @@
+// ============================================================================
+// smb_regs.vh : register offsets and fields of Smithers-MBIST
+// ============================================================================
+`ifndef SMB_REGS_VH
+`define SMB_REGS_VH
+
+`define SMB_PADDR_W              16
+
+// ----------------------------------------------------------------------------
+// Global registers
+// ----------------------------------------------------------------------------
+`define SMB_REG_ID               16'h0000
+`define SMB_REG_CMD              16'h0004
+`define SMB_REG_HOLD             16'h0008
+`define SMB_REG_STATUS           16'h000c
+`define SMB_REG_BUDGET           16'h0010
+`define SMB_REG_ACTIVE_WEIGHT    16'h0014
+`define SMB_REG_GROUP_ENABLE     16'h0018
+`define SMB_REG_GROUP_DONE       16'h001c
+`define SMB_REG_GROUP_FAIL       16'h0020
+`define SMB_REG_GROUP_ERROR      16'h0024
+`define SMB_REG_GROUP_ABORTED    16'h0028
+`define SMB_REG_GROUP_STARTED    16'h002c
+`define SMB_REG_INST_FAIL_LO     16'h0030
+`define SMB_REG_INST_FAIL_HI     16'h0034
+`define SMB_REG_SPARE_FAIL_LO    16'h0038
+`define SMB_REG_SPARE_FAIL_HI    16'h003c
+`define SMB_REG_GROUP_CFG        16'h0040
+`define SMB_REG_INST_CFG         16'h0080
+`define SMB_REG_CTRL_BASE        16'h0200
+`define SMB_REG_CTRL_STRIDE      16'h0040
+`define SMB_REG_TOPO_BASE        16'h0400
+`define SMB_REG_TOPO_STRIDE      16'h0004
+`define SMB_REG_LOG_BASE         16'h0800
+`define SMB_REG_REPAIR_BASE      16'h0a00
+`define SMB_REG_ROM_BASE         16'h0c00
+`define SMB_REG_UCODE_BASE       16'h1000
+`define SMB_REG_UCODE_STRIDE     16'h0100
+
+`define SMB_ID_VALUE             32'h534d_4201
+
+// CMD fields (write-only pulses)
+`define SMB_CMD_INVOKE           0
+`define SMB_CMD_ABORT            1
+`define SMB_CMD_RELEASE_LO       8
+`define SMB_CMD_RELEASE_HI       11
+`define SMB_CMD_RESUME_LO        12
+`define SMB_CMD_RESUME_HI        15
+
+// STATUS fields
+`define SMB_ST_BUSY              0
+`define SMB_ST_DONE              1
+`define SMB_ST_FAIL              2
+`define SMB_ST_ABORTED           3
+`define SMB_ST_ERROR             4
+`define SMB_ST_INVOKE_PENDING    5
+`define SMB_ST_REPAIR_READY      6
+`define SMB_ST_REPAIR_ERROR      7
+`define SMB_ST_SPARE_FAIL        8
+`define SMB_ST_PAUSED_LO         12
+`define SMB_ST_PAUSED_HI         15
+`define SMB_ST_CTRL_BUSY_LO      16
+`define SMB_ST_CTRL_BUSY_HI      19
+
+// GROUP_CFG[g] at GROUP_CFG + 4g
+`define SMB_GCFG_CTRL_LO         0
+`define SMB_GCFG_CTRL_HI         1
+`define SMB_GCFG_PROG_LO         4
+`define SMB_GCFG_PROG_HI         5
+
+// INST_CFG[i] at INST_CFG + 4i
+`define SMB_ICFG_EN              0
+`define SMB_ICFG_GROUP_LO        4
+`define SMB_ICFG_GROUP_HI        7
+`define SMB_ICFG_WEIGHT_LO       8
+`define SMB_ICFG_WEIGHT_HI       15
+
+// ----------------------------------------------------------------------------
+// Controller block c at CTRL_BASE + c * CTRL_STRIDE
+// ----------------------------------------------------------------------------
+`define SMB_CREG_BG_COUNT        16'h0000
+`define SMB_CREG_LFSR_SEED       16'h0004
+`define SMB_CREG_BG_LIST         16'h0008
+`define SMB_CREG_STATUS          16'h000c
+
+// controller STATUS fields
+`define SMB_CST_LANE_ACTIVE_LO   0
+`define SMB_CST_LANE_ACTIVE_HI   3
+`define SMB_CST_LANE_DONE_LO     4
+`define SMB_CST_LANE_DONE_HI     7
+`define SMB_CST_BUSY             8
+`define SMB_CST_PAUSED           9
+`define SMB_CST_FROZEN           10
+`define SMB_CST_GROUP_LO         12
+`define SMB_CST_GROUP_HI         15
+
+// ----------------------------------------------------------------------------
+// Topology table entry of shape s at TOPO_BASE + 4s
+// ----------------------------------------------------------------------------
+`define SMB_TOPO_ROW_BITS_LO     0
+`define SMB_TOPO_ROW_BITS_HI     3
+`define SMB_TOPO_COL_BITS_LO     4
+`define SMB_TOPO_COL_BITS_HI     7
+`define SMB_TOPO_TWIST           8
+`define SMB_TOPO_MIRROR          9
+`define SMB_TOPO_SCR_ROW         10
+`define SMB_TOPO_SCR_COL         11
+
+// ----------------------------------------------------------------------------
+// Diagnostic log (not built in this release)
+// ----------------------------------------------------------------------------
+`define SMB_LREG_MODE            16'h0000
+`define SMB_LREG_DIAG_INST       16'h0004
+`define SMB_LREG_STOP_COUNT      16'h0008
+`define SMB_LREG_STATUS          16'h000c
+`define SMB_LREG_OVERFLOW        16'h0010
+`define SMB_LREG_POP             16'h0014
+`define SMB_LREG_ENTRY0          16'h0020
+`define SMB_LREG_ENTRY5          16'h0034
+
+// ----------------------------------------------------------------------------
+// Repair and fuse (not built in this release)
+// ----------------------------------------------------------------------------
+`define SMB_RREG_RA_CMD          16'h0000
+`define SMB_RREG_RA_STATUS_LO    16'h0004
+`define SMB_RREG_RA_STATUS_HI    16'h0008
+`define SMB_RREG_RA_SEL          16'h000c
+`define SMB_RREG_RA_RESULT       16'h0010
+`define SMB_RREG_FUSE_CMD        16'h0020
+`define SMB_RREG_FUSE_STATUS     16'h0024
+`define SMB_RREG_FUSE_PULSE      16'h0028
+`define SMB_RREG_FUSE_RETRY      16'h002c
+
+// ----------------------------------------------------------------------------
+// ROM signatures (not built in this release)
+// ----------------------------------------------------------------------------
+`define SMB_MREG_EXP_SIG_LO      16'h0000
+`define SMB_MREG_EXP_SIG_HI      16'h0004
+`define SMB_MREG_SIG_LO          16'h0008
+`define SMB_MREG_SIG_HI          16'h000c
+`define SMB_MREG_STRIDE          16'h0010
+
+`endif
