@@ -1,0 +1,1055 @@
+// ============================================================================
+// collar_bench.h : per-shape collar bench, included once per shape
+// ============================================================================
+#include <verilated.h>
+
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_collar_top.h"
+#include "collar_tests.h"
+
+#if !defined(KIND_SRAM) && !defined(KIND_RF) && !defined(KIND_ROM)
+#error "define KIND_SRAM, KIND_RF or KIND_ROM"
+#endif
+
+#ifndef PORT
+#error "define PORT(name) to the prefixed port of the shape"
+#endif
+
+namespace BENCH_NS {
+
+#ifndef KIND_SRAM
+#define MACRO_W    DATA_W
+#define SPARE_IO   0
+#define SPARE_ROWS 0
+#define COL_BITS   0
+#endif
+
+static constexpr int kNumCtrl  = 4;
+static constexpr int kLfsrW    = 32;
+static constexpr int kFailDly  = 3;
+static constexpr int kWords    = 1 << ADDR_W;
+static constexpr bool kPassMain = true;
+
+// ============================================================================
+// Bit vectors
+// ============================================================================
+struct Word {
+  uint64_t w[3] = {0, 0, 0};
+
+  bool get(int b) const { return (w[b >> 6] >> (b & 63)) & 1; }
+  void set(int b, bool v) {
+    if (v) {
+      w[b >> 6] |= 1ull << (b & 63);
+    } else {
+      w[b >> 6] &= ~(1ull << (b & 63));
+    }
+  }
+  Word operator^(const Word& o) const {
+    Word r;
+    for (int i = 0; i < 3; i++) r.w[i] = w[i] ^ o.w[i];
+    return r;
+  }
+  Word operator&(const Word& o) const {
+    Word r;
+    for (int i = 0; i < 3; i++) r.w[i] = w[i] & o.w[i];
+    return r;
+  }
+  bool operator==(const Word& o) const {
+    return w[0] == o.w[0] && w[1] == o.w[1] && w[2] == o.w[2];
+  }
+  bool operator!=(const Word& o) const { return !(*this == o); }
+  bool any() const { return (w[0] | w[1] | w[2]) != 0; }
+  bool any_in(int lo, int hi) const {
+    for (int b = lo; b < hi; b++)
+      if (get(b)) return true;
+    return false;
+  }
+  std::string hex() const {
+    char buf[64];
+    snprintf(buf, sizeof buf, "%016llx_%016llx_%016llx", (unsigned long long)w[2],
+             (unsigned long long)w[1], (unsigned long long)w[0]);
+    return buf;
+  }
+};
+
+static Word span(int lo, int hi) {
+  Word r;
+  for (int b = lo; b < hi; b++) r.set(b, true);
+  return r;
+}
+
+static Word random_word(std::mt19937_64& rng, int width) {
+  Word r;
+  for (int i = 0; i < 3; i++) r.w[i] = rng();
+  return r & span(0, width);
+}
+
+// ============================================================================
+// Port access
+// ============================================================================
+template <typename T>
+static void put(T& sig, const Word& v, int width) {
+  sig = static_cast<T>(v.w[0] & (width >= 64 ? ~0ull : (1ull << width) - 1));
+}
+
+template <std::size_t N>
+static void put(VlWide<N>& sig, const Word& v, int width) {
+  for (std::size_t i = 0; i < N; i++) {
+    uint32_t x = static_cast<uint32_t>(v.w[i / 2] >> (32 * (i % 2)));
+    int left = width - 32 * static_cast<int>(i);
+    if (left < 32) x &= (1u << left) - 1;
+    sig[i] = x;
+  }
+}
+
+template <typename T>
+static Word take(const T& sig) {
+  Word v;
+  v.w[0] = static_cast<uint64_t>(sig);
+  return v;
+}
+
+template <std::size_t N>
+static Word take(const VlWide<N>& sig) {
+  Word v;
+  for (std::size_t i = 0; i < N; i++)
+    v.w[i / 2] |= static_cast<uint64_t>(sig[i]) << (32 * (i % 2));
+  return v;
+}
+
+// ============================================================================
+// Stimulus
+// ============================================================================
+struct LaneOp {
+  bool valid = false;
+  bool we = false;
+  bool spare = false;
+  uint32_t addr = 0;
+  bool lfsr_sel = false;
+  bool x_even = false;
+  bool x_odd = false;
+  uint32_t lfsr = 0;
+};
+
+struct FuncReq {
+  bool ce = false;  // SRAM and ROM
+  bool we = false;  // SRAM
+  bool wen = false; // RF
+  bool ren = false; // RF
+  uint32_t addr = 0;
+  uint32_t raddr = 0;
+  Word wmask;
+  Word wdata;
+};
+
+struct Repair {
+  uint32_t row_en = 0;
+  uint32_t row[4] = {0, 0, 0, 0};
+  uint32_t col_en = 0;
+  uint32_t col[4] = {0, 0, 0, 0};
+  bool operator==(const Repair& o) const {
+    for (int k = 0; k < 4; k++)
+      if (row[k] != o.row[k] || col[k] != o.col[k]) return false;
+    return row_en == o.row_en && col_en == o.col_en;
+  }
+};
+
+struct Stim {
+  bool rst_n = true;
+  bool test_sel = false;
+  int ctrl_sel = 0;
+  bool repair_ready = true;
+  bool clear_fail = false;
+  LaneOp lane[kNumCtrl];
+  FuncReq func;
+  bool repair_load = false;
+  Repair repair;
+};
+
+// data code of the lane bus, bit b = (lfsr_sel & lfsr[b % 32]) ^ (b odd ? x_odd : x_even)
+static Word expand(const LaneOp& op, int width) {
+  Word d;
+  for (int b = 0; b < width; b++) {
+    bool lfsr_bit = op.lfsr_sel && ((op.lfsr >> (b % kLfsrW)) & 1);
+    d.set(b, lfsr_bit ^ ((b & 1) ? op.x_odd : op.x_even));
+  }
+  return d;
+}
+
+static LaneOp random_lane(std::mt19937_64& rng, bool spare_allowed) {
+  LaneOp op;
+  op.valid = rng() & 1;
+  op.we = rng() & 1;
+  op.spare = spare_allowed && (rng() % 4 == 0);
+  op.addr = rng() % kWords;
+  op.lfsr_sel = rng() & 1;
+  op.x_even = rng() & 1;
+  op.x_odd = rng() & 1;
+  op.lfsr = static_cast<uint32_t>(rng());
+  return op;
+}
+
+static FuncReq random_func(std::mt19937_64& rng, uint32_t addr_span) {
+  FuncReq f;
+  f.ce = rng() & 1;
+  f.we = rng() & 1;
+  f.wen = rng() & 1;
+  f.ren = rng() & 1;
+  f.addr = rng() % addr_span;
+  f.raddr = rng() % addr_span;
+  f.wmask = random_word(rng, DATA_W);
+  f.wdata = random_word(rng, DATA_W);
+  return f;
+}
+
+// ============================================================================
+// Macro models
+// ============================================================================
+struct Stuck {
+  bool spare_row;
+  uint32_t word;
+  int cell;
+  bool value;
+};
+
+#ifdef KIND_SRAM
+// Single-port SRAM with spare rows, spare I/O columns and parallel repair.
+struct Macro {
+  std::vector<Word> main_cells = std::vector<Word>(kWords);
+  std::vector<Word> spare_cells = std::vector<Word>(SPARE_ROWS << COL_BITS);
+  std::vector<Stuck> stuck;
+  Word rdata;
+
+  int cell_of(int b, const Repair& rep) const {
+    if (b >= DATA_W) return b;
+    for (int k = 0; k < SPARE_IO; k++)
+      if (((rep.col_en >> k) & 1) && rep.col[k] == static_cast<uint32_t>(b)) return DATA_W + k;
+    return b;
+  }
+
+  void locate(bool spare, uint32_t addr, const Repair& rep, bool& in_spare, uint32_t& word) const {
+    uint32_t col = addr & ((1u << COL_BITS) - 1);
+    uint32_t row = addr >> COL_BITS;
+    if (spare) {
+      in_spare = true;
+      word = (SPARE_ROWS > 1 ? (row & 1) : 0) * (1u << COL_BITS) + col;
+      return;
+    }
+    for (int k = 0; k < SPARE_ROWS; k++) {
+      if (((rep.row_en >> k) & 1) && rep.row[k] == row) {
+        in_spare = true;
+        word = k * (1u << COL_BITS) + col;
+        return;
+      }
+    }
+    in_spare = false;
+    word = addr;
+  }
+
+  bool cell_value(bool in_spare, uint32_t word, int cell) const {
+    for (const Stuck& s : stuck)
+      if (s.spare_row == in_spare && s.word == word && s.cell == cell) return s.value;
+    return (in_spare ? spare_cells[word] : main_cells[word]).get(cell);
+  }
+
+  void edge(bool ce, bool we, bool spare, uint32_t addr, const Word& wmask, const Word& wdata,
+            const Repair& rep) {
+    if (!ce) return;
+    bool in_spare;
+    uint32_t word;
+    locate(spare, addr, rep, in_spare, word);
+    Word& cells = in_spare ? spare_cells[word] : main_cells[word];
+    if (we) {
+      for (int b = MACRO_W - 1; b >= 0; b--)
+        if (wmask.get(b)) cells.set(cell_of(b, rep), wdata.get(b));
+    } else {
+      for (int b = 0; b < MACRO_W; b++) rdata.set(b, cell_value(in_spare, word, cell_of(b, rep)));
+    }
+  }
+};
+#endif
+
+#ifdef KIND_RF
+// 1R1W register file. A read and a write of one word in one cycle return old data.
+struct Macro {
+  std::vector<Word> cells = std::vector<Word>(kWords);
+  std::vector<Stuck> stuck;
+  Word rdata;
+
+  void edge(bool wen, uint32_t waddr, const Word& wmask, const Word& wdata, bool ren,
+            uint32_t raddr) {
+    if (ren) {
+      rdata = cells[raddr];
+      for (const Stuck& s : stuck)
+        if (s.word == raddr) rdata.set(s.cell, s.value);
+    }
+    if (wen) {
+      for (int b = 0; b < DATA_W; b++)
+        if (wmask.get(b)) cells[waddr].set(b, wdata.get(b));
+    }
+  }
+};
+#endif
+
+#ifdef KIND_ROM
+struct Macro {
+  std::vector<Word> cells = std::vector<Word>(kWords);
+  std::vector<Stuck> stuck;
+  Word rdata;
+
+  void edge(bool ce, uint32_t addr) {
+    if (ce) rdata = cells[addr];
+  }
+};
+#endif
+
+// ============================================================================
+// Bench
+// ============================================================================
+struct Result {
+  Word vec;
+  uint32_t addr = 0;
+  bool spare = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng(seed) {
+    ctx.reset(new VerilatedContext);
+    ctx->randReset(2);
+    ctx->randSeed(static_cast<int>(seed & 0x7fffffff));
+    ctx->errorLimit(1 << 30);
+    ctx->assertOn(true);
+    dut.reset(new Vtb_collar_top{ctx.get()});
+    dut->clk = 0;
+#ifdef KIND_ROM
+    for (auto& w : macro.cells) w = random_word(rng, DATA_W);
+#endif
+  }
+
+  ~Bench() { dut->final(); }
+
+  std::mt19937_64 rng;
+  Macro macro;
+
+  // statistics of the current test
+  uint64_t cycles = 0;
+  uint64_t test_reads = 0;
+  uint64_t test_writes = 0;
+  uint64_t func_ops = 0;
+  uint64_t dyn_fails = 0;
+  uint64_t results = 0;
+
+  int errors = 0;
+  std::string first_error;
+
+  void check(bool cond, const char* fmt, ...) {
+    if (cond) return;
+    if (errors == 0) {
+      char buf[512];
+      va_list ap;
+      va_start(ap, fmt);
+      vsnprintf(buf, sizeof buf, fmt, ap);
+      va_end(ap);
+      first_error = "cycle " + std::to_string(cycle_) + ": " + buf;
+    }
+    errors++;
+  }
+
+  int assertion_errors() const { return ctx->errorCount(); }
+
+#ifndef KIND_ROM
+  bool fail_sticky() const { return dut->PORT(fail_sticky); }
+#endif
+#ifdef KIND_SRAM
+  bool spare_fail_sticky() const { return dut->PORT(spare_fail_sticky); }
+#endif
+
+  void step(const Stim& s);
+
+  void run(int n, const std::function<void(int, Stim&)>& gen) {
+    for (int i = 0; i < n; i++) {
+      Stim s;
+      gen(i, s);
+      step(s);
+    }
+  }
+
+  void reset(int n = 4) {
+    run(n, [](int, Stim& s) { s.rst_n = false; });
+  }
+
+ private:
+  std::unique_ptr<VerilatedContext> ctx;
+  std::unique_ptr<Vtb_collar_top> dut;
+  uint64_t cycle_ = 0;
+  bool have_prev_ = false;
+  Stim prev_;
+  Repair rep_;
+  Repair rep_prev_;
+  std::map<uint64_t, Result> pending_;
+  bool exp_fail_ = false;
+  bool exp_spare_fail_ = false;
+
+  void drive(const Stim& s);
+  void expect_results(const Stim& s);
+};
+
+void Bench::drive(const Stim& s) {
+  dut->rst_n = s.rst_n;
+  dut->PORT(test_sel) = s.test_sel;
+  dut->PORT(ctrl_sel) = s.ctrl_sel;
+  dut->PORT(repair_ready) = s.repair_ready;
+
+  uint8_t valid = 0;
+  uint8_t we = 0;
+  Word addr;
+  for (int c = 0; c < kNumCtrl; c++) {
+    valid |= s.lane[c].valid << c;
+    we |= s.lane[c].we << c;
+    for (int b = 0; b < ADDR_W; b++) addr.set(c * ADDR_W + b, (s.lane[c].addr >> b) & 1);
+  }
+  dut->PORT(s_lane_valid) = valid;
+  dut->PORT(s_lane_we) = we;
+  put(dut->PORT(s_lane_addr), addr, kNumCtrl * ADDR_W);
+
+#ifndef KIND_ROM
+  uint8_t spare = 0;
+  uint8_t lfsr_sel = 0;
+  uint8_t x_even = 0;
+  uint8_t x_odd = 0;
+  Word lfsr;
+  for (int c = 0; c < kNumCtrl; c++) {
+    spare |= s.lane[c].spare << c;
+    lfsr_sel |= s.lane[c].lfsr_sel << c;
+    x_even |= s.lane[c].x_even << c;
+    x_odd |= s.lane[c].x_odd << c;
+    lfsr.w[c / 2] |= static_cast<uint64_t>(s.lane[c].lfsr) << (32 * (c % 2));
+  }
+  dut->PORT(s_lane_spare) = spare;
+  dut->PORT(s_lane_lfsr_sel) = lfsr_sel;
+  dut->PORT(s_lane_x_even) = x_even;
+  dut->PORT(s_lane_x_odd) = x_odd;
+  put(dut->PORT(s_lane_lfsr), lfsr, kNumCtrl * kLfsrW);
+  dut->PORT(clear_fail) = s.clear_fail;
+#endif
+
+#ifdef KIND_SRAM
+  dut->PORT(s_func_ce) = s.func.ce;
+  dut->PORT(s_func_we) = s.func.we;
+  put(dut->PORT(s_func_wmask), s.func.wmask, DATA_W);
+  dut->PORT(s_func_addr) = s.func.addr;
+  put(dut->PORT(s_func_wdata), s.func.wdata, DATA_W);
+
+  dut->PORT(repair_load) = s.repair_load;
+  Word row;
+  Word col;
+  for (int k = 0; k < SPARE_ROWS; k++)
+    for (int b = 0; b < ROW_BITS; b++) row.set(k * ROW_BITS + b, (s.repair.row[k] >> b) & 1);
+  for (int k = 0; k < SPARE_IO; k++)
+    for (int b = 0; b < IO_IDX_W; b++) col.set(k * IO_IDX_W + b, (s.repair.col[k] >> b) & 1);
+  dut->PORT(repair_row_en_in) = s.repair.row_en;
+  put(dut->PORT(repair_row_in), row, SPARE_ROWS * ROW_BITS);
+  dut->PORT(repair_col_en_in) = s.repair.col_en;
+  put(dut->PORT(repair_col_in), col, SPARE_IO * IO_IDX_W);
+#endif
+#ifdef KIND_RF
+  dut->PORT(s_func_wen) = s.func.wen;
+  dut->PORT(s_func_waddr) = s.func.addr;
+  put(dut->PORT(s_func_wmask), s.func.wmask, DATA_W);
+  put(dut->PORT(s_func_wdata), s.func.wdata, DATA_W);
+  dut->PORT(s_func_ren) = s.func.ren;
+  dut->PORT(s_func_raddr) = s.func.raddr;
+#endif
+#ifdef KIND_ROM
+  dut->PORT(s_func_ce) = s.func.ce;
+  dut->PORT(s_func_addr) = s.func.addr;
+#endif
+
+  put(dut->PORT(m_mem_rdata), macro.rdata, MACRO_W);
+}
+
+// A data-bit mismatch of a main-pass read sets fail. A mismatch in spare bits
+// only, or any mismatch in the spare pass, sets spare fail.
+void Bench::expect_results(const Stim& s) {
+  // registers hold their random power-up state until the first edge
+  if (!have_prev_) return;
+  bool prev_rst = have_prev_ && !prev_.rst_n;
+  if (prev_rst) {
+    exp_fail_ = false;
+    exp_spare_fail_ = false;
+  } else if (have_prev_ && prev_.clear_fail) {
+    exp_fail_ = false;
+    exp_spare_fail_ = false;
+  }
+
+  auto it = pending_.find(cycle_);
+  bool present = it != pending_.end();
+#ifdef KIND_ROM
+  check(dut->PORT(test_rd_valid) == present, "test_rd_valid %d, expected %d", dut->PORT(test_rd_valid),
+        present);
+  if (present) {
+    results++;
+    check(take(dut->PORT(test_rdata)) == it->second.vec, "test_rdata %s, expected %s",
+          take(dut->PORT(test_rdata)).hex().c_str(), it->second.vec.hex().c_str());
+    pending_.erase(it);
+  }
+  (void)s;
+#else
+  bool miss = present && it->second.vec.any();
+  check(dut->PORT(dyn_fail) == miss, "dyn_fail %d, expected %d", dut->PORT(dyn_fail), miss);
+  check(dut->PORT(fail_valid) == present, "fail_valid %d, expected %d", dut->PORT(fail_valid), present);
+  if (dut->PORT(dyn_fail)) dyn_fails++;
+  if (present) {
+    const Result& r = it->second;
+    results++;
+    check(take(dut->PORT(fail_vec)) == r.vec, "fail_vec %s, expected %s",
+          take(dut->PORT(fail_vec)).hex().c_str(), r.vec.hex().c_str());
+    check(dut->PORT(fail_addr) == r.addr, "fail_addr %x, expected %x", dut->PORT(fail_addr), r.addr);
+#ifdef KIND_SRAM
+    check(dut->PORT(fail_pass) == (r.spare ? !kPassMain : kPassMain), "fail_pass %d, spare %d",
+          dut->PORT(fail_pass), r.spare);
+#endif
+    bool data_miss = r.vec.any_in(0, DATA_W);
+    bool spare_miss = r.vec.any_in(DATA_W, MACRO_W);
+    if (data_miss && !r.spare) exp_fail_ = true;
+    if ((spare_miss && !data_miss) || (r.spare && (data_miss || spare_miss)))
+      exp_spare_fail_ = true;
+    pending_.erase(it);
+  }
+  check(dut->PORT(fail_sticky) == exp_fail_, "fail_sticky %d, expected %d", dut->PORT(fail_sticky),
+        exp_fail_);
+#ifdef KIND_SRAM
+  check(dut->PORT(spare_fail_sticky) == exp_spare_fail_, "spare_fail_sticky %d, expected %d",
+        dut->PORT(spare_fail_sticky), exp_spare_fail_);
+#endif
+  (void)s;
+#endif
+}
+
+void Bench::step(const Stim& s) {
+  drive(s);
+  dut->clk = 0;
+  dut->eval();
+
+  const Stim& p = prev_;
+  bool prev_func = have_prev_ && p.rst_n && !p.test_sel && p.repair_ready;
+  bool prev_test = have_prev_ && p.rst_n && p.test_sel;
+  const LaneOp& op = p.lane[p.ctrl_sel];
+  bool test_rd = prev_test && op.valid && !op.we;
+  bool test_wr = prev_test && op.valid && op.we;
+#ifndef KIND_ROM
+  Word expected = expand(op, MACRO_W);
+#endif
+
+  // functional read data passes straight through
+#ifdef KIND_SRAM
+  check(take(dut->PORT(s_func_rdata)) == (macro.rdata & span(0, DATA_W)), "s_func_rdata mismatch");
+#else
+  check(take(dut->PORT(s_func_rdata)) == macro.rdata, "s_func_rdata mismatch");
+#endif
+
+  // macro input register
+#ifdef KIND_SRAM
+  bool ce = dut->PORT(m_mem_ce);
+  bool we = dut->PORT(m_mem_we);
+  bool spare = dut->PORT(m_mem_spare);
+  uint32_t addr = dut->PORT(m_mem_addr);
+  Word wmask = take(dut->PORT(m_mem_wmask));
+  Word wdata = take(dut->PORT(m_mem_wdata));
+  if (have_prev_) {
+    if (!p.rst_n) {
+      check(!ce && !we, "macro op after a reset cycle");
+    } else if (p.test_sel) {
+      check(ce == op.valid && we == (op.valid && op.we), "test ce/we %d/%d, lane %d/%d", ce, we,
+            op.valid, op.we);
+      if (op.valid) {
+        check(spare == op.spare, "test spare %d, expected %d", spare, op.spare);
+        check(addr == op.addr, "test addr %x, expected %x", addr, op.addr);
+        check(wdata == expected, "test wdata %s, expected %s", wdata.hex().c_str(),
+              expected.hex().c_str());
+      }
+      if (test_wr) {
+        Word mask = span(0, DATA_W);
+        for (int k = 0; k < SPARE_IO; k++) mask.set(DATA_W + k, !((rep_prev_.col_en >> k) & 1));
+        check(wmask == mask, "test wmask %s, expected %s", wmask.hex().c_str(),
+              mask.hex().c_str());
+      }
+    } else if (p.repair_ready) {
+      check(ce == p.func.ce && we == p.func.we && !spare, "functional ce/we/spare");
+      check(addr == p.func.addr, "functional addr %x, expected %x", addr, p.func.addr);
+      check(wmask == p.func.wmask, "functional wmask %s", wmask.hex().c_str());
+      check(wdata == p.func.wdata, "functional wdata %s", wdata.hex().c_str());
+    } else {
+      check(!ce && !we, "functional op before repair_ready");
+    }
+  }
+  Repair rep_out;
+  Word row = take(dut->PORT(m_mem_rep_row));
+  Word col = take(dut->PORT(m_mem_rep_col));
+  rep_out.row_en = dut->PORT(m_mem_rep_row_en);
+  rep_out.col_en = dut->PORT(m_mem_rep_col_en);
+  for (int k = 0; k < SPARE_ROWS; k++)
+    for (int b = 0; b < ROW_BITS; b++) rep_out.row[k] |= row.get(k * ROW_BITS + b) << b;
+  for (int k = 0; k < SPARE_IO; k++)
+    for (int b = 0; b < IO_IDX_W; b++) rep_out.col[k] |= col.get(k * IO_IDX_W + b) << b;
+  if (have_prev_) check(rep_out == rep_, "repair outputs differ from the loaded repair");
+  bool read_at_pins = ce && !we;
+  if (prev_func && ce) func_ops++;
+#endif
+#ifdef KIND_RF
+  bool wen = dut->PORT(m_mem_wen);
+  bool ren = dut->PORT(m_mem_ren);
+  uint32_t waddr = dut->PORT(m_mem_waddr);
+  uint32_t raddr = dut->PORT(m_mem_raddr);
+  Word wmask = take(dut->PORT(m_mem_wmask));
+  Word wdata = take(dut->PORT(m_mem_wdata));
+  if (have_prev_) {
+    if (!p.rst_n) {
+      check(!wen && !ren, "macro op after a reset cycle");
+    } else if (p.test_sel) {
+      check(wen == test_wr && ren == test_rd, "test wen/ren %d/%d, lane %d/%d", wen, ren,
+            op.valid, op.we);
+      if (test_wr) {
+        check(waddr == op.addr, "test waddr %x, expected %x", waddr, op.addr);
+        check(wmask == span(0, DATA_W), "test wmask not all ones");
+        check(wdata == expected, "test wdata %s, expected %s", wdata.hex().c_str(),
+              expected.hex().c_str());
+      }
+      if (test_rd) check(raddr == op.addr, "test raddr %x, expected %x", raddr, op.addr);
+    } else if (p.repair_ready) {
+      check(wen == p.func.wen && ren == p.func.ren, "functional wen/ren");
+      check(waddr == p.func.addr && raddr == p.func.raddr, "functional addresses");
+      check(wmask == p.func.wmask, "functional wmask %s", wmask.hex().c_str());
+      check(wdata == p.func.wdata, "functional wdata %s", wdata.hex().c_str());
+    } else {
+      check(!wen && !ren, "functional op before repair_ready");
+    }
+  }
+  bool read_at_pins = ren;
+  uint32_t addr = raddr;
+  bool spare = false;
+  if (prev_func && (wen || ren)) func_ops++;
+#endif
+#ifdef KIND_ROM
+  bool ce = dut->PORT(m_mem_ce);
+  uint32_t addr = dut->PORT(m_mem_addr);
+  if (have_prev_) {
+    if (!p.rst_n) {
+      check(!ce, "macro op after a reset cycle");
+    } else if (p.test_sel) {
+      check(ce == test_rd, "test ce %d, lane %d/%d", ce, op.valid, op.we);
+      if (test_rd) check(addr == op.addr, "test addr %x, expected %x", addr, op.addr);
+    } else if (p.repair_ready) {
+      check(ce == p.func.ce, "functional ce");
+      check(addr == p.func.addr, "functional addr %x, expected %x", addr, p.func.addr);
+    } else {
+      check(!ce, "functional op before repair_ready");
+    }
+  }
+  bool read_at_pins = ce;
+  if (prev_func && ce) func_ops++;
+#endif
+
+  expect_results(s);
+
+  // macro edge on the pins the collar drives
+#ifdef KIND_SRAM
+  macro.edge(ce, we, spare, addr, wmask, wdata, rep_out);
+#endif
+#ifdef KIND_RF
+  macro.edge(wen, waddr, wmask, wdata, ren, raddr);
+#endif
+#ifdef KIND_ROM
+  macro.edge(ce, addr);
+#endif
+
+  // read result due after the compare pipeline
+  if (test_rd && read_at_pins) {
+    test_reads++;
+    Result r;
+    r.addr = addr;
+#ifdef KIND_ROM
+    r.vec = macro.rdata;
+    pending_[cycle_ + 1] = r;
+#else
+    Word mask = span(0, DATA_W);
+    for (int k = 0; k < SPARE_IO; k++) mask.set(DATA_W + k, !((rep_.col_en >> k) & 1));
+    r.vec = (macro.rdata ^ expected) & mask;
+    r.spare = spare;
+    pending_[cycle_ + kFailDly] = r;
+#endif
+  }
+  if (test_wr) test_writes++;
+
+  // a reset cycle flushes every result still in the pipeline
+  if (!s.rst_n) {
+    for (uint64_t c = cycle_ + 1; c <= cycle_ + kFailDly; c++) pending_.erase(c);
+  }
+
+  rep_prev_ = rep_;
+  if (!s.rst_n) {
+    rep_ = Repair();
+  } else if (s.repair_load) {
+    rep_ = s.repair;
+  }
+
+  dut->clk = 1;
+  dut->eval();
+  dut->clk = 0;
+  dut->eval();
+
+  prev_ = s;
+  have_prev_ = true;
+  cycle_++;
+  cycles++;
+}
+
+// ============================================================================
+// Stimulus helpers
+// ============================================================================
+static const int kTestCtrl = 2;
+
+// lanes other than the selected one carry random traffic
+static void noise_lanes(Bench& tb, Stim& s) {
+  for (int c = 0; c < kNumCtrl; c++)
+    if (c != s.ctrl_sel) s.lane[c] = random_lane(tb.rng, SPARE_ROWS > 0);
+}
+
+struct March {
+  std::vector<LaneOp> ops;
+
+  // March C- over `words` addresses, spare rows first when the shape has them
+  void build(int words, const LaneOp& code, bool spare_pass) {
+    auto elem = [&](bool up, std::vector<std::pair<bool, bool>> seq, bool spare) {
+      for (int i = 0; i < words; i++) {
+        uint32_t a = up ? i : words - 1 - i;
+        for (auto [we, inv] : seq) {
+          LaneOp op = code;
+          op.valid = true;
+          op.we = we;
+          op.spare = spare;
+          op.addr = a;
+          op.x_even = code.x_even ^ inv;
+          op.x_odd = code.x_odd ^ inv;
+          ops.push_back(op);
+        }
+      }
+    };
+    elem(true, {{true, false}}, spare_pass);
+    elem(true, {{false, false}, {true, true}}, spare_pass);
+    elem(true, {{false, true}, {true, false}}, spare_pass);
+    elem(false, {{false, false}, {true, true}}, spare_pass);
+    elem(false, {{false, true}, {true, false}}, spare_pass);
+    elem(false, {{false, false}}, spare_pass);
+  }
+};
+
+static LaneOp random_code(std::mt19937_64& rng) { return random_lane(rng, false); }
+
+static void run_march(Bench& tb, const March& m, const Repair* load = nullptr) {
+  tb.run(static_cast<int>(m.ops.size()) + 8, [&](int i, Stim& s) {
+    s.test_sel = true;
+    s.ctrl_sel = kTestCtrl;
+    if (i < static_cast<int>(m.ops.size())) s.lane[kTestCtrl] = m.ops[i];
+    if (load) s.repair = *load;
+    noise_lanes(tb, s);
+  });
+}
+
+static void load_repair(Bench& tb, const Repair& rep) {
+  tb.run(2, [&](int i, Stim& s) {
+    s.repair = rep;
+    s.repair_load = (i == 0);
+  });
+}
+
+// ============================================================================
+// Tests
+// ============================================================================
+static std::vector<std::pair<const char*, std::function<void(Bench&)>>> tests;
+
+static void add(const char* name, std::function<void(Bench&)> body) {
+  tests.emplace_back(name, std::move(body));
+}
+
+static void common_tests() {
+  add("reset_idle", [](Bench& tb) {
+    tb.run(40, [&](int, Stim& s) {
+      s.rst_n = false;
+      s.test_sel = tb.rng() & 1;
+      s.ctrl_sel = tb.rng() % kNumCtrl;
+      s.repair_ready = tb.rng() & 1;
+      s.func = random_func(tb.rng, kWords);
+      s.func.ce = s.func.wen = s.func.ren = true;
+      for (auto& l : s.lane) l = random_lane(tb.rng, SPARE_ROWS > 0);
+    });
+    tb.check(tb.cycles == 40, "bench did not run");
+  });
+
+  add("func_before_ready", [](Bench& tb) {
+    tb.reset();
+    tb.run(200, [&](int, Stim& s) {
+      s.repair_ready = false;
+      s.func = random_func(tb.rng, kWords);
+      noise_lanes(tb, s);
+    });
+    tb.check(tb.func_ops == 0, "functional ops reached the macro before repair_ready");
+  });
+
+  add("func_pipeline", [](Bench& tb) {
+    tb.reset();
+    tb.run(2000, [&](int, Stim& s) {
+      s.func = random_func(tb.rng, 16);
+      noise_lanes(tb, s);
+    });
+    tb.check(tb.func_ops > 500, "only %llu functional ops", (unsigned long long)tb.func_ops);
+  });
+
+  add("ready_rises_mid_traffic", [](Bench& tb) {
+    tb.reset();
+    tb.run(300, [&](int i, Stim& s) {
+      s.repair_ready = i >= 100;
+      s.func = random_func(tb.rng, 16);
+    });
+    tb.check(tb.func_ops > 50, "no functional ops after repair_ready");
+  });
+
+  add("test_drops_func", [](Bench& tb) {
+    tb.reset();
+    tb.run(1000, [&](int i, Stim& s) {
+      s.test_sel = (i / 50) % 2;
+      s.ctrl_sel = (i / 100) % kNumCtrl;
+      s.func = random_func(tb.rng, kWords);
+      s.func.ce = s.func.wen = s.func.ren = true;
+      for (auto& l : s.lane) l = random_lane(tb.rng, SPARE_ROWS > 0);
+    });
+    tb.check(tb.test_reads > 50 && tb.func_ops > 50, "traffic too thin");
+  });
+
+  add("reset_mid_traffic", [](Bench& tb) {
+    tb.reset();
+    tb.run(600, [&](int i, Stim& s) {
+      s.rst_n = !(i % 150 >= 70 && i % 150 < 73);
+      s.test_sel = (i / 37) % 2;
+      s.ctrl_sel = tb.rng() % kNumCtrl;
+      s.func = random_func(tb.rng, 16);
+      for (auto& l : s.lane) l = random_lane(tb.rng, SPARE_ROWS > 0);
+    });
+    tb.check(tb.results > 20, "no read results around the resets");
+  });
+}
+
+#ifndef KIND_ROM
+static void compare_tests() {
+  add("lane_select_expand", [](Bench& tb) {
+    tb.reset();
+    tb.run(3000, [&](int, Stim& s) {
+      s.test_sel = true;
+      s.ctrl_sel = tb.rng() % kNumCtrl;
+      for (auto& l : s.lane) l = random_lane(tb.rng, SPARE_ROWS > 0);
+      for (auto& l : s.lane) l.addr %= 8;
+      s.clear_fail = tb.rng() % 64 == 0;
+    });
+    tb.check(tb.dyn_fails > 100 && tb.test_writes > 100, "random reads found no mismatch");
+  });
+
+  add("march_clean", [](Bench& tb) {
+    tb.reset();
+    March m;
+    LaneOp code = random_code(tb.rng);
+    if (SPARE_ROWS > 0) m.build(SPARE_ROWS << COL_BITS, code, true);
+    m.build(64, code, false);
+    run_march(tb, m);
+    tb.check(tb.test_reads > 300, "march issued %llu reads", (unsigned long long)tb.test_reads);
+    tb.check(tb.dyn_fails == 0, "clean march failed %llu reads",
+             (unsigned long long)tb.dyn_fails);
+    tb.check(!tb.fail_sticky(), "fail_sticky set on a clean march");
+  });
+
+  add("data_fault_main", [](Bench& tb) {
+    tb.reset();
+    tb.macro.stuck.push_back({false, 21, 5, true});
+    March m;
+    m.build(32, random_code(tb.rng), false);
+    run_march(tb, m);
+    tb.check(tb.dyn_fails > 0 && tb.fail_sticky(), "stuck-at-1 data cell not detected");
+#ifdef KIND_SRAM
+    tb.check(!tb.spare_fail_sticky(), "spare fail set by a data fault");
+#endif
+  });
+
+  add("clear_fail", [](Bench& tb) {
+    tb.reset();
+    tb.macro.stuck.push_back({false, 3, 0, false});
+    March m;
+    m.build(8, random_code(tb.rng), false);
+    run_march(tb, m);
+    tb.check(tb.fail_sticky(), "fault not detected");
+    tb.run(3, [&](int i, Stim& s) { s.clear_fail = (i == 0); });
+    tb.check(!tb.fail_sticky(), "fail_sticky survived clear_fail");
+  });
+
+  add("random_mix", [](Bench& tb) {
+    tb.reset();
+    for (int k = 0; k < 6; k++)
+      tb.macro.stuck.push_back(
+          {SPARE_ROWS > 0 && (tb.rng() & 1), static_cast<uint32_t>(tb.rng() % 16),
+           static_cast<int>(tb.rng() % MACRO_W), static_cast<bool>(tb.rng() & 1)});
+    Repair rep;
+    tb.run(8000, [&](int i, Stim& s) {
+      s.rst_n = (i % 2000) != 1999;
+      s.test_sel = (i / 300) % 3 != 0;
+      s.ctrl_sel = (i / 900) % kNumCtrl;
+      s.repair_ready = (i % 2000) > 20;
+      s.clear_fail = tb.rng() % 500 == 0;
+      for (auto& l : s.lane) l = random_lane(tb.rng, SPARE_ROWS > 0);
+      for (auto& l : s.lane) l.addr %= 16;
+      s.func = random_func(tb.rng, 16);
+      if (i % 700 == 5) {
+        for (int k = 0; k < SPARE_ROWS; k++) rep.row[k] = tb.rng() % 2;
+        for (int k = 0; k < SPARE_IO; k++) rep.col[k] = tb.rng() % DATA_W;
+        rep.row_en = tb.rng() & ((1u << SPARE_ROWS) - 1);
+        rep.col_en = tb.rng() & ((1u << SPARE_IO) - 1);
+        s.repair_load = true;
+      }
+      s.repair = rep;
+    });
+    tb.check(tb.results > 1000 && tb.dyn_fails > 100, "random mix too thin");
+  });
+}
+#endif
+
+#ifdef KIND_SRAM
+static void sram_tests() {
+  add("spare_io_fault", [](Bench& tb) {
+    tb.reset();
+    tb.macro.stuck.push_back({false, 9, DATA_W + 1, true});
+    March m;
+    m.build(16, random_code(tb.rng), false);
+    run_march(tb, m);
+    tb.check(tb.dyn_fails > 0, "spare I/O fault not seen");
+    tb.check(tb.spare_fail_sticky() && !tb.fail_sticky(), "spare I/O fault flags %d/%d",
+             tb.fail_sticky(), tb.spare_fail_sticky());
+  });
+
+  add("spare_row_fault", [](Bench& tb) {
+    tb.reset();
+    tb.macro.stuck.push_back({true, (SPARE_ROWS - 1) << COL_BITS, 3, true});
+    March m;
+    m.build(SPARE_ROWS << COL_BITS, random_code(tb.rng), true);
+    run_march(tb, m);
+    tb.check(tb.dyn_fails > 0, "spare row fault not seen");
+    tb.check(tb.spare_fail_sticky() && !tb.fail_sticky(), "spare row fault flags %d/%d",
+             tb.fail_sticky(), tb.spare_fail_sticky());
+  });
+
+  add("column_repair", [](Bench& tb) {
+    tb.reset();
+    Repair rep;
+    rep.col_en = 1;
+    rep.col[0] = 6;
+    load_repair(tb, rep);
+    tb.macro.stuck.push_back({false, 12, 6, true});
+    March m;
+    m.build(32, random_code(tb.rng), false);
+    run_march(tb, m, &rep);
+    tb.check(tb.test_reads > 100 && tb.dyn_fails == 0, "repaired column failed %llu reads",
+             (unsigned long long)tb.dyn_fails);
+    tb.check(!tb.fail_sticky() && !tb.spare_fail_sticky(), "flags set on a repaired column");
+  });
+
+  add("row_repair", [](Bench& tb) {
+    tb.reset();
+    Repair rep;
+    rep.row_en = 1u << (SPARE_ROWS - 1);
+    rep.row[SPARE_ROWS - 1] = 2;
+    load_repair(tb, rep);
+    uint32_t word = (2u << COL_BITS) + 1;
+    tb.macro.stuck.push_back({false, word, 17, false});
+    March m;
+    m.build(64, random_code(tb.rng), false);
+    run_march(tb, m, &rep);
+    tb.check(tb.test_reads > 100 && tb.dyn_fails == 0, "repaired row failed %llu reads",
+             (unsigned long long)tb.dyn_fails);
+    tb.check(!tb.fail_sticky(), "fail_sticky set on a repaired row");
+  });
+
+  add("fault_in_used_spare_column", [](Bench& tb) {
+    tb.reset();
+    Repair rep;
+    rep.col_en = 1u << (SPARE_IO - 1);
+    rep.col[SPARE_IO - 1] = DATA_W - 1;
+    load_repair(tb, rep);
+    tb.macro.stuck.push_back({false, 4, DATA_W + SPARE_IO - 1, true});
+    March m;
+    m.build(8, random_code(tb.rng), false);
+    run_march(tb, m, &rep);
+    tb.check(tb.dyn_fails > 0 && tb.fail_sticky(), "fault in the used spare column not seen");
+  });
+}
+#endif
+
+#ifdef KIND_ROM
+static void rom_tests() {
+  add("rom_test_read", [](Bench& tb) {
+    tb.reset();
+    tb.run(2000, [&](int, Stim& s) {
+      s.test_sel = true;
+      s.ctrl_sel = tb.rng() % kNumCtrl;
+      for (auto& l : s.lane) l = random_lane(tb.rng, false);
+    });
+    tb.check(tb.test_reads > 200 && tb.results == tb.test_reads, "reads %llu, results %llu",
+             (unsigned long long)tb.test_reads, (unsigned long long)tb.results);
+  });
+
+  add("rom_ignores_test_writes", [](Bench& tb) {
+    tb.reset();
+    tb.run(500, [&](int, Stim& s) {
+      s.test_sel = true;
+      s.ctrl_sel = kTestCtrl;
+      for (auto& l : s.lane) l = random_lane(tb.rng, false);
+      s.lane[kTestCtrl].valid = true;
+      s.lane[kTestCtrl].we = true;
+    });
+    tb.check(tb.test_reads == 0 && tb.test_writes > 400, "writes reached the ROM");
+  });
+}
+#endif
+
+// ============================================================================
+// Registration
+// ============================================================================
+void register_tests(std::vector<CollarTest>& list) {
+  common_tests();
+#ifndef KIND_ROM
+  compare_tests();
+#endif
+#ifdef KIND_SRAM
+  sram_tests();
+#endif
+#ifdef KIND_ROM
+  rom_tests();
+#endif
+  for (auto& test : tests) {
+    auto body = test.second;
+    list.push_back({std::string(SHAPE_NAME) + "." + test.first, [body](uint64_t seed) {
+                      Bench tb(seed);
+                      body(tb);
+                      if (tb.errors) return tb.first_error;
+                      if (tb.assertion_errors()) return std::string("bound assertion failed");
+                      return std::string();
+                    }});
+  }
+}
+
+}  // namespace BENCH_NS

@@ -1,0 +1,206 @@
+// ============================================================================
+// smb_collar_rf.v : test and functional collar of a 1R1W register file
+// ============================================================================
+`include "smb_defs.vh"
+
+module smb_collar_rf #(
+    parameter DATA_W = 128,
+    parameter ADDR_W = 9
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 test_sel,
+    input  wire [              `SMB_CTRL_W-1:0] ctrl_sel,
+    input  wire                                 repair_ready,
+    input  wire                                 clear_fail,
+    // lane buses of the four controllers
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_valid,
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_we,
+    // The register file has no spare rows, so its lanes never set spare.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_spare,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `SMB_NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_x_even,
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_x_odd,
+    input  wire [`SMB_NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    // functional port
+    input  wire                                 s_func_wen,
+    input  wire [                   ADDR_W-1:0] s_func_waddr,
+    input  wire [                   DATA_W-1:0] s_func_wmask,
+    input  wire [                   DATA_W-1:0] s_func_wdata,
+    input  wire                                 s_func_ren,
+    input  wire [                   ADDR_W-1:0] s_func_raddr,
+    output wire [                   DATA_W-1:0] s_func_rdata,
+    // macro port
+    output wire                                 m_mem_wen,
+    output wire [                   ADDR_W-1:0] m_mem_waddr,
+    output wire [                   DATA_W-1:0] m_mem_wmask,
+    output wire [                   DATA_W-1:0] m_mem_wdata,
+    output wire                                 m_mem_ren,
+    output wire [                   ADDR_W-1:0] m_mem_raddr,
+    input  wire [                   DATA_W-1:0] m_mem_rdata,
+    // fails
+    output wire                                 fail_sticky,
+    output wire                                 dyn_fail,
+    output wire                                 fail_valid,
+    output wire [                   DATA_W-1:0] fail_vec,
+    output wire [                   ADDR_W-1:0] fail_addr
+);
+
+  // ==========================================================================
+  // Lane select
+  // ==========================================================================
+  wire                   lane_valid;
+  wire                   lane_we;
+  wire [     ADDR_W-1:0] lane_addr;
+  wire                   lane_lfsr_sel;
+  wire                   lane_x_even;
+  wire                   lane_x_odd;
+  wire [`SMB_LFSR_W-1:0] lane_lfsr;
+  wire [     DATA_W-1:0] lane_data;
+
+  assign lane_valid    = s_lane_valid[ctrl_sel];
+  assign lane_we       = s_lane_we[ctrl_sel];
+  assign lane_addr     = s_lane_addr[ctrl_sel*ADDR_W+:ADDR_W];
+  assign lane_lfsr_sel = s_lane_lfsr_sel[ctrl_sel];
+  assign lane_x_even   = s_lane_x_even[ctrl_sel];
+  assign lane_x_odd    = s_lane_x_odd[ctrl_sel];
+  assign lane_lfsr     = s_lane_lfsr[ctrl_sel*`SMB_LFSR_W+:`SMB_LFSR_W];
+
+  smb_data_expand #(
+      .WIDTH(DATA_W)
+  ) u_expand (
+      .lfsr_sel(lane_lfsr_sel),
+      .x_even  (lane_x_even),
+      .x_odd   (lane_x_odd),
+      .lfsr    (lane_lfsr),
+      .data    (lane_data)
+  );
+
+  // ==========================================================================
+  // Macro input register
+  // ==========================================================================
+  reg              mem_wen_reg;
+  reg              mem_ren_reg;
+  reg              mem_test_rd_reg;
+  reg [ADDR_W-1:0] mem_waddr_reg;
+  reg [DATA_W-1:0] mem_wmask_reg;
+  reg [DATA_W-1:0] mem_wdata_reg;
+  reg [ADDR_W-1:0] mem_raddr_reg;
+
+  reg              mem_wen_next;
+  reg              mem_ren_next;
+  reg              mem_test_rd_next;
+  reg [ADDR_W-1:0] mem_waddr_next;
+  reg [DATA_W-1:0] mem_wmask_next;
+  reg [DATA_W-1:0] mem_wdata_next;
+  reg [ADDR_W-1:0] mem_raddr_next;
+
+  // A test op uses one port only. For a test read the expected word rides on
+  // the idle write port's data.
+  always @(*) begin
+    if (test_sel) begin
+      mem_wen_next     = lane_valid & lane_we;
+      mem_ren_next     = lane_valid & ~lane_we;
+      mem_test_rd_next = lane_valid & ~lane_we;
+      mem_waddr_next   = lane_addr;
+      mem_wmask_next   = {DATA_W{1'b1}};
+      mem_wdata_next   = lane_data;
+      mem_raddr_next   = lane_addr;
+    end else begin
+      mem_wen_next     = repair_ready & s_func_wen;
+      mem_ren_next     = repair_ready & s_func_ren;
+      mem_test_rd_next = 1'b0;
+      mem_waddr_next   = s_func_waddr;
+      mem_wmask_next   = s_func_wmask;
+      mem_wdata_next   = s_func_wdata;
+      mem_raddr_next   = s_func_raddr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_wen_reg     <= 1'b0;
+      mem_ren_reg     <= 1'b0;
+      mem_test_rd_reg <= 1'b0;
+    end else begin
+      mem_wen_reg     <= mem_wen_next;
+      mem_ren_reg     <= mem_ren_next;
+      mem_test_rd_reg <= mem_test_rd_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    mem_waddr_reg <= mem_waddr_next;
+    mem_wmask_reg <= mem_wmask_next;
+    mem_wdata_reg <= mem_wdata_next;
+    mem_raddr_reg <= mem_raddr_next;
+  end
+
+  assign m_mem_wen    = mem_wen_reg;
+  assign m_mem_waddr  = mem_waddr_reg;
+  assign m_mem_wmask  = mem_wmask_reg;
+  assign m_mem_wdata  = mem_wdata_reg;
+  assign m_mem_ren    = mem_ren_reg;
+  assign m_mem_raddr  = mem_raddr_reg;
+
+  assign s_func_rdata = m_mem_rdata;
+
+  // ==========================================================================
+  // Read tracking
+  // ==========================================================================
+  reg              rd_valid_reg;
+  reg [ADDR_W-1:0] rd_addr_reg;
+  reg [DATA_W-1:0] rd_expected_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg <= 1'b0;
+    end else begin
+      rd_valid_reg <= mem_test_rd_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mem_test_rd_reg) begin
+      rd_addr_reg     <= mem_raddr_reg;
+      rd_expected_reg <= mem_wdata_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Compare
+  // ==========================================================================
+  // Without spare columns or a spare pass the spare flag and the pass bit
+  // stay constant, so they are left unconnected here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire spare_fail_unused;
+  wire fail_pass_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  smb_comparator #(
+      .WIDTH (DATA_W),
+      .DATA_W(DATA_W),
+      .ADDR_W(ADDR_W)
+  ) u_compare (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear_fail),
+      .rd_valid         (rd_valid_reg),
+      .rd_spare         (1'b0),
+      .rd_addr          (rd_addr_reg),
+      .rd_expected      (rd_expected_reg),
+      .rd_mask          ({DATA_W{1'b1}}),
+      .rd_data          (m_mem_rdata),
+      .dyn_fail         (dyn_fail),
+      .fail_sticky      (fail_sticky),
+      .spare_fail_sticky(spare_fail_unused),
+      .fail_valid       (fail_valid),
+      .fail_vec         (fail_vec),
+      .fail_pass        (fail_pass_unused),
+      .fail_addr        (fail_addr)
+  );
+
+endmodule

@@ -1,0 +1,102 @@
+// ============================================================================
+// smb_collar_rom.v : test and functional collar of a ROM
+// ============================================================================
+`include "smb_defs.vh"
+
+module smb_collar_rom #(
+    parameter DATA_W = 64,
+    parameter ADDR_W = 12
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            test_sel,
+    input  wire [         `SMB_CTRL_W-1:0] ctrl_sel,
+    input  wire                            repair_ready,
+    // lane buses of the four controllers
+    input  wire [       `SMB_NUM_CTRL-1:0] s_lane_valid,
+    input  wire [       `SMB_NUM_CTRL-1:0] s_lane_we,
+    input  wire [`SMB_NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    // functional port
+    input  wire                            s_func_ce,
+    input  wire [              ADDR_W-1:0] s_func_addr,
+    output wire [              DATA_W-1:0] s_func_rdata,
+    // macro port
+    output wire                            m_mem_ce,
+    output wire [              ADDR_W-1:0] m_mem_addr,
+    input  wire [              DATA_W-1:0] m_mem_rdata,
+    // test read data
+    output wire                            test_rd_valid,
+    output wire [              DATA_W-1:0] test_rdata
+);
+
+  // ==========================================================================
+  // Lane select
+  // ==========================================================================
+  wire              lane_valid;
+  wire              lane_we;
+  wire [ADDR_W-1:0] lane_addr;
+
+  assign lane_valid = s_lane_valid[ctrl_sel];
+  assign lane_we    = s_lane_we[ctrl_sel];
+  assign lane_addr  = s_lane_addr[ctrl_sel*ADDR_W+:ADDR_W];
+
+  // ==========================================================================
+  // Macro input register
+  // ==========================================================================
+  reg              mem_ce_reg;
+  reg              mem_test_rd_reg;
+  reg [ADDR_W-1:0] mem_addr_reg;
+
+  reg              mem_ce_next;
+  reg              mem_test_rd_next;
+  reg [ADDR_W-1:0] mem_addr_next;
+
+  // Test writes leave the ROM idle.
+  always @(*) begin
+    if (test_sel) begin
+      mem_ce_next      = lane_valid & ~lane_we;
+      mem_test_rd_next = lane_valid & ~lane_we;
+      mem_addr_next    = lane_addr;
+    end else begin
+      mem_ce_next      = repair_ready & s_func_ce;
+      mem_test_rd_next = 1'b0;
+      mem_addr_next    = s_func_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_ce_reg      <= 1'b0;
+      mem_test_rd_reg <= 1'b0;
+    end else begin
+      mem_ce_reg      <= mem_ce_next;
+      mem_test_rd_reg <= mem_test_rd_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    mem_addr_reg <= mem_addr_next;
+  end
+
+  assign m_mem_ce     = mem_ce_reg;
+  assign m_mem_addr   = mem_addr_reg;
+
+  assign s_func_rdata = m_mem_rdata;
+
+  // ==========================================================================
+  // Test read data
+  // ==========================================================================
+  reg rd_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg <= 1'b0;
+    end else begin
+      rd_valid_reg <= mem_test_rd_reg;
+    end
+  end
+
+  assign test_rd_valid = rd_valid_reg;
+  assign test_rdata    = m_mem_rdata;
+
+endmodule

@@ -1,0 +1,257 @@
+// ============================================================================
+// smb_collar_sram.v : test and functional collar of a single-port SRAM
+// ============================================================================
+`include "smb_defs.vh"
+
+module smb_collar_sram #(
+    parameter DATA_W     = 72,
+    parameter SPARE_IO   = 2,
+    parameter SPARE_ROWS = 2,
+    parameter ADDR_W     = 13,
+    parameter ROW_BITS   = 10,
+    // COL_BITS completes the shape parameter set. The spare row and the
+    // column are decoded inside the macro, so the collar never reads it.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter COL_BITS   = 3,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter IO_IDX_W   = 7,
+    parameter MACRO_W    = 74
+) (
+    input  wire                                 clk,
+    input  wire                                 rst_n,
+    input  wire                                 test_sel,
+    input  wire [              `SMB_CTRL_W-1:0] ctrl_sel,
+    input  wire                                 repair_ready,
+    input  wire                                 clear_fail,
+    // lane buses of the four controllers
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_valid,
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_we,
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_spare,
+    input  wire [     `SMB_NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_x_even,
+    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_x_odd,
+    input  wire [`SMB_NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    // functional port
+    input  wire                                 s_func_ce,
+    input  wire                                 s_func_we,
+    input  wire [                   DATA_W-1:0] s_func_wmask,
+    input  wire [                   ADDR_W-1:0] s_func_addr,
+    input  wire [                   DATA_W-1:0] s_func_wdata,
+    output wire [                   DATA_W-1:0] s_func_rdata,
+    // macro port
+    output wire                                 m_mem_ce,
+    output wire                                 m_mem_we,
+    output wire [                  MACRO_W-1:0] m_mem_wmask,
+    output wire [                   ADDR_W-1:0] m_mem_addr,
+    output wire [                  MACRO_W-1:0] m_mem_wdata,
+    output wire                                 m_mem_spare,
+    input  wire [                  MACRO_W-1:0] m_mem_rdata,
+    output wire [               SPARE_ROWS-1:0] m_mem_rep_row_en,
+    output wire [      SPARE_ROWS*ROW_BITS-1:0] m_mem_rep_row,
+    output wire [                 SPARE_IO-1:0] m_mem_rep_col_en,
+    output wire [        SPARE_IO*IO_IDX_W-1:0] m_mem_rep_col,
+    // repair chain update
+    input  wire                                 repair_load,
+    input  wire [               SPARE_ROWS-1:0] repair_row_en_in,
+    input  wire [      SPARE_ROWS*ROW_BITS-1:0] repair_row_in,
+    input  wire [                 SPARE_IO-1:0] repair_col_en_in,
+    input  wire [        SPARE_IO*IO_IDX_W-1:0] repair_col_in,
+    // fails
+    output wire                                 fail_sticky,
+    output wire                                 spare_fail_sticky,
+    output wire                                 dyn_fail,
+    output wire                                 fail_valid,
+    output wire [                  MACRO_W-1:0] fail_vec,
+    output wire                                 fail_pass,
+    output wire [                   ADDR_W-1:0] fail_addr
+);
+
+  // ==========================================================================
+  // Lane select
+  // ==========================================================================
+  wire                   lane_valid;
+  wire                   lane_we;
+  wire                   lane_spare;
+  wire [     ADDR_W-1:0] lane_addr;
+  wire                   lane_lfsr_sel;
+  wire                   lane_x_even;
+  wire                   lane_x_odd;
+  wire [`SMB_LFSR_W-1:0] lane_lfsr;
+  wire [    MACRO_W-1:0] lane_data;
+
+  assign lane_valid    = s_lane_valid[ctrl_sel];
+  assign lane_we       = s_lane_we[ctrl_sel];
+  assign lane_spare    = s_lane_spare[ctrl_sel];
+  assign lane_addr     = s_lane_addr[ctrl_sel*ADDR_W+:ADDR_W];
+  assign lane_lfsr_sel = s_lane_lfsr_sel[ctrl_sel];
+  assign lane_x_even   = s_lane_x_even[ctrl_sel];
+  assign lane_x_odd    = s_lane_x_odd[ctrl_sel];
+  assign lane_lfsr     = s_lane_lfsr[ctrl_sel*`SMB_LFSR_W+:`SMB_LFSR_W];
+
+  smb_data_expand #(
+      .WIDTH(MACRO_W)
+  ) u_expand (
+      .lfsr_sel(lane_lfsr_sel),
+      .x_even  (lane_x_even),
+      .x_odd   (lane_x_odd),
+      .lfsr    (lane_lfsr),
+      .data    (lane_data)
+  );
+
+  // ==========================================================================
+  // Repair register
+  // ==========================================================================
+  reg [         SPARE_ROWS-1:0] rep_row_en_reg;
+  reg [SPARE_ROWS*ROW_BITS-1:0] rep_row_reg;
+  reg [           SPARE_IO-1:0] rep_col_en_reg;
+  reg [  SPARE_IO*IO_IDX_W-1:0] rep_col_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rep_row_en_reg <= {SPARE_ROWS{1'b0}};
+      rep_row_reg    <= {(SPARE_ROWS * ROW_BITS) {1'b0}};
+      rep_col_en_reg <= {SPARE_IO{1'b0}};
+      rep_col_reg    <= {(SPARE_IO * IO_IDX_W) {1'b0}};
+    end else if (repair_load) begin
+      rep_row_en_reg <= repair_row_en_in;
+      rep_row_reg    <= repair_row_in;
+      rep_col_en_reg <= repair_col_en_in;
+      rep_col_reg    <= repair_col_in;
+    end
+  end
+
+  assign m_mem_rep_row_en = rep_row_en_reg;
+  assign m_mem_rep_row    = rep_row_reg;
+  assign m_mem_rep_col_en = rep_col_en_reg;
+  assign m_mem_rep_col    = rep_col_reg;
+
+  // ==========================================================================
+  // Macro input register
+  // ==========================================================================
+  // A spare I/O bit whose column repairs a data bit carries that data bit
+  // inside the macro, so test writes leave it alone.
+  wire [MACRO_W-1:0] test_wmask;
+
+  assign test_wmask = {~rep_col_en_reg, {DATA_W{1'b1}}};
+
+  reg               mem_ce_reg;
+  reg               mem_we_reg;
+  reg               mem_spare_reg;
+  reg               mem_test_rd_reg;
+  reg [MACRO_W-1:0] mem_wmask_reg;
+  reg [ ADDR_W-1:0] mem_addr_reg;
+  reg [MACRO_W-1:0] mem_wdata_reg;
+
+  reg               mem_ce_next;
+  reg               mem_we_next;
+  reg               mem_spare_next;
+  reg               mem_test_rd_next;
+  reg [MACRO_W-1:0] mem_wmask_next;
+  reg [ ADDR_W-1:0] mem_addr_next;
+  reg [MACRO_W-1:0] mem_wdata_next;
+
+  // Functional requests are dropped while testing and before repair_ready.
+  // For a test read the expected word rides on wdata.
+  always @(*) begin
+    if (test_sel) begin
+      mem_ce_next      = lane_valid;
+      mem_we_next      = lane_valid & lane_we;
+      mem_spare_next   = lane_valid & lane_spare;
+      mem_test_rd_next = lane_valid & ~lane_we;
+      mem_wmask_next   = test_wmask;
+      mem_addr_next    = lane_addr;
+      mem_wdata_next   = lane_data;
+    end else begin
+      mem_ce_next      = repair_ready & s_func_ce;
+      mem_we_next      = repair_ready & s_func_we;
+      mem_spare_next   = 1'b0;
+      mem_test_rd_next = 1'b0;
+      mem_wmask_next   = {{SPARE_IO{1'b0}}, s_func_wmask};
+      mem_addr_next    = s_func_addr;
+      mem_wdata_next   = {{SPARE_IO{1'b0}}, s_func_wdata};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_ce_reg      <= 1'b0;
+      mem_we_reg      <= 1'b0;
+      mem_spare_reg   <= 1'b0;
+      mem_test_rd_reg <= 1'b0;
+    end else begin
+      mem_ce_reg      <= mem_ce_next;
+      mem_we_reg      <= mem_we_next;
+      mem_spare_reg   <= mem_spare_next;
+      mem_test_rd_reg <= mem_test_rd_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    mem_wmask_reg <= mem_wmask_next;
+    mem_addr_reg  <= mem_addr_next;
+    mem_wdata_reg <= mem_wdata_next;
+  end
+
+  assign m_mem_ce     = mem_ce_reg;
+  assign m_mem_we     = mem_we_reg;
+  assign m_mem_wmask  = mem_wmask_reg;
+  assign m_mem_addr   = mem_addr_reg;
+  assign m_mem_wdata  = mem_wdata_reg;
+  assign m_mem_spare  = mem_spare_reg;
+
+  assign s_func_rdata = m_mem_rdata[DATA_W-1:0];
+
+  // ==========================================================================
+  // Read tracking
+  // ==========================================================================
+  reg                rd_valid_reg;
+  reg                rd_spare_reg;
+  reg [  ADDR_W-1:0] rd_addr_reg;
+  reg [ MACRO_W-1:0] rd_expected_reg;
+  reg [SPARE_IO-1:0] rd_spare_mask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg <= 1'b0;
+    end else begin
+      rd_valid_reg <= mem_test_rd_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mem_test_rd_reg) begin
+      rd_spare_reg      <= mem_spare_reg;
+      rd_addr_reg       <= mem_addr_reg;
+      rd_expected_reg   <= mem_wdata_reg;
+      rd_spare_mask_reg <= ~rep_col_en_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Compare
+  // ==========================================================================
+  smb_comparator #(
+      .WIDTH (MACRO_W),
+      .DATA_W(DATA_W),
+      .ADDR_W(ADDR_W)
+  ) u_compare (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear_fail),
+      .rd_valid         (rd_valid_reg),
+      .rd_spare         (rd_spare_reg),
+      .rd_addr          (rd_addr_reg),
+      .rd_expected      (rd_expected_reg),
+      .rd_mask          ({rd_spare_mask_reg, {DATA_W{1'b1}}}),
+      .rd_data          (m_mem_rdata),
+      .dyn_fail         (dyn_fail),
+      .fail_sticky      (fail_sticky),
+      .spare_fail_sticky(spare_fail_sticky),
+      .fail_valid       (fail_valid),
+      .fail_vec         (fail_vec),
+      .fail_pass        (fail_pass),
+      .fail_addr        (fail_addr)
+  );
+
+endmodule
