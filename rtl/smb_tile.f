@@ -1,0 +1,21 @@
++incdir+rtl/include
+rtl/smb_addr_lane.v
+rtl/smb_apb_slave.v
+rtl/smb_cmd_arbiter.v
+rtl/smb_collar_rf.v
+rtl/smb_collar_rom.v
+rtl/smb_collar_sram.v
+rtl/smb_comparator.v
+rtl/smb_controller.v
+rtl/smb_csr.v
+rtl/smb_csr_ucode.v
+rtl/smb_ctrl_lane.v
+rtl/smb_data_expand.v
+rtl/smb_data_gen.v
+rtl/smb_march_rom.v
+rtl/smb_ram_1r1w.v
+rtl/smb_reset_sync.v
+rtl/smb_scheduler.v
+rtl/smb_sequencer.v
+rtl/smb_sync.v
+rtl/smb_top.v

@@ -1,0 +1,857 @@
+// ============================================================================
+// smb_top.v : Smithers-MBIST tile top level
+// ============================================================================
+`include "smb_defs.vh"
+`include "smb_regs.vh"
+
+module smb_top #(
+    parameter NUM_A  = `SMB_FULL_NUM_A,
+    parameter NUM_B  = `SMB_FULL_NUM_B,
+    parameter NUM_C  = `SMB_FULL_NUM_C,
+    parameter NUM_D  = `SMB_FULL_NUM_D,
+    // IDCODE is read through the TAP, which is not built in this release
+    /* verilator lint_off UNUSEDPARAM */
+    parameter IDCODE = 32'h0000_0001
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    // ------------------------------------------------------------------------
+    // clocks, resets, APB, JTAG
+    // ------------------------------------------------------------------------
+    input  wire                    clk,
+    input  wire                    rst_n,
+    // TAP, scan isolation, bitmap stream and fuse units are not built in
+    // this release, so their inputs are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                    tck,
+    input  wire                    trst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    s_apb_psel,
+    input  wire                    s_apb_penable,
+    input  wire                    s_apb_pwrite,
+    input  wire [`SMB_PADDR_W-1:0] s_apb_paddr,
+    input  wire [            31:0] s_apb_pwdata,
+    input  wire [             3:0] s_apb_pstrb,
+    input  wire [             2:0] s_apb_pprot,
+    output wire                    s_apb_pready,
+    output wire [            31:0] s_apb_prdata,
+    output wire                    s_apb_pslverr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                    tms,
+    input  wire                    tdi,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                    tdo,
+    output wire                    tdo_en,
+
+    // ------------------------------------------------------------------------
+    // test control, scan, bitmap stream, fuse
+    // ------------------------------------------------------------------------
+    input  wire [          `SMB_NUM_CTRL-1:0] mbist_hold,
+    output wire                               mbist_done,
+    output wire                               mbist_fail,
+    output wire                               mbist_busy,
+    output wire [          `SMB_NUM_CTRL-1:0] mbist_paused,
+    output wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] mbist_dyn_fail,
+    output wire                               repair_ready,
+    output wire                               repair_error,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                               scan_mode,
+    input  wire [                        1:0] scan_iso_mode,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                               m_bitmap_tvalid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                               m_bitmap_tready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [          `SMB_BITMAP_W-1:0] m_bitmap_tdata,
+    output wire                               m_bitmap_tlast,
+    output wire [                        9:0] m_fuse_addr,
+    output wire                               m_fuse_rd,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                       31:0] m_fuse_rdata,
+    input  wire                               m_fuse_rvalid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                               m_fuse_prog,
+    output wire [                       31:0] m_fuse_wdata,
+
+    // ------------------------------------------------------------------------
+    // shape A, single-port SRAM
+    // ------------------------------------------------------------------------
+    input  wire [                                  NUM_A-1:0] s_func_a_ce,
+    input  wire [                                  NUM_A-1:0] s_func_a_we,
+    input  wire [                    NUM_A*`SMB_A_DATA_W-1:0] s_func_a_wmask,
+    input  wire [                    NUM_A*`SMB_A_ADDR_W-1:0] s_func_a_addr,
+    input  wire [                    NUM_A*`SMB_A_DATA_W-1:0] s_func_a_wdata,
+    output wire [                    NUM_A*`SMB_A_DATA_W-1:0] s_func_a_rdata,
+    output wire [                                  NUM_A-1:0] m_mem_a_ce,
+    output wire [                                  NUM_A-1:0] m_mem_a_we,
+    output wire [                   NUM_A*`SMB_A_MACRO_W-1:0] m_mem_a_wmask,
+    output wire [                    NUM_A*`SMB_A_ADDR_W-1:0] m_mem_a_addr,
+    output wire [                   NUM_A*`SMB_A_MACRO_W-1:0] m_mem_a_wdata,
+    output wire [                                  NUM_A-1:0] m_mem_a_spare,
+    input  wire [                   NUM_A*`SMB_A_MACRO_W-1:0] m_mem_a_rdata,
+    output wire [                NUM_A*`SMB_A_SPARE_ROWS-1:0] m_mem_a_rep_row_en,
+    output wire [NUM_A*`SMB_A_SPARE_ROWS*`SMB_A_ROW_BITS-1:0] m_mem_a_rep_row,
+    output wire [                  NUM_A*`SMB_A_SPARE_IO-1:0] m_mem_a_rep_col_en,
+    output wire [  NUM_A*`SMB_A_SPARE_IO*`SMB_A_IO_IDX_W-1:0] m_mem_a_rep_col,
+
+    // ------------------------------------------------------------------------
+    // shape B, single-port SRAM
+    // ------------------------------------------------------------------------
+    input  wire [                                  NUM_B-1:0] s_func_b_ce,
+    input  wire [                                  NUM_B-1:0] s_func_b_we,
+    input  wire [                    NUM_B*`SMB_B_DATA_W-1:0] s_func_b_wmask,
+    input  wire [                    NUM_B*`SMB_B_ADDR_W-1:0] s_func_b_addr,
+    input  wire [                    NUM_B*`SMB_B_DATA_W-1:0] s_func_b_wdata,
+    output wire [                    NUM_B*`SMB_B_DATA_W-1:0] s_func_b_rdata,
+    output wire [                                  NUM_B-1:0] m_mem_b_ce,
+    output wire [                                  NUM_B-1:0] m_mem_b_we,
+    output wire [                   NUM_B*`SMB_B_MACRO_W-1:0] m_mem_b_wmask,
+    output wire [                    NUM_B*`SMB_B_ADDR_W-1:0] m_mem_b_addr,
+    output wire [                   NUM_B*`SMB_B_MACRO_W-1:0] m_mem_b_wdata,
+    output wire [                                  NUM_B-1:0] m_mem_b_spare,
+    input  wire [                   NUM_B*`SMB_B_MACRO_W-1:0] m_mem_b_rdata,
+    output wire [                NUM_B*`SMB_B_SPARE_ROWS-1:0] m_mem_b_rep_row_en,
+    output wire [NUM_B*`SMB_B_SPARE_ROWS*`SMB_B_ROW_BITS-1:0] m_mem_b_rep_row,
+    output wire [                  NUM_B*`SMB_B_SPARE_IO-1:0] m_mem_b_rep_col_en,
+    output wire [  NUM_B*`SMB_B_SPARE_IO*`SMB_B_IO_IDX_W-1:0] m_mem_b_rep_col,
+
+    // ------------------------------------------------------------------------
+    // shape C, register file
+    // ------------------------------------------------------------------------
+    input  wire [              NUM_C-1:0] s_func_c_wen,
+    input  wire [NUM_C*`SMB_C_ADDR_W-1:0] s_func_c_waddr,
+    input  wire [NUM_C*`SMB_C_DATA_W-1:0] s_func_c_wmask,
+    input  wire [NUM_C*`SMB_C_DATA_W-1:0] s_func_c_wdata,
+    input  wire [              NUM_C-1:0] s_func_c_ren,
+    input  wire [NUM_C*`SMB_C_ADDR_W-1:0] s_func_c_raddr,
+    output wire [NUM_C*`SMB_C_DATA_W-1:0] s_func_c_rdata,
+    output wire [              NUM_C-1:0] m_mem_c_wen,
+    output wire [NUM_C*`SMB_C_ADDR_W-1:0] m_mem_c_waddr,
+    output wire [NUM_C*`SMB_C_DATA_W-1:0] m_mem_c_wmask,
+    output wire [NUM_C*`SMB_C_DATA_W-1:0] m_mem_c_wdata,
+    output wire [              NUM_C-1:0] m_mem_c_ren,
+    output wire [NUM_C*`SMB_C_ADDR_W-1:0] m_mem_c_raddr,
+    input  wire [NUM_C*`SMB_C_DATA_W-1:0] m_mem_c_rdata,
+
+    // ------------------------------------------------------------------------
+    // shape D, ROM
+    // ------------------------------------------------------------------------
+    input  wire [              NUM_D-1:0] s_func_d_ce,
+    input  wire [NUM_D*`SMB_D_ADDR_W-1:0] s_func_d_addr,
+    output wire [NUM_D*`SMB_D_DATA_W-1:0] s_func_d_rdata,
+    output wire [              NUM_D-1:0] m_mem_d_ce,
+    output wire [NUM_D*`SMB_D_ADDR_W-1:0] m_mem_d_addr,
+    input  wire [NUM_D*`SMB_D_DATA_W-1:0] m_mem_d_rdata
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam NI       = NUM_A + NUM_B + NUM_C + NUM_D;
+  localparam BASE_B   = NUM_A;
+  localparam BASE_C   = NUM_A + NUM_B;
+  localparam BASE_D   = NUM_A + NUM_B + NUM_C;
+  localparam NUM_CTRL = `SMB_NUM_CTRL;
+  localparam LFSR_W   = `SMB_LFSR_W;
+
+  localparam AW_A = `SMB_A_ADDR_W;
+  localparam AW_B = `SMB_B_ADDR_W;
+  localparam AW_C = `SMB_C_ADDR_W;
+  localparam AW_D = `SMB_D_ADDR_W;
+  localparam DW_A = `SMB_A_DATA_W;
+  localparam DW_B = `SMB_B_DATA_W;
+  localparam DW_C = `SMB_C_DATA_W;
+  localparam DW_D = `SMB_D_DATA_W;
+  localparam MW_A = `SMB_A_MACRO_W;
+  localparam MW_B = `SMB_B_MACRO_W;
+  localparam SR_A = `SMB_A_SPARE_ROWS;
+  localparam SR_B = `SMB_B_SPARE_ROWS;
+  localparam SC_A = `SMB_A_SPARE_IO;
+  localparam SC_B = `SMB_B_SPARE_IO;
+  localparam RB_A = `SMB_A_ROW_BITS;
+  localparam RB_B = `SMB_B_ROW_BITS;
+  localparam IW_A = `SMB_A_IO_IDX_W;
+  localparam IW_B = `SMB_B_IO_IDX_W;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  wire rst_n_sync;
+
+  smb_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_sync)
+  );
+
+  // Without the fuse controller the repair registers stay at zero, so ready
+  // follows the first cycle out of reset.
+  reg repair_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n_sync) begin
+      repair_ready_reg <= 1'b0;
+    end else begin
+      repair_ready_reg <= 1'b1;
+    end
+  end
+
+  assign repair_ready    = repair_ready_reg;
+  assign repair_error    = 1'b0;
+
+  // ==========================================================================
+  // Units not built in this release
+  // ==========================================================================
+  assign tdo             = 1'b0;
+  assign tdo_en          = 1'b0;
+  assign m_bitmap_tvalid = 1'b0;
+  assign m_bitmap_tdata  = {`SMB_BITMAP_W{1'b0}};
+  assign m_bitmap_tlast  = 1'b0;
+  assign m_fuse_addr     = 10'd0;
+  assign m_fuse_rd       = 1'b0;
+  assign m_fuse_prog     = 1'b0;
+  assign m_fuse_wdata    = 32'd0;
+
+  // ==========================================================================
+  // Command path
+  // ==========================================================================
+  wire                    apb_cmd_valid;
+  wire                    apb_cmd_ready;
+  wire                    apb_cmd_write;
+  wire [`SMB_PADDR_W-1:0] apb_cmd_addr;
+  wire [            31:0] apb_cmd_wdata;
+  wire [             3:0] apb_cmd_wstrb;
+  wire                    apb_cmd_rvalid;
+  wire [            31:0] apb_cmd_rdata;
+  wire                    apb_cmd_rerr;
+
+  wire                    csr_cmd_valid;
+  wire                    csr_cmd_ready;
+  wire                    csr_cmd_write;
+  wire [`SMB_PADDR_W-1:0] csr_cmd_addr;
+  wire [            31:0] csr_cmd_wdata;
+  wire [             3:0] csr_cmd_wstrb;
+  wire                    csr_cmd_rvalid;
+  wire [            31:0] csr_cmd_rdata;
+  wire                    csr_cmd_rerr;
+
+  smb_apb_slave u_apb_slave (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .s_apb_psel   (s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite (s_apb_pwrite),
+      .s_apb_paddr  (s_apb_paddr),
+      .s_apb_pwdata (s_apb_pwdata),
+      .s_apb_pstrb  (s_apb_pstrb),
+      .s_apb_pprot  (s_apb_pprot),
+      .s_apb_pready (s_apb_pready),
+      .s_apb_prdata (s_apb_prdata),
+      .s_apb_pslverr(s_apb_pslverr),
+      .m_cmd_valid  (apb_cmd_valid),
+      .m_cmd_ready  (apb_cmd_ready),
+      .m_cmd_write  (apb_cmd_write),
+      .m_cmd_addr   (apb_cmd_addr),
+      .m_cmd_wdata  (apb_cmd_wdata),
+      .m_cmd_wstrb  (apb_cmd_wstrb),
+      .m_cmd_rvalid (apb_cmd_rvalid),
+      .m_cmd_rdata  (apb_cmd_rdata),
+      .m_cmd_rerr   (apb_cmd_rerr)
+  );
+
+  // The TAP side stays idle until the TAP crossing is built
+  /* verilator lint_off PINCONNECTEMPTY */
+  smb_cmd_arbiter u_cmd_arbiter (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .s_apb_cmd_valid (apb_cmd_valid),
+      .s_apb_cmd_ready (apb_cmd_ready),
+      .s_apb_cmd_write (apb_cmd_write),
+      .s_apb_cmd_addr  (apb_cmd_addr),
+      .s_apb_cmd_wdata (apb_cmd_wdata),
+      .s_apb_cmd_wstrb (apb_cmd_wstrb),
+      .s_apb_cmd_rvalid(apb_cmd_rvalid),
+      .s_apb_cmd_rdata (apb_cmd_rdata),
+      .s_apb_cmd_rerr  (apb_cmd_rerr),
+      .s_tap_cmd_valid (1'b0),
+      .s_tap_cmd_ready (),
+      .s_tap_cmd_write (1'b0),
+      .s_tap_cmd_addr  ({`SMB_PADDR_W{1'b0}}),
+      .s_tap_cmd_wdata (32'd0),
+      .s_tap_cmd_wstrb (4'd0),
+      .s_tap_cmd_rvalid(),
+      .s_tap_cmd_rdata (),
+      .s_tap_cmd_rerr  (),
+      .m_cmd_valid     (csr_cmd_valid),
+      .m_cmd_ready     (csr_cmd_ready),
+      .m_cmd_write     (csr_cmd_write),
+      .m_cmd_addr      (csr_cmd_addr),
+      .m_cmd_wdata     (csr_cmd_wdata),
+      .m_cmd_wstrb     (csr_cmd_wstrb),
+      .m_cmd_rvalid    (csr_cmd_rvalid),
+      .m_cmd_rdata     (csr_cmd_rdata),
+      .m_cmd_rerr      (csr_cmd_rerr)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  wire [              `SMB_BUDGET_W-1:0] cfg_budget;
+  wire [            `SMB_NUM_GROUPS-1:0] cfg_group_enable;
+  wire [`SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl;
+  wire [`SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog;
+  wire [                         NI-1:0] cfg_inst_en;
+  wire [            NI*`SMB_GROUP_W-1:0] cfg_inst_group;
+  wire [           NI*`SMB_WEIGHT_W-1:0] cfg_inst_weight;
+  wire [                 NUM_CTRL*4-1:0] cfg_bg_count;
+  wire [                NUM_CTRL*32-1:0] cfg_bg_list;
+  wire [            NUM_CTRL*LFSR_W-1:0] cfg_lfsr_seed;
+  wire [         `SMB_NUM_SHAPES*12-1:0] cfg_topo;
+  wire [                   NUM_CTRL-1:0] cfg_sw_hold;
+
+  wire                                   cmd_invoke;
+  wire                                   cmd_abort;
+  wire [                   NUM_CTRL-1:0] cmd_release;
+
+  wire [                   NUM_CTRL-1:0] ucode_wr_en;
+  wire [             `SMB_UC_ADDR_W-1:0] ucode_wr_addr;
+  wire [                  `SMB_UC_W-1:0] ucode_wr_data;
+  wire [                   NUM_CTRL-1:0] ucode_rd_en;
+  wire [             `SMB_UC_ADDR_W-1:0] ucode_rd_addr;
+  wire [         NUM_CTRL*`SMB_UC_W-1:0] ucode_rd_data;
+
+  wire                                   run_busy;
+  wire                                   run_done;
+  wire                                   run_fail;
+  wire                                   run_aborted;
+  wire                                   run_error;
+  wire                                   invoke_pending;
+  wire                                   spare_fail_any;
+  wire [              `SMB_BUDGET_W-1:0] active_weight;
+  wire [            `SMB_NUM_GROUPS-1:0] group_done;
+  wire [            `SMB_NUM_GROUPS-1:0] group_fail;
+  wire [            `SMB_NUM_GROUPS-1:0] group_error;
+  wire [            `SMB_NUM_GROUPS-1:0] group_aborted;
+  wire [            `SMB_NUM_GROUPS-1:0] group_started;
+
+  wire [                   NUM_CTRL-1:0] ctrl_busy;
+  wire [                   NUM_CTRL-1:0] ctrl_done;
+  wire [                   NUM_CTRL-1:0] ctrl_paused;
+  wire [                NUM_CTRL*16-1:0] ctrl_status;
+
+  wire [                         NI-1:0] inst_fail;
+  wire [                         NI-1:0] inst_spare_fail;
+  wire [                         NI-1:0] inst_dyn_fail;
+
+  smb_csr #(
+      .NUM_A(NUM_A),
+      .NUM_B(NUM_B),
+      .NUM_C(NUM_C),
+      .NUM_D(NUM_D)
+  ) u_csr (
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .s_cmd_valid       (csr_cmd_valid),
+      .s_cmd_ready       (csr_cmd_ready),
+      .s_cmd_write       (csr_cmd_write),
+      .s_cmd_addr        (csr_cmd_addr),
+      .s_cmd_wdata       (csr_cmd_wdata),
+      .s_cmd_wstrb       (csr_cmd_wstrb),
+      .s_cmd_rvalid      (csr_cmd_rvalid),
+      .s_cmd_rdata       (csr_cmd_rdata),
+      .s_cmd_rerr        (csr_cmd_rerr),
+      .run_lock          (run_busy),
+      .cfg_budget        (cfg_budget),
+      .cfg_group_enable  (cfg_group_enable),
+      .cfg_group_ctrl    (cfg_group_ctrl),
+      .cfg_group_prog    (cfg_group_prog),
+      .cfg_inst_en       (cfg_inst_en),
+      .cfg_inst_group    (cfg_inst_group),
+      .cfg_inst_weight   (cfg_inst_weight),
+      .cfg_bg_count      (cfg_bg_count),
+      .cfg_bg_list       (cfg_bg_list),
+      .cfg_lfsr_seed     (cfg_lfsr_seed),
+      .cfg_topo          (cfg_topo),
+      .cfg_sw_hold       (cfg_sw_hold),
+      .cmd_invoke        (cmd_invoke),
+      .cmd_abort         (cmd_abort),
+      .cmd_release       (cmd_release),
+      .ucode_wr_en       (ucode_wr_en),
+      .ucode_wr_addr     (ucode_wr_addr),
+      .ucode_wr_data     (ucode_wr_data),
+      .ucode_rd_en       (ucode_rd_en),
+      .ucode_rd_addr     (ucode_rd_addr),
+      .ucode_rd_data     (ucode_rd_data),
+      .st_busy           (run_busy),
+      .st_done           (run_done),
+      .st_fail           (run_fail),
+      .st_aborted        (run_aborted),
+      .st_error          (run_error),
+      .st_invoke_pending (invoke_pending),
+      .st_repair_ready   (repair_ready_reg),
+      .st_repair_error   (1'b0),
+      .st_spare_fail     (spare_fail_any),
+      .st_paused         (ctrl_paused),
+      .st_ctrl_busy      (ctrl_busy),
+      .st_active_weight  (active_weight),
+      .st_group_done     (group_done),
+      .st_group_fail     (group_fail),
+      .st_group_error    (group_error),
+      .st_group_aborted  (group_aborted),
+      .st_group_started  (group_started),
+      .st_inst_fail      (inst_fail),
+      .st_inst_spare_fail(inst_spare_fail),
+      .st_ctrl_status    (ctrl_status)
+  );
+
+  // ==========================================================================
+  // Scheduler
+  // ==========================================================================
+  wire [                NUM_CTRL-1:0] ctl_start;
+  wire [   NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group;
+  wire [    NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog;
+  wire [NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en;
+  wire                                ctl_abort;
+  wire [                      NI-1:0] inst_test_sel;
+  wire [          NI*`SMB_CTRL_W-1:0] inst_ctrl_sel;
+  wire                                clear_fail;
+
+  smb_scheduler #(
+      .NUM_A(NUM_A),
+      .NUM_B(NUM_B),
+      .NUM_C(NUM_C),
+      .NUM_D(NUM_D)
+  ) u_scheduler (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .cfg_budget      (cfg_budget),
+      .cfg_group_enable(cfg_group_enable),
+      .cfg_group_ctrl  (cfg_group_ctrl),
+      .cfg_group_prog  (cfg_group_prog),
+      .cfg_inst_en     (cfg_inst_en),
+      .cfg_inst_group  (cfg_inst_group),
+      .cfg_inst_weight (cfg_inst_weight),
+      .cmd_invoke      (cmd_invoke),
+      .cmd_abort       (cmd_abort),
+      .repair_ready    (repair_ready_reg),
+      .inst_fail       (inst_fail),
+      .inst_spare_fail (inst_spare_fail),
+      .ctl_start       (ctl_start),
+      .ctl_group       (ctl_group),
+      .ctl_prog        (ctl_prog),
+      .ctl_lane_en     (ctl_lane_en),
+      .ctl_abort       (ctl_abort),
+      .ctl_busy        (ctrl_busy),
+      .ctl_done        (ctrl_done),
+      .inst_test_sel   (inst_test_sel),
+      .inst_ctrl_sel   (inst_ctrl_sel),
+      .clear_fail      (clear_fail),
+      .run_busy        (run_busy),
+      .run_done        (run_done),
+      .run_fail        (run_fail),
+      .run_aborted     (run_aborted),
+      .run_error       (run_error),
+      .invoke_pending  (invoke_pending),
+      .spare_fail_any  (spare_fail_any),
+      .active_weight   (active_weight),
+      .group_done      (group_done),
+      .group_fail      (group_fail),
+      .group_error     (group_error),
+      .group_aborted   (group_aborted),
+      .group_started   (group_started)
+  );
+
+  assign mbist_done     = run_done;
+  assign mbist_fail     = run_fail;
+  assign mbist_busy     = run_busy;
+  assign mbist_paused   = ctrl_paused;
+  assign mbist_dyn_fail = inst_dyn_fail;
+
+  // ==========================================================================
+  // Controllers
+  // ==========================================================================
+  // lane buses, controller c in slot c
+  wire [       NUM_CTRL-1:0] lane_a_valid;
+  wire [       NUM_CTRL-1:0] lane_a_we;
+  wire [       NUM_CTRL-1:0] lane_a_spare;
+  wire [  NUM_CTRL*AW_A-1:0] lane_a_addr;
+  wire [       NUM_CTRL-1:0] lane_a_lfsr_sel;
+  wire [       NUM_CTRL-1:0] lane_a_x_even;
+  wire [       NUM_CTRL-1:0] lane_a_x_odd;
+  wire [NUM_CTRL*LFSR_W-1:0] lane_a_lfsr;
+
+  wire [       NUM_CTRL-1:0] lane_b_valid;
+  wire [       NUM_CTRL-1:0] lane_b_we;
+  wire [       NUM_CTRL-1:0] lane_b_spare;
+  wire [  NUM_CTRL*AW_B-1:0] lane_b_addr;
+  wire [       NUM_CTRL-1:0] lane_b_lfsr_sel;
+  wire [       NUM_CTRL-1:0] lane_b_x_even;
+  wire [       NUM_CTRL-1:0] lane_b_x_odd;
+  wire [NUM_CTRL*LFSR_W-1:0] lane_b_lfsr;
+
+  wire [       NUM_CTRL-1:0] lane_c_valid;
+  wire [       NUM_CTRL-1:0] lane_c_we;
+  wire [       NUM_CTRL-1:0] lane_c_spare;
+  wire [  NUM_CTRL*AW_C-1:0] lane_c_addr;
+  wire [       NUM_CTRL-1:0] lane_c_lfsr_sel;
+  wire [       NUM_CTRL-1:0] lane_c_x_even;
+  wire [       NUM_CTRL-1:0] lane_c_x_odd;
+  wire [NUM_CTRL*LFSR_W-1:0] lane_c_lfsr;
+
+  wire [       NUM_CTRL-1:0] lane_d_valid;
+  wire [       NUM_CTRL-1:0] lane_d_we;
+  wire [  NUM_CTRL*AW_D-1:0] lane_d_addr;
+
+  // The ROM collar reads only valid, we and addr. The diagnostic log that
+  // takes the tags and frozen flags is not built in this release.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       NUM_CTRL-1:0] lane_d_spare;
+  wire [       NUM_CTRL-1:0] lane_d_lfsr_sel;
+  wire [       NUM_CTRL-1:0] lane_d_x_even;
+  wire [       NUM_CTRL-1:0] lane_d_x_odd;
+  wire [NUM_CTRL*LFSR_W-1:0] lane_d_lfsr;
+
+  wire [       NUM_CTRL-1:0] ctrl_frozen;
+
+  wire [       NUM_CTRL-1:0] tag_a_valid;
+  wire [       NUM_CTRL-1:0] tag_a_pass;
+  wire [     NUM_CTRL*3-1:0] tag_a_bg;
+  wire [     NUM_CTRL*6-1:0] tag_a_instr;
+  wire [     NUM_CTRL*3-1:0] tag_a_op;
+  wire [  NUM_CTRL*AW_A-1:0] tag_a_addr;
+  wire [       NUM_CTRL-1:0] tag_b_valid;
+  wire [       NUM_CTRL-1:0] tag_b_pass;
+  wire [     NUM_CTRL*3-1:0] tag_b_bg;
+  wire [     NUM_CTRL*6-1:0] tag_b_instr;
+  wire [     NUM_CTRL*3-1:0] tag_b_op;
+  wire [  NUM_CTRL*AW_B-1:0] tag_b_addr;
+  wire [       NUM_CTRL-1:0] tag_c_valid;
+  wire [       NUM_CTRL-1:0] tag_c_pass;
+  wire [     NUM_CTRL*3-1:0] tag_c_bg;
+  wire [     NUM_CTRL*6-1:0] tag_c_instr;
+  wire [     NUM_CTRL*3-1:0] tag_c_op;
+  wire [  NUM_CTRL*AW_C-1:0] tag_c_addr;
+  wire [       NUM_CTRL-1:0] tag_d_valid;
+  wire [       NUM_CTRL-1:0] tag_d_pass;
+  wire [     NUM_CTRL*3-1:0] tag_d_bg;
+  wire [     NUM_CTRL*6-1:0] tag_d_instr;
+  wire [     NUM_CTRL*3-1:0] tag_d_op;
+  wire [  NUM_CTRL*AW_D-1:0] tag_d_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CTRL; c = c + 1) begin : g_ctrl
+      smb_controller #(
+          .CTRL_ID(c)
+      ) u_controller (
+          .clk              (clk),
+          .rst_n            (rst_n_sync),
+          .start            (ctl_start[c]),
+          .start_group      (ctl_group[c*`SMB_GROUP_W+:`SMB_GROUP_W]),
+          .start_prog       (ctl_prog[c*`SMB_PROG_W+:`SMB_PROG_W]),
+          .start_lane_en    (ctl_lane_en[c*`SMB_NUM_SHAPES+:`SMB_NUM_SHAPES]),
+          .abort            (ctl_abort),
+          .hold_pin         (mbist_hold[c]),
+          .sw_hold          (cfg_sw_hold[c]),
+          .cmd_release      (cmd_release[c]),
+          .cfg_bg_count     (cfg_bg_count[c*4+:4]),
+          .cfg_bg_list      (cfg_bg_list[c*32+:32]),
+          .cfg_lfsr_seed    (cfg_lfsr_seed[c*LFSR_W+:LFSR_W]),
+          .cfg_topo         (cfg_topo),
+          .ucode_wr_en      (ucode_wr_en[c]),
+          .ucode_wr_addr    (ucode_wr_addr),
+          .ucode_wr_data    (ucode_wr_data),
+          .ucode_rd_en      (ucode_rd_en[c]),
+          .ucode_rd_addr    (ucode_rd_addr),
+          .ucode_rd_data    (ucode_rd_data[c*`SMB_UC_W+:`SMB_UC_W]),
+          .busy             (ctrl_busy[c]),
+          .done             (ctrl_done[c]),
+          .paused           (ctrl_paused[c]),
+          .frozen           (ctrl_frozen[c]),
+          .status           (ctrl_status[c*16+:16]),
+          .m_lane_a_valid   (lane_a_valid[c]),
+          .m_lane_a_we      (lane_a_we[c]),
+          .m_lane_a_spare   (lane_a_spare[c]),
+          .m_lane_a_addr    (lane_a_addr[c*AW_A+:AW_A]),
+          .m_lane_a_lfsr_sel(lane_a_lfsr_sel[c]),
+          .m_lane_a_x_even  (lane_a_x_even[c]),
+          .m_lane_a_x_odd   (lane_a_x_odd[c]),
+          .m_lane_a_lfsr    (lane_a_lfsr[c*LFSR_W+:LFSR_W]),
+          .m_lane_b_valid   (lane_b_valid[c]),
+          .m_lane_b_we      (lane_b_we[c]),
+          .m_lane_b_spare   (lane_b_spare[c]),
+          .m_lane_b_addr    (lane_b_addr[c*AW_B+:AW_B]),
+          .m_lane_b_lfsr_sel(lane_b_lfsr_sel[c]),
+          .m_lane_b_x_even  (lane_b_x_even[c]),
+          .m_lane_b_x_odd   (lane_b_x_odd[c]),
+          .m_lane_b_lfsr    (lane_b_lfsr[c*LFSR_W+:LFSR_W]),
+          .m_lane_c_valid   (lane_c_valid[c]),
+          .m_lane_c_we      (lane_c_we[c]),
+          .m_lane_c_spare   (lane_c_spare[c]),
+          .m_lane_c_addr    (lane_c_addr[c*AW_C+:AW_C]),
+          .m_lane_c_lfsr_sel(lane_c_lfsr_sel[c]),
+          .m_lane_c_x_even  (lane_c_x_even[c]),
+          .m_lane_c_x_odd   (lane_c_x_odd[c]),
+          .m_lane_c_lfsr    (lane_c_lfsr[c*LFSR_W+:LFSR_W]),
+          .m_lane_d_valid   (lane_d_valid[c]),
+          .m_lane_d_we      (lane_d_we[c]),
+          .m_lane_d_spare   (lane_d_spare[c]),
+          .m_lane_d_addr    (lane_d_addr[c*AW_D+:AW_D]),
+          .m_lane_d_lfsr_sel(lane_d_lfsr_sel[c]),
+          .m_lane_d_x_even  (lane_d_x_even[c]),
+          .m_lane_d_x_odd   (lane_d_x_odd[c]),
+          .m_lane_d_lfsr    (lane_d_lfsr[c*LFSR_W+:LFSR_W]),
+          .m_tag_a_valid    (tag_a_valid[c]),
+          .m_tag_a_pass     (tag_a_pass[c]),
+          .m_tag_a_bg       (tag_a_bg[c*3+:3]),
+          .m_tag_a_instr    (tag_a_instr[c*6+:6]),
+          .m_tag_a_op       (tag_a_op[c*3+:3]),
+          .m_tag_a_addr     (tag_a_addr[c*AW_A+:AW_A]),
+          .m_tag_b_valid    (tag_b_valid[c]),
+          .m_tag_b_pass     (tag_b_pass[c]),
+          .m_tag_b_bg       (tag_b_bg[c*3+:3]),
+          .m_tag_b_instr    (tag_b_instr[c*6+:6]),
+          .m_tag_b_op       (tag_b_op[c*3+:3]),
+          .m_tag_b_addr     (tag_b_addr[c*AW_B+:AW_B]),
+          .m_tag_c_valid    (tag_c_valid[c]),
+          .m_tag_c_pass     (tag_c_pass[c]),
+          .m_tag_c_bg       (tag_c_bg[c*3+:3]),
+          .m_tag_c_instr    (tag_c_instr[c*6+:6]),
+          .m_tag_c_op       (tag_c_op[c*3+:3]),
+          .m_tag_c_addr     (tag_c_addr[c*AW_C+:AW_C]),
+          .m_tag_d_valid    (tag_d_valid[c]),
+          .m_tag_d_pass     (tag_d_pass[c]),
+          .m_tag_d_bg       (tag_d_bg[c*3+:3]),
+          .m_tag_d_instr    (tag_d_instr[c*6+:6]),
+          .m_tag_d_op       (tag_d_op[c*3+:3]),
+          .m_tag_d_addr     (tag_d_addr[c*AW_D+:AW_D])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Collars
+  // ==========================================================================
+  genvar i;
+  generate
+    // shape A
+    for (i = 0; i < NUM_A; i = i + 1) begin : g_collar_a
+      /* verilator lint_off UNUSEDSIGNAL */
+      // fail capture outputs feed the log and redundancy analysis, not built
+      wire            fail_valid;
+      wire [MW_A-1:0] fail_vec;
+      wire            fail_pass;
+      wire [AW_A-1:0] fail_addr;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      smb_collar_sram #(
+          .DATA_W    (DW_A),
+          .SPARE_IO  (SC_A),
+          .SPARE_ROWS(SR_A),
+          .ADDR_W    (AW_A),
+          .ROW_BITS  (RB_A),
+          .COL_BITS  (`SMB_A_COL_BITS),
+          .IO_IDX_W  (IW_A),
+          .MACRO_W   (MW_A)
+      ) u_collar (
+          .clk              (clk),
+          .rst_n            (rst_n_sync),
+          .test_sel         (inst_test_sel[i]),
+          .ctrl_sel         (inst_ctrl_sel[i*`SMB_CTRL_W+:`SMB_CTRL_W]),
+          .repair_ready     (repair_ready_reg),
+          .clear_fail       (clear_fail),
+          .s_lane_valid     (lane_a_valid),
+          .s_lane_we        (lane_a_we),
+          .s_lane_spare     (lane_a_spare),
+          .s_lane_addr      (lane_a_addr),
+          .s_lane_lfsr_sel  (lane_a_lfsr_sel),
+          .s_lane_x_even    (lane_a_x_even),
+          .s_lane_x_odd     (lane_a_x_odd),
+          .s_lane_lfsr      (lane_a_lfsr),
+          .s_func_ce        (s_func_a_ce[i]),
+          .s_func_we        (s_func_a_we[i]),
+          .s_func_wmask     (s_func_a_wmask[i*DW_A+:DW_A]),
+          .s_func_addr      (s_func_a_addr[i*AW_A+:AW_A]),
+          .s_func_wdata     (s_func_a_wdata[i*DW_A+:DW_A]),
+          .s_func_rdata     (s_func_a_rdata[i*DW_A+:DW_A]),
+          .m_mem_ce         (m_mem_a_ce[i]),
+          .m_mem_we         (m_mem_a_we[i]),
+          .m_mem_wmask      (m_mem_a_wmask[i*MW_A+:MW_A]),
+          .m_mem_addr       (m_mem_a_addr[i*AW_A+:AW_A]),
+          .m_mem_wdata      (m_mem_a_wdata[i*MW_A+:MW_A]),
+          .m_mem_spare      (m_mem_a_spare[i]),
+          .m_mem_rdata      (m_mem_a_rdata[i*MW_A+:MW_A]),
+          .m_mem_rep_row_en (m_mem_a_rep_row_en[i*SR_A+:SR_A]),
+          .m_mem_rep_row    (m_mem_a_rep_row[i*SR_A*RB_A+:SR_A*RB_A]),
+          .m_mem_rep_col_en (m_mem_a_rep_col_en[i*SC_A+:SC_A]),
+          .m_mem_rep_col    (m_mem_a_rep_col[i*SC_A*IW_A+:SC_A*IW_A]),
+          .repair_load      (1'b0),
+          .repair_row_en_in ({SR_A{1'b0}}),
+          .repair_row_in    ({(SR_A * RB_A) {1'b0}}),
+          .repair_col_en_in ({SC_A{1'b0}}),
+          .repair_col_in    ({(SC_A * IW_A) {1'b0}}),
+          .fail_sticky      (inst_fail[i]),
+          .spare_fail_sticky(inst_spare_fail[i]),
+          .dyn_fail         (inst_dyn_fail[i]),
+          .fail_valid       (fail_valid),
+          .fail_vec         (fail_vec),
+          .fail_pass        (fail_pass),
+          .fail_addr        (fail_addr)
+      );
+    end
+
+    // shape B
+    for (i = 0; i < NUM_B; i = i + 1) begin : g_collar_b
+      /* verilator lint_off UNUSEDSIGNAL */
+      // fail capture outputs feed the log and redundancy analysis, not built
+      wire            fail_valid;
+      wire [MW_B-1:0] fail_vec;
+      wire            fail_pass;
+      wire [AW_B-1:0] fail_addr;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      smb_collar_sram #(
+          .DATA_W    (DW_B),
+          .SPARE_IO  (SC_B),
+          .SPARE_ROWS(SR_B),
+          .ADDR_W    (AW_B),
+          .ROW_BITS  (RB_B),
+          .COL_BITS  (`SMB_B_COL_BITS),
+          .IO_IDX_W  (IW_B),
+          .MACRO_W   (MW_B)
+      ) u_collar (
+          .clk              (clk),
+          .rst_n            (rst_n_sync),
+          .test_sel         (inst_test_sel[BASE_B+i]),
+          .ctrl_sel         (inst_ctrl_sel[(BASE_B+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
+          .repair_ready     (repair_ready_reg),
+          .clear_fail       (clear_fail),
+          .s_lane_valid     (lane_b_valid),
+          .s_lane_we        (lane_b_we),
+          .s_lane_spare     (lane_b_spare),
+          .s_lane_addr      (lane_b_addr),
+          .s_lane_lfsr_sel  (lane_b_lfsr_sel),
+          .s_lane_x_even    (lane_b_x_even),
+          .s_lane_x_odd     (lane_b_x_odd),
+          .s_lane_lfsr      (lane_b_lfsr),
+          .s_func_ce        (s_func_b_ce[i]),
+          .s_func_we        (s_func_b_we[i]),
+          .s_func_wmask     (s_func_b_wmask[i*DW_B+:DW_B]),
+          .s_func_addr      (s_func_b_addr[i*AW_B+:AW_B]),
+          .s_func_wdata     (s_func_b_wdata[i*DW_B+:DW_B]),
+          .s_func_rdata     (s_func_b_rdata[i*DW_B+:DW_B]),
+          .m_mem_ce         (m_mem_b_ce[i]),
+          .m_mem_we         (m_mem_b_we[i]),
+          .m_mem_wmask      (m_mem_b_wmask[i*MW_B+:MW_B]),
+          .m_mem_addr       (m_mem_b_addr[i*AW_B+:AW_B]),
+          .m_mem_wdata      (m_mem_b_wdata[i*MW_B+:MW_B]),
+          .m_mem_spare      (m_mem_b_spare[i]),
+          .m_mem_rdata      (m_mem_b_rdata[i*MW_B+:MW_B]),
+          .m_mem_rep_row_en (m_mem_b_rep_row_en[i*SR_B+:SR_B]),
+          .m_mem_rep_row    (m_mem_b_rep_row[i*SR_B*RB_B+:SR_B*RB_B]),
+          .m_mem_rep_col_en (m_mem_b_rep_col_en[i*SC_B+:SC_B]),
+          .m_mem_rep_col    (m_mem_b_rep_col[i*SC_B*IW_B+:SC_B*IW_B]),
+          .repair_load      (1'b0),
+          .repair_row_en_in ({SR_B{1'b0}}),
+          .repair_row_in    ({(SR_B * RB_B) {1'b0}}),
+          .repair_col_en_in ({SC_B{1'b0}}),
+          .repair_col_in    ({(SC_B * IW_B) {1'b0}}),
+          .fail_sticky      (inst_fail[BASE_B+i]),
+          .spare_fail_sticky(inst_spare_fail[BASE_B+i]),
+          .dyn_fail         (inst_dyn_fail[BASE_B+i]),
+          .fail_valid       (fail_valid),
+          .fail_vec         (fail_vec),
+          .fail_pass        (fail_pass),
+          .fail_addr        (fail_addr)
+      );
+    end
+
+    // shape C
+    for (i = 0; i < NUM_C; i = i + 1) begin : g_collar_c
+      /* verilator lint_off UNUSEDSIGNAL */
+      // fail capture outputs feed the log, not built
+      wire            fail_valid;
+      wire [DW_C-1:0] fail_vec;
+      wire [AW_C-1:0] fail_addr;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      smb_collar_rf #(
+          .DATA_W(DW_C),
+          .ADDR_W(AW_C)
+      ) u_collar (
+          .clk            (clk),
+          .rst_n          (rst_n_sync),
+          .test_sel       (inst_test_sel[BASE_C+i]),
+          .ctrl_sel       (inst_ctrl_sel[(BASE_C+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
+          .repair_ready   (repair_ready_reg),
+          .clear_fail     (clear_fail),
+          .s_lane_valid   (lane_c_valid),
+          .s_lane_we      (lane_c_we),
+          .s_lane_spare   (lane_c_spare),
+          .s_lane_addr    (lane_c_addr),
+          .s_lane_lfsr_sel(lane_c_lfsr_sel),
+          .s_lane_x_even  (lane_c_x_even),
+          .s_lane_x_odd   (lane_c_x_odd),
+          .s_lane_lfsr    (lane_c_lfsr),
+          .s_func_wen     (s_func_c_wen[i]),
+          .s_func_waddr   (s_func_c_waddr[i*AW_C+:AW_C]),
+          .s_func_wmask   (s_func_c_wmask[i*DW_C+:DW_C]),
+          .s_func_wdata   (s_func_c_wdata[i*DW_C+:DW_C]),
+          .s_func_ren     (s_func_c_ren[i]),
+          .s_func_raddr   (s_func_c_raddr[i*AW_C+:AW_C]),
+          .s_func_rdata   (s_func_c_rdata[i*DW_C+:DW_C]),
+          .m_mem_wen      (m_mem_c_wen[i]),
+          .m_mem_waddr    (m_mem_c_waddr[i*AW_C+:AW_C]),
+          .m_mem_wmask    (m_mem_c_wmask[i*DW_C+:DW_C]),
+          .m_mem_wdata    (m_mem_c_wdata[i*DW_C+:DW_C]),
+          .m_mem_ren      (m_mem_c_ren[i]),
+          .m_mem_raddr    (m_mem_c_raddr[i*AW_C+:AW_C]),
+          .m_mem_rdata    (m_mem_c_rdata[i*DW_C+:DW_C]),
+          .fail_sticky    (inst_fail[BASE_C+i]),
+          .dyn_fail       (inst_dyn_fail[BASE_C+i]),
+          .fail_valid     (fail_valid),
+          .fail_vec       (fail_vec),
+          .fail_addr      (fail_addr)
+      );
+
+      assign inst_spare_fail[BASE_C+i] = 1'b0;
+    end
+
+    // shape D, checked by the MISR of a later release
+    for (i = 0; i < NUM_D; i = i + 1) begin : g_collar_d
+      /* verilator lint_off UNUSEDSIGNAL */
+      // test read data feeds the ROM MISR, not built
+      wire            test_rd_valid;
+      wire [DW_D-1:0] test_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      smb_collar_rom #(
+          .DATA_W(DW_D),
+          .ADDR_W(AW_D)
+      ) u_collar (
+          .clk          (clk),
+          .rst_n        (rst_n_sync),
+          .test_sel     (inst_test_sel[BASE_D+i]),
+          .ctrl_sel     (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
+          .repair_ready (repair_ready_reg),
+          .s_lane_valid (lane_d_valid),
+          .s_lane_we    (lane_d_we),
+          .s_lane_addr  (lane_d_addr),
+          .s_func_ce    (s_func_d_ce[i]),
+          .s_func_addr  (s_func_d_addr[i*AW_D+:AW_D]),
+          .s_func_rdata (s_func_d_rdata[i*DW_D+:DW_D]),
+          .m_mem_ce     (m_mem_d_ce[i]),
+          .m_mem_addr   (m_mem_d_addr[i*AW_D+:AW_D]),
+          .m_mem_rdata  (m_mem_d_rdata[i*DW_D+:DW_D]),
+          .test_rd_valid(test_rd_valid),
+          .test_rdata   (test_rdata)
+      );
+
+      assign inst_fail[BASE_D+i]       = 1'b0;
+      assign inst_spare_fail[BASE_D+i] = 1'b0;
+      assign inst_dyn_fail[BASE_D+i]   = 1'b0;
+    end
+  endgenerate
+
+endmodule

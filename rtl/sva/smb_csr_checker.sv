@@ -1,0 +1,164 @@
+// ============================================================================
+// smb_csr_checker.sv : bound assertions for the register file
+// ============================================================================
+`include "smb_defs.vh"
+`include "smb_regs.vh"
+
+module smb_csr_checker #(
+    parameter CFG_W = 1
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         s_cmd_valid,
+    input wire                         s_cmd_ready,
+    input wire                         s_cmd_write,
+    input wire                         s_cmd_rvalid,
+    input wire [                 31:0] s_cmd_rdata,
+    input wire                         s_cmd_rerr,
+    input wire                         run_lock,
+    input wire                         cmd_invoke,
+    input wire                         cmd_abort,
+    input wire [    `SMB_NUM_CTRL-1:0] cmd_release,
+    input wire [    `SMB_NUM_CTRL-1:0] st_paused,
+    input wire [            CFG_W-1:0] locked_cfg,
+    input wire [`SMB_NUM_SHAPES*4-1:0] topo_col_bits,
+    input wire [  `SMB_NUM_CTRL*4-1:0] cfg_bg_count,
+    input wire [    `SMB_NUM_CTRL-1:0] ucode_rd_en,
+    input wire                         ucode_merge,
+    input wire                         ucode_write_accepted
+);
+
+  reg reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  wire accepted  = s_cmd_valid & s_cmd_ready;
+  wire write_acc = accepted & s_cmd_write;
+  wire lock_now  = run_lock | cmd_invoke;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || !reset_seen);
+
+  // ==========================================================================
+  // Lock
+  // ==========================================================================
+  a_locked_cfg_stable :
+  assert property (lock_now |=> $stable(locked_cfg));
+
+  a_no_ucode_read_locked :
+  assert property (lock_now |-> ucode_rd_en == '0);
+
+  a_no_ucode_merge_locked :
+  assert property (ucode_merge |-> !lock_now);
+
+  // ==========================================================================
+  // Command pulses
+  // ==========================================================================
+  a_invoke_one_cycle :
+  assert property (cmd_invoke |=> !cmd_invoke);
+
+  a_invoke_from_write :
+  assert property (cmd_invoke |-> $past(write_acc && !run_lock));
+
+  a_abort_from_write :
+  assert property (cmd_abort |-> $past(write_acc));
+
+  a_release_from_write :
+  assert property ((|cmd_release) |-> $past(write_acc));
+
+  a_release_when_paused :
+  assert property ((|cmd_release) |-> (cmd_release & ~$past(st_paused)) == '0);
+
+  a_invoke_abort_apart :
+  assert property (!(cmd_invoke && cmd_abort));
+
+  // ==========================================================================
+  // Response
+  // ==========================================================================
+  a_response_after_two :
+  assert property (accepted |-> ##2 s_cmd_rvalid);
+
+  a_response_has_request :
+  assert property (s_cmd_rvalid |-> $past(accepted, 2));
+
+  a_rerr_with_rvalid :
+  assert property (s_cmd_rerr |-> s_cmd_rvalid);
+
+  a_rdata_zero_on_error :
+  assert property (s_cmd_rerr |-> s_cmd_rdata == 32'd0);
+
+  a_rdata_zero_idle :
+  assert property (!s_cmd_rvalid |-> s_cmd_rdata == 32'd0);
+
+  a_stall_after_ucode_write :
+  assert property (ucode_write_accepted |=> !s_cmd_ready);
+
+  // ==========================================================================
+  // Field ranges
+  // ==========================================================================
+  genvar c;
+  generate
+    for (c = 0; c < `SMB_NUM_CTRL; c = c + 1) begin : g_bg_count
+      a_bg_count_range :
+      assert property (cfg_bg_count[c*4+:4] >= 4'd1 && cfg_bg_count[c*4+:4] <= 4'd8);
+    end
+  endgenerate
+
+  localparam [3:0] COL_A = `SMB_A_COL_BITS;
+  localparam [3:0] COL_B = `SMB_B_COL_BITS;
+  localparam [3:0] COL_C = `SMB_C_COL_BITS;
+  localparam [3:0] COL_D = `SMB_D_COL_BITS;
+
+  a_col_bits_fixed :
+  assert property (topo_col_bits == {COL_D, COL_C, COL_B, COL_A});
+
+endmodule
+
+// ============================================================================
+// Binding
+// ============================================================================
+bind smb_csr smb_csr_checker #(
+    .CFG_W (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (1 + `SMB_CTRL_W + `SMB_PROG_W) +
+            NI * (1 + `SMB_GROUP_W + `SMB_WEIGHT_W) + `SMB_NUM_CTRL * (4 + 32 + 32) +
+            `SMB_NUM_SHAPES * 12)
+) u_csr_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_cmd_valid(s_cmd_valid),
+    .s_cmd_ready(s_cmd_ready),
+    .s_cmd_write(s_cmd_write),
+    .s_cmd_rvalid(s_cmd_rvalid),
+    .s_cmd_rdata(s_cmd_rdata),
+    .s_cmd_rerr(s_cmd_rerr),
+    .run_lock(run_lock),
+    .cmd_invoke(cmd_invoke),
+    .cmd_abort(cmd_abort),
+    .cmd_release(cmd_release),
+    .st_paused(st_paused),
+    .locked_cfg({
+      cfg_budget,
+      cfg_group_enable,
+      cfg_group_ctrl,
+      cfg_group_prog,
+      cfg_inst_en,
+      cfg_inst_group,
+      cfg_inst_weight,
+      cfg_bg_count,
+      cfg_bg_list,
+      cfg_lfsr_seed,
+      cfg_topo
+    }),
+    .topo_col_bits({cfg_topo[43:40], cfg_topo[31:28], cfg_topo[19:16], cfg_topo[7:4]}),
+    .cfg_bg_count(cfg_bg_count),
+    .ucode_rd_en(ucode_rd_en),
+    .ucode_merge(u_ucode.pend_write_reg),
+    .ucode_write_accepted(s_cmd_valid & s_cmd_ready & s_cmd_write & (|ucode_rd_en))
+);

@@ -1,0 +1,5 @@
+rtl/sva/smb_apb_checker.sv
+rtl/sva/smb_collar_checker.sv
+rtl/sva/smb_controller_checker.sv
+rtl/sva/smb_csr_checker.sv
+rtl/sva/smb_scheduler_checker.sv
