@@ -1,0 +1,322 @@
+// ============================================================================
+// tb.h : cycle harness around the Verilated smb_top
+// ============================================================================
+#ifndef SMB_TB_H
+#define SMB_TB_H
+
+#include <cstdint>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "bits.h"
+#include "mem_model.h"
+
+// ----------------------------------------------------------------------------
+// Configuration
+// ----------------------------------------------------------------------------
+#if defined(SMB_CFG_FULL)
+constexpr int NUM_A = 24;
+constexpr int NUM_B = 16;
+constexpr int NUM_C = 6;
+constexpr int NUM_D = 2;
+#elif defined(SMB_CFG_REDUCED)
+constexpr int NUM_A = 4;
+constexpr int NUM_B = 2;
+constexpr int NUM_C = 2;
+constexpr int NUM_D = 2;
+#else
+#error "define SMB_CFG_REDUCED or SMB_CFG_FULL"
+#endif
+constexpr int NUM_INST = NUM_A + NUM_B + NUM_C + NUM_D;
+constexpr int NUM_CTRL = 4;
+
+// ----------------------------------------------------------------------------
+// Register map
+// ----------------------------------------------------------------------------
+namespace reg {
+constexpr uint16_t ID            = 0x000;
+constexpr uint16_t CMD           = 0x004;
+constexpr uint16_t HOLD          = 0x008;
+constexpr uint16_t STATUS        = 0x00C;
+constexpr uint16_t BUDGET        = 0x010;
+constexpr uint16_t ACTIVE_WEIGHT = 0x014;
+constexpr uint16_t GROUP_ENABLE  = 0x018;
+constexpr uint16_t GROUP_DONE    = 0x01C;
+constexpr uint16_t GROUP_FAIL    = 0x020;
+constexpr uint16_t GROUP_ERROR   = 0x024;
+constexpr uint16_t GROUP_ABORTED = 0x028;
+constexpr uint16_t GROUP_STARTED = 0x02C;
+constexpr uint16_t INST_FAIL_LO  = 0x030;
+constexpr uint16_t INST_FAIL_HI  = 0x034;
+constexpr uint16_t SPARE_FAIL_LO = 0x038;
+constexpr uint16_t SPARE_FAIL_HI = 0x03C;
+constexpr uint16_t LOG_BASE      = 0x800;
+constexpr uint16_t REPAIR_BASE   = 0xA00;
+constexpr uint16_t ROM_BASE      = 0xC00;
+
+constexpr uint16_t group_cfg(int g) { return uint16_t(0x040 + 4 * g); }
+constexpr uint16_t inst_cfg(int i) { return uint16_t(0x080 + 4 * i); }
+constexpr uint16_t ctrl_base(int c) { return uint16_t(0x200 + 0x40 * c); }
+constexpr uint16_t bg_count(int c) { return uint16_t(ctrl_base(c) + 0x0); }
+constexpr uint16_t lfsr_seed(int c) { return uint16_t(ctrl_base(c) + 0x4); }
+constexpr uint16_t bg_list(int c) { return uint16_t(ctrl_base(c) + 0x8); }
+constexpr uint16_t ctrl_status(int c) { return uint16_t(ctrl_base(c) + 0xC); }
+constexpr uint16_t topo(int s) { return uint16_t(0x400 + 4 * s); }
+constexpr uint16_t ucode(int c, int k) { return uint16_t(0x1000 + 0x100 * c + 4 * k); }
+
+constexpr uint32_t ID_VALUE = 0x534D4201u;
+
+// CMD
+constexpr uint32_t CMD_INVOKE = 1u << 0;
+constexpr uint32_t CMD_ABORT  = 1u << 1;
+constexpr uint32_t cmd_release(int c) { return 1u << (8 + c); }
+constexpr uint32_t cmd_resume(int c) { return 1u << (12 + c); }
+
+// STATUS
+constexpr uint32_t ST_BUSY           = 1u << 0;
+constexpr uint32_t ST_DONE           = 1u << 1;
+constexpr uint32_t ST_FAIL           = 1u << 2;
+constexpr uint32_t ST_ABORTED        = 1u << 3;
+constexpr uint32_t ST_ERROR          = 1u << 4;
+constexpr uint32_t ST_INVOKE_PENDING = 1u << 5;
+constexpr uint32_t ST_REPAIR_READY   = 1u << 6;
+constexpr uint32_t ST_REPAIR_ERROR   = 1u << 7;
+constexpr uint32_t ST_SPARE_FAIL     = 1u << 8;
+
+// field builders
+constexpr uint32_t group_cfg_value(int ctrl, int prog) { return uint32_t(ctrl & 3) | (uint32_t(prog & 3) << 4); }
+constexpr uint32_t inst_cfg_value(bool en, int group, int weight) {
+    return uint32_t(en) | (uint32_t(group & 15) << 4) | (uint32_t(weight & 255) << 8);
+}
+constexpr uint32_t topo_value(const Topo& t) {
+    return uint32_t(t.row_bits & 15) | (uint32_t(t.col_bits & 15) << 4) | (uint32_t(t.twist) << 8) |
+           (uint32_t(t.mirror) << 9) | (uint32_t(t.scr_row) << 10) | (uint32_t(t.scr_col) << 11);
+}
+
+constexpr int PROG_MARCH_CP = 0;
+constexpr int PROG_ROM_READ = 1;
+constexpr int PROG_USER     = 2;
+}  // namespace reg
+
+// ----------------------------------------------------------------------------
+// Harness types
+// ----------------------------------------------------------------------------
+struct TbOptions {
+    uint64_t seed = 1;
+    bool trace = false;
+    std::string trace_file;
+    int apb_idle_max = 2;                     // random idle cycles before a blocking access
+    bool initial_reset = true;                // construction ends with reset()
+    uint64_t watchdog_cycles = 50000000;      // total cycles before the harness gives up
+};
+
+// One operation at the macro pins. For the register file, a read (we = 0) is
+// on the read port and a write (we = 1) on the write port, and a cycle with
+// both holds the read first. For a read of shapes A and B, wdata is the word
+// the collar drives on wdata (the expected word).
+//
+// func is set when the operation equals the functional request of the
+// previous cycle: same port and address, spare low, and for a write the same
+// data bits of wmask and wdata. A test read that meets a functional read of
+// the same word in the previous cycle is marked functional as well, so tests
+// that count test operations keep functional traffic off those instances.
+struct PinOp {
+    uint64_t cycle;
+    bool we;
+    bool spare;
+    uint32_t addr;
+    bool func;
+    Bits wdata;
+    Bits wmask;
+};
+
+class Vsmb_top;
+class VerilatedContext;
+class VerilatedFstC;
+
+class Tb {
+ public:
+    explicit Tb(const TbOptions& options);
+    ~Tb();
+    Tb(const Tb&) = delete;
+    Tb& operator=(const Tb&) = delete;
+
+    // configuration
+    int num_inst() const { return NUM_INST; }
+    int num_of(Shape s) const;
+    int first_of(Shape s) const;
+    Shape shape_of(int inst) const;
+    uint64_t seed() const { return options_.seed; }
+
+    // time
+    uint64_t cycle() const { return cycle_; }
+    void tick(int n = 1);
+    void reset(int cycles = 4);
+    void set_rst_n(bool v);
+    bool rst_n() const { return rst_n_pin_; }
+    // clk domain reset as the specification defines it, from the rst_n history
+    bool in_reset(uint64_t cyc) const;          // a reset edge ends cycle cyc
+    uint64_t reset_exit_cycle() const { return reset_exit_; }  // first cycle after the last reset
+
+    // APB. A blocking access with err == nullptr must not be refused: a
+    // PSLVERR is then recorded as a harness error.
+    uint32_t apb_read(uint16_t addr, bool* err = nullptr);
+    void apb_write(uint16_t addr, uint32_t data, bool* err = nullptr, uint8_t strb = 0xF);
+    void apb_start(bool write, uint16_t addr, uint32_t data, uint8_t strb = 0xF);
+    bool apb_busy() const { return apb_.phase != ApbPhase::Idle; }
+    uint32_t apb_last_rdata() const { return apb_.last_rdata; }
+    bool apb_last_err() const { return apb_.last_err; }
+    int apb_last_waits() const { return apb_.last_waits; }
+    uint64_t apb_last_ready_cycle() const { return apb_.last_ready_cycle; }
+    // 0: PREADY must come with 2 or 3 wait states; -1: wait count not checked
+    void set_apb_expect_waits(int waits) { apb_.expect_waits = waits; }
+
+    // pins
+    // Setters act from the current cycle, cycle(). Getters return the output
+    // as sampled in the last completed cycle, cycle() - 1.
+    void set_hold(int ctrl, bool v);
+    void set_scan(bool mode, int iso_mode);
+    void set_jtag(bool tck, bool tms, bool tdi, bool trst_n);
+    bool tdo() const;
+    bool done() const { return out_.done; }
+    bool fail() const { return out_.fail; }
+    bool busy() const { return out_.busy; }
+    unsigned paused() const { return out_.paused; }
+    bool repair_ready() const { return out_.repair_ready; }
+    bool dyn_fail(int inst) const { return out_.dyn_fail[inst]; }
+    Vsmb_top& dut() { return *top_; }
+
+    // macro models. Their repair inputs follow the m_mem_*_rep_* pins every
+    // cycle, so a repair set directly on a model is overwritten.
+    MacroModel& mem(int inst) { return *inst_[inst].model; }
+
+    // monitors
+    const std::vector<PinOp>& pin_ops(int inst) const { return inst_[inst].ops; }
+    const std::vector<uint64_t>& dyn_fail_cycles(int inst) const { return inst_[inst].dyn_fail_cycles; }
+    uint64_t done_rise_cycle() const { return done_rise_; }
+    void clear_monitors();
+
+    // functional traffic and the functional path check
+    void func_traffic(uint64_t inst_mask, double p);
+    uint64_t func_mismatches() const { return func_mismatches_; }
+    // one functional request in the current cycle, in place of the traffic
+    struct FuncReq {
+        bool wr = false, rd = false;
+        uint32_t waddr = 0, raddr = 0;
+        Bits wmask, wdata;
+    };
+    void func_request(int inst, const FuncReq& req);
+    // instances that the configuration puts in an enabled group, as written over APB
+    uint64_t test_candidates() const;
+    bool in_test_window(int inst) const;
+
+    // helpers
+    bool run_until_done(uint64_t max_cycles);
+
+    // failures found by the harness itself (protocol, functional path, watchdog)
+    const std::vector<std::string>& errors() const { return errors_; }
+    void error(const std::string& message);
+
+ private:
+    enum class ApbPhase { Idle, Setup, Access };
+
+    struct Apb {
+        ApbPhase phase = ApbPhase::Idle;
+        bool write = false;
+        uint16_t addr = 0;
+        uint32_t wdata = 0;
+        uint8_t strb = 0xF;
+        int waits = 0;
+        bool saw_reset = false;
+        bool expect_error_free = false;
+        int expect_waits = 0;
+        uint32_t last_rdata = 0;
+        bool last_err = false;
+        int last_waits = 0;
+        uint64_t last_ready_cycle = 0;
+    };
+
+    struct Outputs {
+        bool done = false, fail = false, busy = false, repair_ready = false;
+        unsigned paused = 0;
+        bool pready = false, pslverr = false;
+        uint32_t prdata = 0;
+        std::vector<bool> dyn_fail;
+    };
+
+    struct PinSample {
+        bool wr = false, rd = false, spare = false;
+        uint32_t waddr = 0, raddr = 0;
+        Bits wmask, wdata;
+    };
+
+    struct Inst {
+        Shape shape;
+        int local;
+        std::unique_ptr<MacroModel> model;
+        std::vector<PinOp> ops;
+        std::vector<uint64_t> dyn_fail_cycles;
+        FuncReq req, prev_req;
+        bool traffic = false;
+        bool prev_checked = false;
+        bool prev_repair_ready = false;
+        Bits rdata;
+        PinSample pins;
+    };
+
+    void drive_inputs();
+    void drive_func(Inst& inst, int index);
+    void sample_outputs();
+    void sample_pins(Inst& inst, int index);
+    void check_func_path(Inst& inst, int index);
+    void apply_macro_ops();
+    void apb_drive();
+    void apb_sample();
+    void snoop_write(uint16_t addr, uint32_t data, uint8_t strb);
+    FuncReq random_request(const Inst& inst);
+    bool internal_reset_low(uint64_t cyc) const;
+    void dump(uint64_t time);
+
+    TbOptions options_;
+    std::unique_ptr<VerilatedContext> context_;
+    std::unique_ptr<Vsmb_top> top_;
+#if VM_TRACE
+    std::unique_ptr<VerilatedFstC> trace_;
+#endif
+    std::mt19937_64 rng_;
+
+    uint64_t cycle_ = 0;
+    bool rst_n_pin_ = false;
+    std::vector<bool> rst_history_;        // rst_n pin per cycle
+    uint64_t reset_exit_ = 0;
+    bool checks_armed_ = false;
+    unsigned hold_ = 0;
+    bool scan_mode_ = false;
+    int scan_iso_ = 0;
+    bool tck_ = false, tms_ = true, tdi_ = false, trst_n_ = false;
+
+    Apb apb_;
+    Outputs out_;
+    bool prev_done_ = false;
+    uint64_t done_rise_ = 0;
+
+    std::vector<Inst> inst_;
+    double traffic_p_ = 0.0;
+    uint64_t func_mismatches_ = 0;
+
+    // configuration shadow from completed APB writes
+    uint32_t shadow_group_enable_ = 0;
+    std::vector<uint32_t> shadow_inst_cfg_;
+    uint64_t invoke_start_cycle_ = 0;
+    bool invoke_seen_ = false;
+    int invoke_guard_ = 0;
+    bool busy_window_ = false;
+    uint64_t window_mask_ = 0;
+    uint64_t pending_request_mask_ = 0;
+
+    std::vector<std::string> errors_;
+};
+
+#endif

@@ -1,0 +1,290 @@
+// ============================================================================
+// tests_v1_memmodel.cpp : macro model placement, repair and faults
+// ============================================================================
+#include "mem_model.h"
+#include "runner.h"
+#include "tb.h"
+
+namespace {
+
+Bits word_with(std::initializer_list<int> bits) {
+    Bits b;
+    for (int bit : bits) b.set(bit, true);
+    return b;
+}
+
+// ============================================================================
+// Placement
+// ============================================================================
+SMB_TEST(memmodel_placement_shape_a, CFG_BOTH) {
+    MacroModel m(Shape::A, default_topo(Shape::A), 7);
+    ctx.check(m.rows() == 1024 && m.mux() == 8 && m.macro_w() == 74 && m.phys_rows() == 1026,
+              "shape A geometry");
+
+    // address 9: row 1, column 1
+    ctx.check(m.prow_of(9, false) == 1, "prow of 9 is %d", m.prow_of(9, false));
+    ctx.check(m.pcol_of(9, 0) == 1, "pcol of bit 0 is %d", m.pcol_of(9, 0));
+    ctx.check(m.pcol_of(9, 1) == 14, "pcol of bit 1 (mirrored) is %d", m.pcol_of(9, 1));
+    ctx.check(m.pcol_of(9, 72) == 577, "pcol of spare I/O 0 is %d", m.pcol_of(9, 72));
+    ctx.check(m.pcol_of(9, 73) == 590, "pcol of spare I/O 1 is %d", m.pcol_of(9, 73));
+    ctx.check(m.inverted(1, 1) && m.inverted(1, 14) && !m.inverted(0, 1) && !m.inverted(2, 14),
+              "SCR_ROW inverts odd physical rows only");
+
+    // physical values of a write of all ones to an odd row
+    m.write(1, 9, false, Bits::ones(74), m.full_mask());
+    ctx.check(!m.cell(1, 1) && !m.cell(1, 14) && !m.cell(1, 590), "odd row stores inverted data");
+    ctx.check(m.read(2, 9, false) == Bits::ones(74), "read of 9 returns the pin value");
+
+    // even row stores true data
+    m.write(3, 0x10, false, word_with({0}), m.full_mask());
+    ctx.check(m.cell(2, 0) && !m.cell(2, 15), "row 2: cell(2,0)=1 cell(2,15)=0");
+}
+
+SMB_TEST(memmodel_placement_shape_b, CFG_BOTH) {
+    MacroModel m(Shape::B, default_topo(Shape::B), 7);
+    ctx.check(m.rows() == 512 && m.mux() == 4 && m.macro_w() == 146, "shape B geometry");
+
+    // TWIST swaps rows 2 and 3 of every group of four
+    ctx.check(m.prow_of(2 << 2, false) == 3, "row 2 -> prow %d", m.prow_of(2 << 2, false));
+    ctx.check(m.prow_of(3 << 2, false) == 2, "row 3 -> prow %d", m.prow_of(3 << 2, false));
+    ctx.check(m.prow_of(1 << 2, false) == 1, "row 1 -> prow %d", m.prow_of(1 << 2, false));
+    ctx.check(m.prow_of(6 << 2, false) == 7, "row 6 -> prow %d", m.prow_of(6 << 2, false));
+
+    // address 9: row 2, column 1; bit 0 at pcol 1 (odd), bit 1 mirrored to pcol 6
+    ctx.check(m.pcol_of(9, 0) == 1 && m.pcol_of(9, 1) == 6, "B columns %d %d", m.pcol_of(9, 0),
+              m.pcol_of(9, 1));
+    ctx.check(m.inverted(3, 1) && !m.inverted(3, 6), "SCR_COL follows pcol[0]");
+    m.write(1, 9, false, word_with({0, 1}), m.full_mask());
+    ctx.check(!m.cell(3, 1) && m.cell(3, 6), "B physical values after the write");
+
+    // the single spare row is never twisted
+    ctx.check(m.prow_of(0x7FF, true) == 512, "B spare row is prow %d", m.prow_of(0x7FF, true));
+}
+
+SMB_TEST(memmodel_spare_rows, CFG_BOTH) {
+    MacroModel m(Shape::A, default_topo(Shape::A), 9);
+    Bits before = m.peek(0x0A, false);
+
+    // spare row is addr[COL_BITS], higher row bits are ignored
+    ctx.check(m.prow_of(0x0A, true) == 1025, "spare row 1 at prow 1025");
+    ctx.check(m.prow_of(0x02, true) == 1024, "spare row 0 at prow 1024");
+    ctx.check(m.prow_of(0x1F2, true) == 1024, "row field bits above bit 0 ignored");
+
+    m.write(1, 0x0A, true, Bits::ones(74), m.full_mask());
+    ctx.check(!m.cell(1025, 2), "odd spare row stores inverted data");
+    ctx.check(m.read(2, 0x0A, true) == Bits::ones(74), "spare word reads back");
+    ctx.check(m.read(3, 0x1FA, true) == Bits::ones(74), "spare word aliased through ignored row bits");
+    ctx.check(m.peek(0x0A, false) == before, "main word 0x0A untouched by the spare write");
+}
+
+// ============================================================================
+// Repair
+// ============================================================================
+SMB_TEST(memmodel_row_repair, CFG_BOTH) {
+    MacroModel m(Shape::A, default_topo(Shape::A), 11);
+    bool main_cell = m.cell(5, 2);
+
+    m.set_repair(0, true, 5);
+    m.write(1, (5 << 3) | 2, false, word_with({0}), m.full_mask());
+    ctx.check(m.cell(1024, 2), "repaired write lands in spare row 0");
+    ctx.check(m.cell(5, 2) == main_cell, "main row 5 untouched");
+    ctx.check(m.read(2, (5 << 3) | 2, false) == word_with({0}), "repaired read");
+    ctx.check(m.read(3, 2, true) == word_with({0}), "spare access sees the repaired word");
+
+    // two entries on one row: the lower one wins
+    m.set_repair(1, true, 5);
+    m.write(4, (5 << 3) | 3, false, word_with({2}), m.full_mask());
+    ctx.check(m.read(5, 3, true) == word_with({2}), "lower entry wins");
+    m.set_repair(0, false, 5);
+    ctx.check(m.prow_of((5 << 3) | 3, false) == 1025, "entry 1 alone maps to spare row 1");
+}
+
+SMB_TEST(memmodel_column_repair, CFG_BOTH) {
+    MacroModel m(Shape::A, default_topo(Shape::A), 13);
+    bool own_cell = m.cell(0, 63);
+
+    m.set_repair_col(1, true, 7);
+    m.write(1, 0, false, word_with({7}), Bits::ones(72));
+    ctx.check(m.cell(0, 591), "bit 7 stored in spare column 1 at pcol 591");
+    ctx.check(m.cell(0, 63) == own_cell, "own column of bit 7 untouched");
+    Bits r = m.read(2, 0, false);
+    ctx.check(r.get(7) && r.get(73), "bit 7 and spare pin 73 both read the spare column");
+
+    m.set_repair_col(1, false, 7);
+    ctx.check(m.read(3, 0, false).get(7) == own_cell, "without repair bit 7 reads its own column");
+}
+
+// ============================================================================
+// Faults
+// ============================================================================
+SMB_TEST(memmodel_stuck_at, CFG_BOTH) {
+    MacroModel m(Shape::A, default_topo(Shape::A), 15);
+    Fault f;
+    f.kind = Fault::StuckAt;
+    f.prow = 1;
+    f.pcol = 1;
+    f.value = 0;
+    m.add_fault(f);
+    m.write(1, 9, false, Bits(), m.full_mask());
+    ctx.check(m.read(2, 9, false).get(0), "physical 0 on an odd row reads as pin 1");
+    ctx.check(!m.read(2, 9, false).get(2), "neighbour bit follows the write");
+}
+
+SMB_TEST(memmodel_stuck_word, CFG_BOTH) {
+    MacroModel m(Shape::A, default_topo(Shape::A), 17);
+    Fault f;
+    f.kind = Fault::StuckWord;
+    f.addr = 100;
+    f.word = word_with({1, 5, 73});
+    m.add_fault(f);
+    m.write(1, 100, false, Bits::ones(74), m.full_mask());
+    ctx.check(m.read(2, 100, false) == f.word, "stuck word reads its value");
+
+    // repairing the row hides the fault
+    m.set_repair(0, true, 100 >> 3);
+    m.write(3, 100, false, Bits::ones(74), m.full_mask());
+    ctx.check(m.read(4, 100, false) == Bits::ones(74), "row repair bypasses the stuck word");
+}
+
+SMB_TEST(memmodel_bridge, CFG_BOTH) {
+    for (int kind = 0; kind < 2; ++kind) {
+        MacroModel m(Shape::A, default_topo(Shape::A), 19);
+        Fault f;
+        f.kind = kind == 0 ? Fault::BridgeAnd : Fault::BridgeOr;
+        f.prow = 2;
+        f.pcol = 0;   // address 0x10 bit 0
+        f.prow2 = 2;
+        f.pcol2 = 1;  // address 0x11 bit 0
+        m.add_fault(f);
+        m.write(1, 0x10, false, word_with({0}), m.full_mask());
+        m.write(2, 0x11, false, Bits(), m.full_mask());
+        bool expect = kind == 1;
+        ctx.check(m.read(3, 0x10, false).get(0) == expect, "bridge kind %d on the written-1 cell", kind);
+        ctx.check(m.read(4, 0x11, false).get(0) == expect, "bridge kind %d on the written-0 cell", kind);
+        m.write(5, 0x11, false, word_with({0}), m.full_mask());
+        ctx.check(m.read(6, 0x10, false).get(0) && m.read(7, 0x11, false).get(0), "both ones read one");
+    }
+}
+
+SMB_TEST(memmodel_coupling, CFG_BOTH) {
+    // inversion coupling on a rising aggressor, victim on an odd (inverted) row
+    MacroModel m(Shape::A, default_topo(Shape::A), 21);
+    Fault f;
+    f.kind = Fault::CouplingIn;
+    f.prow = 3;
+    f.pcol = 1;   // address 0x19 bit 0
+    f.prow2 = 2;
+    f.pcol2 = 0;  // address 0x10 bit 0
+    f.value = 1;
+    m.add_fault(f);
+    m.write(1, 0x10, false, Bits(), m.full_mask());
+    m.write(2, 0x19, false, Bits(), m.full_mask());
+    m.write(3, 0x10, false, word_with({0}), m.full_mask());
+    ctx.check(m.read(4, 0x19, false).get(0), "rising aggressor inverts the victim");
+    m.write(5, 0x10, false, Bits(), m.full_mask());
+    ctx.check(m.read(6, 0x19, false).get(0), "falling aggressor leaves the victim");
+    m.write(7, 0x10, false, word_with({0}), m.full_mask());
+    ctx.check(!m.read(8, 0x19, false).get(0), "second rise inverts again");
+    m.write(9, 0x10, false, word_with({0}), m.full_mask());
+    ctx.check(!m.read(10, 0x19, false).get(0), "a write without transition does nothing");
+
+    // idempotent coupling on a falling aggressor forcing physical 1
+    MacroModel n(Shape::A, default_topo(Shape::A), 21);
+    Fault g = f;
+    g.kind = Fault::CouplingId;
+    g.value = 1;
+    g.transition = 0;
+    n.add_fault(g);
+    n.write(1, 0x10, false, word_with({0}), n.full_mask());
+    n.write(2, 0x19, false, word_with({0}), n.full_mask());  // physical 0 on the odd row
+    n.write(3, 0x10, false, Bits(), n.full_mask());
+    ctx.check(!n.read(4, 0x19, false).get(0), "forced physical 1 reads as pin 0");
+    n.write(5, 0x19, false, word_with({0}), n.full_mask());
+    n.write(6, 0x10, false, word_with({0}), n.full_mask());
+    ctx.check(n.read(7, 0x19, false).get(0), "rising aggressor does not trigger a falling fault");
+}
+
+SMB_TEST(memmodel_decoder_faults, CFG_BOTH) {
+    MacroModel m(Shape::A, default_topo(Shape::A), 23);
+    Bits before = m.peek(24, false);
+    Fault r;
+    r.kind = Fault::RowDecode;
+    r.row = 3;
+    r.row2 = 6;
+    m.add_fault(r);
+    Bits data = word_with({4, 40, 71});
+    m.write(1, 24, false, data, m.full_mask());
+    ctx.check(m.read(2, 48, false) == data, "row 3 write lands in row 6");
+    ctx.check(m.read(3, 24, false) == data, "row 3 read comes from row 6");
+    ctx.check(m.peek(24, false) == before, "row 3 cells untouched");
+
+    MacroModel c(Shape::A, default_topo(Shape::A), 23);
+    Fault k;
+    k.kind = Fault::ColDecode;
+    k.col = 1;
+    k.col2 = 5;
+    c.add_fault(k);
+    c.write(1, 1, false, data, c.full_mask());
+    ctx.check(c.peek(5, false) == data, "column 1 write lands in column 5");
+    c.write(2, 0x09, true, data, c.full_mask());
+    ctx.check(c.peek(0x0D, true) == data, "column decode also acts in the spare rows");
+}
+
+SMB_TEST(memmodel_retention, CFG_BOTH) {
+    MacroModel m(Shape::A, default_topo(Shape::A), 25);
+    Fault f;
+    f.kind = Fault::Retention;
+    f.prow = 2;
+    f.pcol = 0;
+    f.value = 0;
+    f.hold_cycles = 100;
+    m.add_fault(f);
+    m.write(10, 0x10, false, word_with({0}), m.full_mask());
+    ctx.check(m.read(109, 0x10, false).get(0), "holds for 99 cycles");
+    ctx.check(!m.read(110, 0x10, false).get(0), "decayed after 100 cycles");
+    m.write(200, 0x10, false, word_with({0}), m.full_mask());
+    ctx.check(m.read(201, 0x10, false).get(0), "a write restores the cell");
+}
+
+// ============================================================================
+// Pin behaviour
+// ============================================================================
+SMB_TEST(memmodel_write_mask_and_rf, CFG_BOTH) {
+    MacroModel m(Shape::B, default_topo(Shape::B), 27);
+    Bits a = Bits::ones(146), b = word_with({3, 100}), mask = word_with({0, 3, 7, 145});
+    m.write(1, 77, false, a, m.full_mask());
+    m.write(2, 77, false, b, mask);
+    ctx.check(m.read(3, 77, false) == ((a & ~mask) | (b & mask)).masked(146), "masked write merges");
+
+    // register file: read before write in one cycle returns the old word
+    MacroModel rf(Shape::C, default_topo(Shape::C), 29);
+    Bits old = rf.peek(300, false);
+    Bits fresh = word_with({0, 64, 127});
+    Bits first = rf.read(5, 300, false);
+    rf.write(5, 300, false, fresh, rf.full_mask());
+    ctx.check(first == old, "same-cycle read returns the old word");
+    ctx.check(rf.read(6, 300, false) == fresh, "next read returns the new word");
+}
+
+SMB_TEST(memmodel_rom_and_seeds, CFG_BOTH) {
+    MacroModel rom(Shape::D, default_topo(Shape::D), 31);
+    bool match = true;
+    for (uint32_t a : {0u, 1u, 7u, 8u, 1234u, 4095u})
+        match &= rom.read(1, a, false) == Bits(MacroModel::rom_word(31, a));
+    ctx.check(match, "ROM reads rom_word(seed, addr)");
+    rom.write(2, 8, false, Bits(), rom.full_mask());
+    ctx.check(rom.read(3, 8, false) == Bits(MacroModel::rom_word(31, 8)), "ROM ignores writes");
+    ctx.check(MacroModel::rom_word(31, 5) != MacroModel::rom_word(32, 5), "ROM contents depend on the seed");
+
+    MacroModel x(Shape::A, default_topo(Shape::A), 41), y(Shape::A, default_topo(Shape::A), 41),
+        z(Shape::A, default_topo(Shape::A), 42);
+    bool same = true, differ = false;
+    for (uint32_t a = 0; a < 8192; a += 97) {
+        same &= x.peek(a, false) == y.peek(a, false);
+        differ |= x.peek(a, false) != z.peek(a, false);
+    }
+    ctx.check(same, "one seed gives one content");
+    ctx.check(differ, "another seed gives other content");
+}
+
+}  // namespace
