@@ -1,0 +1,505 @@
+// ============================================================================
+// march_model.cpp : March lane interpreter, addresses and backgrounds
+// ============================================================================
+#include "march_model.h"
+
+#include <algorithm>
+#include <sstream>
+#include <stdexcept>
+
+// ----------------------------------------------------------------------------
+// Shape geometry
+// ----------------------------------------------------------------------------
+namespace {
+
+struct ShapeFacts {
+  int data_w;
+  int macro_w;
+  int addr_w;
+  int row_bits;
+  int col_bits;
+  int spare_rows;
+};
+
+//                                  data  macro  addr  rows  cols  spare
+const ShapeFacts kShapeFacts[4] = {{72,   74,    13,   10,   3,    2},
+                                   {144,  146,   11,   9,    2,    1},
+                                   {128,  128,   9,    7,    2,    0},
+                                   {64,   64,    12,   9,    3,    0}};
+
+const ShapeFacts& geom(Shape shape) { return kShapeFacts[static_cast<int>(shape)]; }
+
+constexpr uint32_t kLfsrTaps = 0x00400007u;
+
+}  // namespace
+
+int shape_data_width(Shape shape) { return geom(shape).data_w; }
+int shape_macro_width(Shape shape) { return geom(shape).macro_w; }
+int shape_addr_width(Shape shape) { return geom(shape).addr_w; }
+int shape_full_row_bits(Shape shape) { return geom(shape).row_bits; }
+int shape_full_col_bits(Shape shape) { return geom(shape).col_bits; }
+int shape_spare_rows(Shape shape) { return geom(shape).spare_rows; }
+
+// ----------------------------------------------------------------------------
+// Microcode decode
+// ----------------------------------------------------------------------------
+Instr decode_instr(uint32_t word) {
+  Instr instr;
+  const uint32_t kind = (word >> 29) & 0x7;
+  switch (kind) {
+    case 0: instr.kind = InstrKind::Element; break;
+    case 1: instr.kind = InstrKind::Loop; break;
+    case 2: instr.kind = InstrKind::Pause; break;
+    case 3: instr.kind = InstrKind::Wait; break;
+    default: instr.kind = InstrKind::End; break;
+  }
+  instr.mark = (word >> 28) & 1;
+
+  const uint32_t order = (word >> 26) & 0x3;
+  instr.order = order == 1 ? AddrOrder::RowFast
+              : order == 2 ? AddrOrder::AddrComplement
+                           : AddrOrder::ColumnFast;
+  instr.down = (word >> 25) & 1;
+  instr.nops = static_cast<int>((word >> 22) & 0x7) + 1;
+  for (int k = 0; k < kMaxOps; ++k) {
+    instr.write[k]  = (word >> (2 * k)) & 1;
+    instr.invert[k] = (word >> (2 * k + 1)) & 1;
+  }
+
+  instr.cycles = word & 0xFFFFFFu;
+  if (instr.cycles == 0) instr.cycles = 1;
+  return instr;
+}
+
+std::string instr_text(const Instr& instr) {
+  std::ostringstream text;
+  switch (instr.kind) {
+    case InstrKind::Element: {
+      static const char* const kOrder[] = {"col", "row", "comp"};
+      text << (instr.down ? "down" : "up") << "/" << kOrder[static_cast<int>(instr.order)]
+           << " (";
+      for (int k = 0; k < instr.nops; ++k) {
+        if (k) text << ",";
+        text << (instr.write[k] ? "w" : "r") << (instr.invert[k] ? "1" : "0");
+      }
+      text << ")";
+      break;
+    }
+    case InstrKind::Loop: text << "LOOP"; break;
+    case InstrKind::Pause: text << "PAUSE " << instr.cycles; break;
+    case InstrKind::Wait: text << "WAIT"; break;
+    case InstrKind::End: text << "END"; break;
+  }
+  if (instr.mark) text << " MARK";
+  return text.str();
+}
+
+// ----------------------------------------------------------------------------
+// Microcode encode
+// ----------------------------------------------------------------------------
+uint32_t encode_element(AddrOrder order, bool down, const std::vector<OpSpec>& ops, bool mark) {
+  if (ops.empty() || ops.size() > static_cast<size_t>(kMaxOps))
+    throw std::invalid_argument("element needs 1 to 8 operations");
+  uint32_t word = 0;
+  word |= static_cast<uint32_t>(mark) << 28;
+  word |= static_cast<uint32_t>(order) << 26;
+  word |= static_cast<uint32_t>(down) << 25;
+  word |= static_cast<uint32_t>(ops.size() - 1) << 22;
+  for (size_t k = 0; k < ops.size(); ++k) {
+    word |= static_cast<uint32_t>(ops[k].write) << (2 * k);
+    word |= static_cast<uint32_t>(ops[k].invert) << (2 * k + 1);
+  }
+  return word;
+}
+
+uint32_t encode_loop(bool mark) { return (1u << 29) | (static_cast<uint32_t>(mark) << 28); }
+
+uint32_t encode_pause(uint32_t cycles, bool mark) {
+  return (2u << 29) | (static_cast<uint32_t>(mark) << 28) | (cycles & 0xFFFFFFu);
+}
+
+uint32_t encode_wait(bool mark) { return (3u << 29) | (static_cast<uint32_t>(mark) << 28); }
+
+uint32_t encode_end() { return 4u << 29; }
+
+std::vector<OpSpec> parse_ops(const std::string& text) {
+  std::vector<OpSpec> ops;
+  std::istringstream stream(text);
+  std::string item;
+  while (std::getline(stream, item, ',')) {
+    if (item.size() != 2 || (item[0] != 'r' && item[0] != 'w') ||
+        (item[1] != '0' && item[1] != '1'))
+      throw std::invalid_argument("bad op '" + item + "'");
+    ops.push_back({item[0] == 'w', item[1] == '1'});
+  }
+  return ops;
+}
+
+// ----------------------------------------------------------------------------
+// Built-in programs
+// ----------------------------------------------------------------------------
+std::vector<uint32_t> march_cp_program() {
+  const AddrOrder col = AddrOrder::ColumnFast;
+  return {encode_element(col, false, parse_ops("w0"), true),
+          encode_element(col, false, parse_ops("r0,w1,r1")),
+          encode_element(col, false, parse_ops("r1,w0,r0")),
+          encode_element(col, true, parse_ops("r0,w1,r1")),
+          encode_element(col, true, parse_ops("r1,w0,r0")),
+          encode_element(col, true, parse_ops("r0")),
+          encode_loop(),
+          encode_end()};
+}
+
+std::vector<uint32_t> rom_read_program() {
+  return {encode_element(AddrOrder::ColumnFast, false, parse_ops("r0")), encode_end()};
+}
+
+// ----------------------------------------------------------------------------
+// Passes and address orders
+// ----------------------------------------------------------------------------
+std::vector<PassGeom> lane_passes(Shape shape, const Topo& topo) {
+  const int cols = shape_full_col_bits(shape);
+  std::vector<PassGeom> passes;
+  if (shape == Shape::A) passes.push_back({true, 1, cols, 2u << cols});
+  if (shape == Shape::B) passes.push_back({true, 0, cols, 1u << cols});
+  passes.push_back({false, topo.row_bits, cols, 1u << (topo.row_bits + cols)});
+  return passes;
+}
+
+uint32_t order_address(const PassGeom& pass, AddrOrder order, uint32_t step) {
+  switch (order) {
+    case AddrOrder::RowFast: {
+      const uint32_t row_mask = (1u << pass.row_bits) - 1;
+      return ((step & row_mask) << pass.col_bits) | (step >> pass.row_bits);
+    }
+    case AddrOrder::AddrComplement: {
+      const uint32_t half = step >> 1;
+      return (step & 1) ? pass.words - 1 - half : half;
+    }
+    default:
+      return step;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Cell parities and backgrounds
+// ----------------------------------------------------------------------------
+CellParity cell_parity(const Topo& topo, const PassGeom& pass, uint32_t addr, int bit) {
+  const uint32_t col = addr & ((1u << pass.col_bits) - 1);
+  const uint32_t row = addr >> pass.col_bits;
+
+  CellParity cell;
+  if (pass.spare) {
+    // spare row k sits at ROWS+k and is never twisted
+    cell.prow = static_cast<int>(row & 1);
+  } else {
+    const uint32_t row1 = topo.row_bits > 1 ? (row >> 1) & 1 : 0;
+    cell.prow = static_cast<int>((row ^ (topo.twist ? row1 : 0)) & 1);
+  }
+  cell.pcol = static_cast<int>((col & 1) ^ ((topo.mirror && (bit & 1)) ? 1 : 0));
+  cell.scramble = (topo.scr_row ? cell.prow : 0) ^ (topo.scr_col ? cell.pcol : 0);
+  return cell;
+}
+
+uint32_t lfsr_step(uint32_t value) {
+  return (value << 1) ^ ((value & 0x80000000u) ? kLfsrTaps : 0u);
+}
+
+uint32_t lfsr_seed_value(uint32_t seed) { return seed ? seed : 1u; }
+
+int background_bit(int kind, const CellParity& cell, uint32_t lfsr, int bit) {
+  switch (kind) {
+    case 0: return 0;
+    case 1: return cell.prow ^ cell.pcol;
+    case 2: return cell.prow;
+    case 3: return cell.pcol;
+    case 4: return static_cast<int>((lfsr >> (bit % 32)) & 1);
+    default: throw std::invalid_argument("background kind out of range");
+  }
+}
+
+Bits pin_word(Shape shape, const Topo& topo, const PassGeom& pass, uint32_t addr, int kind,
+              uint32_t lfsr, bool invert) {
+  Bits word;
+  const int width = shape_macro_width(shape);
+  for (int bit = 0; bit < width; ++bit) {
+    const CellParity cell = cell_parity(topo, pass, addr, bit);
+    const int value = background_bit(kind, cell, lfsr, bit) ^ cell.scramble ^ (invert ? 1 : 0);
+    word.set(bit, value != 0);
+  }
+  return word;
+}
+
+LaneCode lane_code(const Topo& topo, const PassGeom& pass, uint32_t addr, int kind,
+                   uint32_t lfsr, bool invert) {
+  LaneCode code;
+  code.lfsr_sel = kind == 4;
+  code.lfsr = lfsr;
+  const CellParity even = cell_parity(topo, pass, addr, 0);
+  const CellParity odd  = cell_parity(topo, pass, addr, 1);
+  const int base_even = code.lfsr_sel ? 0 : background_bit(kind, even, 0, 0);
+  const int base_odd  = code.lfsr_sel ? 0 : background_bit(kind, odd, 0, 1);
+  code.x_even = (base_even ^ even.scramble ^ (invert ? 1 : 0)) != 0;
+  code.x_odd  = (base_odd ^ odd.scramble ^ (invert ? 1 : 0)) != 0;
+  return code;
+}
+
+Bits expand_code(const LaneCode& code, int width) {
+  Bits word;
+  for (int bit = 0; bit < width; ++bit) {
+    const bool lfsr_bit = code.lfsr_sel && ((code.lfsr >> (bit % 32)) & 1);
+    word.set(bit, lfsr_bit ^ ((bit & 1) ? code.x_odd : code.x_even));
+  }
+  return word;
+}
+
+// ----------------------------------------------------------------------------
+// Lane interpreter
+// ----------------------------------------------------------------------------
+namespace {
+
+std::vector<uint32_t> padded_program(const std::vector<uint32_t>& program) {
+  // unwritten microcode words reset to zero, which decodes as up (r0)
+  std::vector<uint32_t> words(program);
+  if (words.size() > static_cast<size_t>(kUcodeDepth))
+    throw std::invalid_argument("program longer than 64 words");
+  words.resize(kUcodeDepth, 0u);
+  return words;
+}
+
+// Maps unfrozen time onto pin time by skipping the frozen pin cycles.
+class FreezeMap {
+ public:
+  explicit FreezeMap(const std::vector<uint64_t>& frozen) : frozen_(frozen) {
+    std::sort(frozen_.begin(), frozen_.end());
+    frozen_.erase(std::unique(frozen_.begin(), frozen_.end()), frozen_.end());
+  }
+
+  // Calls must come with non-decreasing `unfrozen` values.
+  uint64_t pin_cycle(uint64_t unfrozen) {
+    while (next_ < frozen_.size() && frozen_[next_] <= unfrozen + skipped_) {
+      ++skipped_;
+      ++next_;
+    }
+    return unfrozen + skipped_;
+  }
+
+ private:
+  std::vector<uint64_t> frozen_;
+  size_t next_ = 0;
+  uint64_t skipped_ = 0;
+};
+
+struct PassWalker {
+  const LaneCfg& cfg;
+  const std::vector<uint32_t>& words;
+  size_t wait_index = 0;
+
+  // Walks one pass, calls visit() for every executed instruction and returns
+  // the pass cost.
+  template <class Visit>
+  uint64_t walk(const PassGeom& pass, uint64_t start, Visit&& visit) {
+    int pc = 0;
+    int bg = 0;
+    int loop_start = 0;
+    uint32_t lfsr = lfsr_seed_value(cfg.seed);
+    uint64_t time = start;
+    // every taken LOOP raises bg, so the walk is bounded
+    for (;;) {
+      if (pc >= kUcodeDepth) {
+        visit(pass, -1, InstrKind::End, Instr{}, bg, lfsr, time, 1);
+        time += 1;
+        break;
+      }
+      // MARK counts from the start of its own instruction, so a LOOP that
+      // carries MARK jumps to itself.
+      const Instr instr = decode_instr(words[pc]);
+      if (instr.mark) loop_start = pc;
+      uint64_t cost = 0;
+      switch (instr.kind) {
+        case InstrKind::Element:
+          cost = static_cast<uint64_t>(instr.nops) * pass.words;
+          break;
+        case InstrKind::Loop:
+        case InstrKind::End:
+          cost = 1;
+          break;
+        case InstrKind::Pause:
+          cost = instr.cycles;
+          break;
+        case InstrKind::Wait:
+          cost = wait_index < cfg.wait_cycles.size() ? cfg.wait_cycles[wait_index] : 1;
+          ++wait_index;
+          break;
+      }
+      visit(pass, pc, instr.kind, instr, bg, lfsr, time, cost);
+      time += cost;
+
+      // A LOOP after the last background falls through and keeps that
+      // background, so any later LOOP of the pass falls through as well.
+      if (instr.kind == InstrKind::End) break;
+      if (instr.kind == InstrKind::Loop && bg + 1 < cfg.bg_count) {
+        ++bg;
+        lfsr = lfsr_step(lfsr);
+        pc = loop_start;
+      } else {
+        ++pc;
+      }
+    }
+    return time - start;
+  }
+};
+
+void check_cfg(const LaneCfg& cfg) {
+  if (cfg.bg_count < 1 || cfg.bg_count > kMaxBg)
+    throw std::invalid_argument("background count out of range");
+  for (int k = 0; k < cfg.bg_count; ++k)
+    if (cfg.bg_kind[k] < 0 || cfg.bg_kind[k] > 4)
+      throw std::invalid_argument("background kind out of range");
+  if (cfg.topo.row_bits < 1 || cfg.topo.row_bits > shape_full_row_bits(cfg.shape))
+    throw std::invalid_argument("row bits out of range");
+}
+
+}  // namespace
+
+bool LaneResult::inst_fail() const {
+  for (const ModelFail& fail : fails)
+    if (!fail.spare_fail) return true;
+  return false;
+}
+
+bool LaneResult::spare_fail() const {
+  for (const ModelFail& fail : fails)
+    if (fail.spare_fail) return true;
+  return false;
+}
+
+std::vector<uint64_t> LaneResult::dyn_offsets() const {
+  std::vector<uint64_t> offsets;
+  for (const ModelFail& fail : fails) offsets.push_back(fail.dyn_offset());
+  return offsets;
+}
+
+bool op_visible(Shape shape, const ModelOp& op) { return shape != Shape::D || !op.we; }
+
+LaneResult run_lane(const LaneCfg& cfg, MacroModel* mem, const std::vector<uint64_t>& frozen) {
+  check_cfg(cfg);
+  const std::vector<uint32_t> words = padded_program(cfg.program);
+  const int data_w = shape_data_width(cfg.shape);
+  const int macro_w = shape_macro_width(cfg.shape);
+  const bool compares = cfg.shape != Shape::D;
+
+  Bits data_mask;
+  Bits full_mask;
+  for (int bit = 0; bit < macro_w; ++bit) {
+    full_mask.set(bit, true);
+    if (bit < data_w) data_mask.set(bit, true);
+  }
+
+  LaneResult result;
+  FreezeMap freeze(frozen);
+  PassWalker walker{cfg, words};
+  uint64_t time = 0;
+
+  for (const PassGeom& pass : lane_passes(cfg.shape, cfg.topo)) {
+    const int pass_index = pass.spare ? 0 : 1;
+    auto visit = [&](const PassGeom& geom, int pc, InstrKind kind, const Instr& instr, int bg,
+                     uint32_t lfsr, uint64_t first, uint64_t cost) {
+      ModelStep step;
+      step.start = freeze.pin_cycle(first);
+      step.pass = pass_index;
+      step.bg = bg;
+      step.instr = pc;
+      step.kind = kind;
+      if (kind != InstrKind::Element) {
+        step.cost = freeze.pin_cycle(first + cost) - step.start;
+        result.steps.push_back(step);
+        return;
+      }
+
+      const int kind_code = cfg.bg_kind[bg];
+      uint64_t unfrozen = first;
+      for (uint32_t k = 0; k < geom.words; ++k) {
+        const uint32_t index = instr.down ? geom.words - 1 - k : k;
+        const uint32_t addr = order_address(geom, instr.order, index);
+        const Bits background = pin_word(cfg.shape, cfg.topo, geom, addr, kind_code, lfsr, false);
+        for (int j = 0; j < instr.nops; ++j, ++unfrozen) {
+          ModelOp op;
+          op.offset = freeze.pin_cycle(unfrozen);
+          op.we = instr.write[j];
+          op.spare = geom.spare;
+          op.addr = addr;
+          op.data = instr.invert[j] ? (background ^ full_mask) : background;
+          op.pass = pass_index;
+          op.bg = bg;
+          op.instr = pc;
+          op.op = j;
+          result.ops.push_back(op);
+
+          if (!mem || !op_visible(cfg.shape, op)) continue;
+          const uint64_t cycle = cfg.base_cycle + op.offset;
+          if (op.we) {
+            mem->write(cycle, addr, geom.spare, op.data, full_mask);
+          } else if (compares) {
+            const Bits diff = (mem->read(cycle, addr, geom.spare) ^ op.data) & full_mask;
+            if (diff.popcount() == 0) continue;
+            ModelFail fail;
+            fail.offset = op.offset;
+            fail.failing_bits = diff;
+            // a main read with data-bit and spare-bit mismatches is a main fail only
+            fail.spare_fail = geom.spare || (diff & data_mask).popcount() == 0;
+            fail.pass = pass_index;
+            fail.bg = bg;
+            fail.instr = pc;
+            fail.op = j;
+            fail.addr = addr;
+            result.fails.push_back(fail);
+          } else {
+            mem->read(cycle, addr, geom.spare);
+          }
+        }
+      }
+      step.cost = freeze.pin_cycle(unfrozen) - step.start;
+      result.steps.push_back(step);
+    };
+    time += walker.walk(pass, time, visit);
+  }
+
+  result.cost = time;
+  result.end_offset = result.steps.back().start;
+  return result;
+}
+
+// ----------------------------------------------------------------------------
+// Costs
+// ----------------------------------------------------------------------------
+uint64_t lane_cost(const LaneCfg& cfg) {
+  check_cfg(cfg);
+  const std::vector<uint32_t> words = padded_program(cfg.program);
+  PassWalker walker{cfg, words};
+  uint64_t total = 0;
+  auto ignore = [](const PassGeom&, int, InstrKind, const Instr&, int, uint32_t, uint64_t,
+                   uint64_t) {};
+  for (const PassGeom& pass : lane_passes(cfg.shape, cfg.topo))
+    total += walker.walk(pass, total, ignore);
+  return total;
+}
+
+uint64_t march_cp_closed_form(uint64_t words, int backgrounds) {
+  return static_cast<uint64_t>(backgrounds) * (14 * words + 1) + 1;
+}
+
+uint64_t march_cp_lane_closed_form(Shape shape, const Topo& topo, int backgrounds) {
+  uint64_t total = 0;
+  for (const PassGeom& pass : lane_passes(shape, topo))
+    total += march_cp_closed_form(pass.words, backgrounds);
+  return total;
+}
+
+bool fetch_exact(const LaneCfg& cfg) {
+  if (cfg.program == march_cp_program() || cfg.program == rom_read_program()) return true;
+  const LaneResult result = run_lane(cfg, nullptr);
+  for (size_t k = 1; k < result.steps.size(); ++k)
+    if (result.steps[k - 1].cost + result.steps[k].cost < kFetchWindow) return false;
+  return true;
+}

@@ -1,0 +1,184 @@
+// ============================================================================
+// march_model.h : transaction-level March lane reference model
+// ============================================================================
+#ifndef MARCH_MODEL_H
+#define MARCH_MODEL_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "bits.h"
+#include "mem_model.h"
+
+// ----------------------------------------------------------------------------
+// Shape geometry
+// ----------------------------------------------------------------------------
+int shape_data_width(Shape shape);
+int shape_macro_width(Shape shape);
+int shape_addr_width(Shape shape);
+int shape_full_row_bits(Shape shape);
+int shape_full_col_bits(Shape shape);
+int shape_spare_rows(Shape shape);
+
+// ----------------------------------------------------------------------------
+// Microcode
+// ----------------------------------------------------------------------------
+enum class InstrKind { Element, Loop, Pause, Wait, End };
+enum class AddrOrder { ColumnFast, RowFast, AddrComplement };
+
+constexpr int kUcodeDepth  = 64;
+constexpr int kMaxOps      = 8;
+constexpr int kMaxBg       = 8;
+constexpr int kFailDelay   = 3;
+constexpr int kDoneDelay   = 8;
+constexpr int kFetchWindow = 8;
+
+struct Instr {
+  InstrKind kind   = InstrKind::End;
+  bool      mark   = false;
+  AddrOrder order  = AddrOrder::ColumnFast;
+  bool      down   = false;
+  int       nops   = 1;             // operations per word, 1..8
+  bool      write[kMaxOps]  = {};
+  bool      invert[kMaxOps] = {};
+  uint32_t  cycles = 1;             // pause length, zero already taken as one
+};
+
+Instr decode_instr(uint32_t word);
+std::string instr_text(const Instr& instr);
+
+// encoders for tests that build user programs
+struct OpSpec { bool write; bool invert; };
+uint32_t encode_element(AddrOrder order, bool down, const std::vector<OpSpec>& ops,
+                        bool mark = false);
+uint32_t encode_loop(bool mark = false);
+uint32_t encode_pause(uint32_t cycles, bool mark = false);
+uint32_t encode_wait(bool mark = false);
+uint32_t encode_end();
+
+// ops written as text, e.g. "r0,w1,r1"
+std::vector<OpSpec> parse_ops(const std::string& text);
+
+std::vector<uint32_t> march_cp_program();
+std::vector<uint32_t> rom_read_program();
+
+// ----------------------------------------------------------------------------
+// Addresses and data
+// ----------------------------------------------------------------------------
+struct PassGeom {
+  bool     spare;
+  int      row_bits;
+  int      col_bits;
+  uint32_t words;
+};
+
+// spare pass first (shapes A and B), then the main pass
+std::vector<PassGeom> lane_passes(Shape shape, const Topo& topo);
+
+uint32_t order_address(const PassGeom& pass, AddrOrder order, uint32_t step);
+
+// row and column parities and scramble of data bit `bit` at address `addr`
+struct CellParity {
+  int prow;
+  int pcol;
+  int scramble;
+};
+CellParity cell_parity(const Topo& topo, const PassGeom& pass, uint32_t addr, int bit);
+
+uint32_t lfsr_step(uint32_t value);
+uint32_t lfsr_seed_value(uint32_t seed);
+
+int  background_bit(int kind, const CellParity& cell, uint32_t lfsr, int bit);
+Bits pin_word(Shape shape, const Topo& topo, const PassGeom& pass, uint32_t addr,
+              int kind, uint32_t lfsr, bool invert);
+
+// lane data code of section 9.4 and its expansion to a word
+struct LaneCode {
+  bool     lfsr_sel;
+  bool     x_even;
+  bool     x_odd;
+  uint32_t lfsr;
+};
+LaneCode lane_code(const Topo& topo, const PassGeom& pass, uint32_t addr, int kind,
+                   uint32_t lfsr, bool invert);
+Bits expand_code(const LaneCode& code, int width);
+
+// ----------------------------------------------------------------------------
+// Lane interpreter
+// ----------------------------------------------------------------------------
+struct LaneCfg {
+  Shape    shape = Shape::A;
+  Topo     topo  = {};              // as programmed in TOPO
+  int      bg_count = 1;
+  int      bg_kind[kMaxBg] = {};
+  uint32_t seed = 1;
+  std::vector<uint32_t> program;
+  uint64_t base_cycle = 0;          // absolute cycle of s, handed to the macro model
+  std::vector<uint64_t> wait_cycles; // cost of each executed WAIT in turn, 1 when absent
+};
+
+struct ModelOp {
+  uint64_t offset;                  // cycle at the pins, relative to s
+  bool     we;
+  bool     spare;
+  uint32_t addr;
+  Bits     data;                    // write data, or expected word of a read
+  int      pass;                    // 0 spare, 1 main
+  int      bg;
+  int      instr;
+  int      op;
+};
+
+struct ModelFail {
+  uint64_t offset;                  // read at the pins, relative to s
+  Bits     failing_bits;
+  bool     spare_fail;              // counts towards SPARE_FAIL, not INST_FAIL
+  int      pass;
+  int      bg;
+  int      instr;
+  int      op;
+  uint32_t addr;
+  uint64_t dyn_offset() const { return offset + kFailDelay; }
+};
+
+// one executed instruction, for gap and cost checks
+struct ModelStep {
+  uint64_t start;                   // first cycle, relative to s
+  uint64_t cost;                    // cycles, including frozen ones
+  int      pass;
+  int      bg;
+  int      instr;
+  InstrKind kind;
+};
+
+struct LaneResult {
+  std::vector<ModelOp>   ops;
+  std::vector<ModelFail> fails;
+  std::vector<ModelStep> steps;
+  uint64_t cost = 0;                // unfrozen cost C
+  uint64_t end_offset = 0;          // cycle of the main-pass END, frozen cycles included
+  bool inst_fail() const;
+  bool spare_fail() const;
+  std::vector<uint64_t> dyn_offsets() const;
+};
+
+// `frozen_cycles` are pin cycles (relative to s) with no operation because of a
+// freeze. Every one that falls before the end delays the rest by one cycle.
+LaneResult run_lane(const LaneCfg& cfg, MacroModel* mem,
+                    const std::vector<uint64_t>& frozen_cycles = {});
+
+// section 10.3 cost summed per instruction without expanding operations
+uint64_t lane_cost(const LaneCfg& cfg);
+
+// built-in March C+ in closed form
+uint64_t march_cp_closed_form(uint64_t words, int backgrounds);
+uint64_t march_cp_lane_closed_form(Shape shape, const Topo& topo, int backgrounds);
+
+// whether a user program runs without fetch stalls on this lane
+bool fetch_exact(const LaneCfg& cfg);
+
+// an op that reaches the macro pins (the ROM collar drops writes)
+bool op_visible(Shape shape, const ModelOp& op);
+
+#endif

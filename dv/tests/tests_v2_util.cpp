@@ -1,0 +1,400 @@
+// ============================================================================
+// tests_v2_util.cpp : group runs checked against the March model
+// ============================================================================
+#include "tests_v2_util.h"
+
+#include <algorithm>
+#include <set>
+
+namespace {
+
+const Shape kShapes[4] = {Shape::A, Shape::B, Shape::C, Shape::D};
+
+std::vector<ModelOp> visible_ops(Shape shape, const LaneResult& result) {
+  std::vector<ModelOp> ops;
+  for (const ModelOp& op : result.ops)
+    if (op_visible(shape, op)) ops.push_back(op);
+  return ops;
+}
+
+bool has_shape(const Tb& tb, const V2Group& plan, Shape shape) {
+  for (int inst : plan.members)
+    if (tb.shape_of(inst) == shape) return true;
+  return false;
+}
+
+std::string op_text(uint64_t cycle, bool we, bool spare, uint32_t addr) {
+  return std::string(we ? "w" : "r") + (spare ? " spare" : "") + " @" + std::to_string(addr) +
+         " cycle " + std::to_string(cycle);
+}
+
+}  // namespace
+
+// ============================================================================
+// Run description
+// ============================================================================
+V2Group v2_group(int ctrl, int group, const std::vector<int>& members, int row_bits) {
+  V2Group plan;
+  plan.ctrl = ctrl;
+  plan.group = group;
+  plan.members = members;
+  for (Shape shape : kShapes) {
+    Topo topo = default_topo(shape);
+    if (row_bits > 0) topo.row_bits = std::min(row_bits, shape_full_row_bits(shape));
+    plan.topo[static_cast<int>(shape)] = topo;
+  }
+  return plan;
+}
+
+std::vector<int> v2_members_of(const Tb& tb, Shape shape) {
+  std::vector<int> members;
+  for (int k = 0; k < tb.num_of(shape); ++k) members.push_back(tb.first_of(shape) + k);
+  return members;
+}
+
+std::vector<uint32_t> v2_program_words(const V2Group& plan) {
+  if (plan.prog == reg::PROG_MARCH_CP) return march_cp_program();
+  if (plan.prog == reg::PROG_ROM_READ) return rom_read_program();
+  return plan.ucode;
+}
+
+LaneCfg v2_lane_cfg(const V2Group& plan, Shape shape) {
+  LaneCfg cfg;
+  cfg.shape = shape;
+  cfg.topo = plan.topo[static_cast<int>(shape)];
+  cfg.bg_count = plan.bg_count;
+  for (int k = 0; k < kMaxBg; ++k) cfg.bg_kind[k] = plan.bg_kind[k];
+  cfg.seed = plan.seed;
+  cfg.program = v2_program_words(plan);
+  return cfg;
+}
+
+// ============================================================================
+// Register access
+// ============================================================================
+uint32_t v2_read(Tb& tb, TestCtx& ctx, uint16_t addr) {
+  bool err = false;
+  const uint32_t value = tb.apb_read(addr, &err);
+  ctx.check(!err, "read of 0x%03x refused", addr);
+  return value;
+}
+
+void v2_write(Tb& tb, TestCtx& ctx, uint16_t addr, uint32_t data) {
+  bool err = false;
+  tb.apb_write(addr, data, &err);
+  ctx.check(!err, "write of 0x%08x to 0x%03x refused", data, addr);
+}
+
+void v2_program(Tb& tb, TestCtx& ctx, const V2Group& plan) {
+  for (Shape shape : kShapes)
+    v2_write(tb, ctx, reg::topo(static_cast<int>(shape)),
+             reg::topo_value(plan.topo[static_cast<int>(shape)]));
+
+  std::set<int> members(plan.members.begin(), plan.members.end());
+  for (int inst = 0; inst < tb.num_inst(); ++inst)
+    v2_write(tb, ctx, reg::inst_cfg(inst),
+             members.count(inst) ? reg::inst_cfg_value(true, plan.group, 1) : 0u);
+
+  v2_write(tb, ctx, reg::group_cfg(plan.group), reg::group_cfg_value(plan.ctrl, plan.prog));
+  v2_write(tb, ctx, reg::GROUP_ENABLE, 1u << plan.group);
+
+  uint32_t bg_list = 0;
+  for (int k = 0; k < kMaxBg; ++k) bg_list |= static_cast<uint32_t>(plan.bg_kind[k] & 7) << (4 * k);
+  v2_write(tb, ctx, reg::bg_count(plan.ctrl), static_cast<uint32_t>(plan.bg_count));
+  v2_write(tb, ctx, reg::lfsr_seed(plan.ctrl), plan.seed);
+  v2_write(tb, ctx, reg::bg_list(plan.ctrl), bg_list);
+
+  if (plan.prog == reg::PROG_USER) {
+    std::vector<uint32_t> words = plan.ucode;
+    words.resize(kUcodeDepth, 0u);
+    for (int k = 0; k < kUcodeDepth; ++k) v2_write(tb, ctx, reg::ucode(plan.ctrl, k), words[k]);
+  }
+}
+
+// ============================================================================
+// Run sequence
+// ============================================================================
+void v2_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
+  run.before.clear();
+  run.result.clear();
+  run.lane.clear();
+  run.started = false;
+  for (int inst : run.plan.members) run.before.emplace(inst, tb.mem(inst));
+
+  // ops-only lanes give the first visible op of each shape
+  run.cmax = 0;
+  for (Shape shape : kShapes) {
+    if (!has_shape(tb, run.plan, shape)) continue;
+    const LaneCfg cfg = v2_lane_cfg(run.plan, shape);
+    run.lane[static_cast<int>(shape)] = run_lane(cfg, nullptr);
+    run.cmax = std::max(run.cmax, run.lane[static_cast<int>(shape)].cost);
+    if (run.plan.prog == reg::PROG_USER)
+      ctx.check(fetch_exact(cfg), "user program is not fetch-exact on shape %s",
+                shape_name(shape));
+  }
+
+  tb.clear_monitors();
+  run.invoke_cycle = tb.cycle();
+  v2_write(tb, ctx, reg::CMD, reg::CMD_INVOKE);
+}
+
+uint64_t v2_watchdog(const V2Run& run) { return run.cmax + run.frozen.size() + 4000; }
+
+bool v2_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
+  for (uint64_t k = 0; k <= max_cycles; ++k) {
+    uint64_t best = ~0ull;
+    for (int inst : run.plan.members) {
+      const std::vector<PinOp> ops = v2_test_ops(tb, inst);
+      if (ops.empty()) continue;
+      const LaneResult& lane = run.lane[static_cast<int>(tb.shape_of(inst))];
+      const std::vector<ModelOp> visible = visible_ops(tb.shape_of(inst), lane);
+      if (visible.empty() || ops.front().cycle < visible.front().offset) continue;
+      best = std::min(best, ops.front().cycle - visible.front().offset);
+    }
+    if (best != ~0ull) {
+      run.s = best;
+      run.started = true;
+      return true;
+    }
+    if (tb.done()) break;
+    tb.tick();
+  }
+  ctx.fail("no test op at the pins of any member within %llu cycles of the invoke",
+           static_cast<unsigned long long>(max_cycles));
+  return false;
+}
+
+bool v2_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
+  if (!run.started && !v2_wait_start(tb, ctx, run, 400)) return false;
+  if (!ctx.check(tb.run_until_done(max_cycles), "mbist_done did not rise within %llu cycles",
+                 static_cast<unsigned long long>(max_cycles)))
+    return false;
+  tb.tick(4);
+
+  for (int inst : run.plan.members) {
+    LaneCfg cfg = v2_lane_cfg(run.plan, tb.shape_of(inst));
+    cfg.base_cycle = run.s;
+    MacroModel mem = run.before.at(inst);
+    run.result[inst] = run_lane(cfg, &mem, run.frozen);
+  }
+  return true;
+}
+
+bool v2_run(Tb& tb, TestCtx& ctx, V2Run& run) {
+  v2_program(tb, ctx, run.plan);
+  v2_invoke(tb, ctx, run);
+  return v2_finish(tb, ctx, run, v2_watchdog(run));
+}
+
+// ============================================================================
+// Checks
+// ============================================================================
+std::vector<PinOp> v2_test_ops(const Tb& tb, int inst) {
+  std::vector<PinOp> ops;
+  for (const PinOp& op : tb.pin_ops(inst))
+    if (!op.func) ops.push_back(op);
+  return ops;
+}
+
+std::string v2_cycles_text(const std::vector<uint64_t>& cycles, size_t limit) {
+  std::string text;
+  for (size_t k = 0; k < cycles.size() && k < limit; ++k)
+    text += (k ? "," : "") + std::to_string(cycles[k]);
+  if (cycles.size() > limit) text += ",... (" + std::to_string(cycles.size()) + ")";
+  return text.empty() ? "none" : text;
+}
+
+void v2_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
+  const Shape shape = tb.shape_of(inst);
+  const int width = shape_macro_width(shape);
+  const Bits mask = Bits::ones(width);
+  const std::vector<ModelOp> model = visible_ops(shape, run.result.at(inst));
+  const std::vector<PinOp> pins = v2_test_ops(tb, inst);
+
+  const size_t count = std::min(model.size(), pins.size());
+  for (size_t k = 0; k < count; ++k) {
+    const ModelOp& want = model[k];
+    const PinOp& seen = pins[k];
+    const uint64_t cycle = run.s + want.offset;
+    const bool same = seen.cycle == cycle && seen.we == want.we && seen.spare == want.spare &&
+                      seen.addr == want.addr;
+    if (!same) {
+      ctx.fail("inst %d op %zu (pass %d bg %d instr %d op %d): expected %s, seen %s", inst, k,
+               want.pass, want.bg, want.instr, want.op,
+               op_text(cycle, want.we, want.spare, want.addr).c_str(),
+               op_text(seen.cycle, seen.we, seen.spare, seen.addr).c_str());
+      return;
+    }
+    const bool data_seen = want.we || shape == Shape::A || shape == Shape::B;
+    if (data_seen && shape != Shape::D && (seen.wdata & mask) != want.data) {
+      ctx.fail("inst %d op %zu %s: wdata %s, expected %s", inst, k,
+               op_text(cycle, want.we, want.spare, want.addr).c_str(),
+               (seen.wdata & mask).to_hex(width).c_str(), want.data.to_hex(width).c_str());
+      return;
+    }
+    if (want.we && (seen.wmask & mask) != mask) {
+      ctx.fail("inst %d op %zu %s: wmask %s is not every bit", inst, k,
+               op_text(cycle, want.we, want.spare, want.addr).c_str(),
+               (seen.wmask & mask).to_hex(width).c_str());
+      return;
+    }
+  }
+  ctx.check(model.size() == pins.size(), "inst %d: %zu test ops at the pins, model has %zu%s",
+            inst, pins.size(), model.size(),
+            pins.size() > model.size()
+                ? (", first extra " + op_text(pins[count].cycle, pins[count].we,
+                                              pins[count].spare, pins[count].addr)).c_str()
+                : "");
+}
+
+void v2_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t max_idle) {
+  const Shape shape = tb.shape_of(inst);
+  if (shape == Shape::D) return;
+  const std::vector<ModelOp> model = visible_ops(shape, run.result.at(inst));
+  const std::vector<PinOp> pins = v2_test_ops(tb, inst);
+  if (model.size() != pins.size()) return;
+  const bool built_in = run.plan.prog == reg::PROG_MARCH_CP;
+
+  uint64_t worst = 0;
+  for (size_t k = 1; k < pins.size(); ++k) {
+    const ModelOp& last = model[k - 1];
+    const ModelOp& next = model[k];
+    const uint64_t idle = pins[k].cycle - pins[k - 1].cycle - 1;
+    const bool same_element = last.pass == next.pass && last.bg == next.bg &&
+                              last.instr == next.instr;
+    if (same_element) {
+      if (!ctx.check(idle == 0, "inst %d: %llu idle cycles inside an element before cycle %llu",
+                     inst, static_cast<unsigned long long>(idle),
+                     static_cast<unsigned long long>(pins[k].cycle)))
+        return;
+      continue;
+    }
+    worst = std::max(worst, idle);
+    if (built_in) {
+      const uint64_t rule = next.pass != last.pass ? 2 : next.bg != last.bg ? 1 : 0;
+      if (!ctx.check(idle == rule, "inst %d: %llu idle cycles between elements %d and %d "
+                     "(pass %d bg %d to pass %d bg %d) before cycle %llu, expected %llu",
+                     inst, static_cast<unsigned long long>(idle), last.instr, next.instr,
+                     last.pass, last.bg, next.pass, next.bg,
+                     static_cast<unsigned long long>(pins[k].cycle),
+                     static_cast<unsigned long long>(rule)))
+        return;
+    }
+  }
+  if (built_in)
+    ctx.check(worst <= max_idle, "inst %d: %llu idle cycles between elements, limit %llu", inst,
+              static_cast<unsigned long long>(worst), static_cast<unsigned long long>(max_idle));
+}
+
+void v2_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
+  const Shape shape = tb.shape_of(inst);
+  if (shape == Shape::D) return;
+  const std::vector<PinOp> pins = v2_test_ops(tb, inst);
+
+  std::map<std::pair<bool, uint32_t>, int> per_word;
+  for (const PinOp& op : pins) ++per_word[{op.spare, op.addr}];
+  uint64_t words = 0;
+  for (const PassGeom& pass : lane_passes(shape, run.plan.topo[static_cast<int>(shape)]))
+    words += pass.words;
+  const int per_word_ops = 14 * run.plan.bg_count;
+  bool exact = per_word.size() == words;
+  for (const auto& entry : per_word) exact &= entry.second == per_word_ops;
+  ctx.check(exact, "inst %d: not %d ops on each of %llu words at the pins", inst, per_word_ops,
+            static_cast<unsigned long long>(words));
+
+  // r, w, r on one address in three consecutive cycles: once per word in M1 to M4
+  uint64_t triples = 0;
+  for (size_t k = 2; k < pins.size(); ++k) {
+    const PinOp& first = pins[k - 2];
+    const PinOp& middle = pins[k - 1];
+    const PinOp& last = pins[k];
+    if (!first.we && middle.we && !last.we && middle.cycle == first.cycle + 1 &&
+        last.cycle == first.cycle + 2 && first.addr == middle.addr && middle.addr == last.addr &&
+        first.spare == middle.spare && middle.spare == last.spare)
+      ++triples;
+  }
+  ctx.check(triples == 4 * words * run.plan.bg_count,
+            "inst %d: %llu read-write-read triples at the pins, expected %llu", inst,
+            static_cast<unsigned long long>(triples),
+            static_cast<unsigned long long>(4 * words * run.plan.bg_count));
+}
+
+void v2_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
+  uint64_t inst_fail = 0;
+  uint64_t spare_fail = 0;
+  for (const auto& entry : run.result) {
+    if (entry.second.inst_fail()) inst_fail |= 1ull << entry.first;
+    if (entry.second.spare_fail()) spare_fail |= 1ull << entry.first;
+  }
+
+  for (int inst = 0; inst < tb.num_inst(); ++inst) {
+    std::vector<uint64_t> expected;
+    auto found = run.result.find(inst);
+    if (found != run.result.end())
+      for (const ModelFail& fail : found->second.fails)
+        expected.push_back(run.s + fail.dyn_offset());
+    const std::vector<uint64_t>& seen = tb.dyn_fail_cycles(inst);
+    if (seen != expected) {
+      size_t first = 0;
+      while (first < seen.size() && first < expected.size() && seen[first] == expected[first])
+        ++first;
+      std::string detail;
+      if (first < expected.size() && found != run.result.end()) {
+        const ModelFail& fail = found->second.fails[first];
+        detail = " (first missing: pass " + std::to_string(fail.pass) + " bg " +
+                 std::to_string(fail.bg) + " instr " + std::to_string(fail.instr) + " op " +
+                 std::to_string(fail.op) + " addr " + std::to_string(fail.addr) + ")";
+      }
+      ctx.fail("inst %d dyn_fail cycles %s, model %s, s = %llu%s", inst,
+               v2_cycles_text(seen).c_str(), v2_cycles_text(expected).c_str(),
+               static_cast<unsigned long long>(run.s), detail.c_str());
+    }
+  }
+
+  const uint64_t seen_inst = v2_read(tb, ctx, reg::INST_FAIL_LO) |
+                             (static_cast<uint64_t>(v2_read(tb, ctx, reg::INST_FAIL_HI)) << 32);
+  const uint64_t seen_spare = v2_read(tb, ctx, reg::SPARE_FAIL_LO) |
+                              (static_cast<uint64_t>(v2_read(tb, ctx, reg::SPARE_FAIL_HI)) << 32);
+  ctx.check(seen_inst == inst_fail, "INST_FAIL 0x%llx, model 0x%llx",
+            static_cast<unsigned long long>(seen_inst), static_cast<unsigned long long>(inst_fail));
+  ctx.check(seen_spare == spare_fail, "SPARE_FAIL 0x%llx, model 0x%llx",
+            static_cast<unsigned long long>(seen_spare),
+            static_cast<unsigned long long>(spare_fail));
+
+  const uint32_t status = v2_read(tb, ctx, reg::STATUS);
+  ctx.check(((status & reg::ST_FAIL) != 0) == (inst_fail != 0), "STATUS 0x%08x, FAIL expected %d",
+            status, inst_fail != 0);
+  ctx.check(((status & reg::ST_SPARE_FAIL) != 0) == (spare_fail != 0),
+            "STATUS 0x%08x, SPARE_FAIL expected %d", status, spare_fail != 0);
+  ctx.check((status & (reg::ST_DONE | reg::ST_BUSY)) == reg::ST_DONE,
+            "STATUS 0x%08x after the run", status);
+  ctx.check(tb.fail() == (inst_fail != 0), "mbist_fail %d, model %d", tb.fail(), inst_fail != 0);
+
+  const uint32_t group_fail = v2_read(tb, ctx, reg::GROUP_FAIL);
+  const uint32_t group_done = v2_read(tb, ctx, reg::GROUP_DONE);
+  const uint32_t group_bit = 1u << run.plan.group;
+  ctx.check(group_fail == (inst_fail ? group_bit : 0u), "GROUP_FAIL 0x%04x", group_fail);
+  ctx.check(group_done == group_bit, "GROUP_DONE 0x%04x", group_done);
+}
+
+void v2_check_done(Tb& tb, TestCtx& ctx, const V2Run& run) {
+  uint64_t end = 0;
+  for (const auto& entry : run.result) end = std::max(end, entry.second.end_offset);
+  const uint64_t expected = run.s + end + kDoneDelay;
+  ctx.check(tb.done_rise_cycle() == expected,
+            "mbist_done rose in cycle %llu, expected %llu (s %llu, Cmax %llu, frozen %zu)",
+            static_cast<unsigned long long>(tb.done_rise_cycle()),
+            static_cast<unsigned long long>(expected), static_cast<unsigned long long>(run.s),
+            static_cast<unsigned long long>(run.cmax), run.frozen.size());
+}
+
+void v2_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks) {
+  for (int inst : run.plan.members) {
+    if (checks.pins) v2_check_pins(tb, ctx, run, inst);
+    if (checks.gaps) v2_check_gaps(tb, ctx, run, inst, 4);
+    if (checks.march && run.plan.prog == reg::PROG_MARCH_CP)
+      v2_check_march_pins(tb, ctx, run, inst);
+  }
+  if (checks.fails) v2_check_fails(tb, ctx, run);
+  if (checks.done) v2_check_done(tb, ctx, run);
+}

@@ -1,0 +1,98 @@
+// ============================================================================
+// tests_v2_util.h : group runs checked against the March model
+// ============================================================================
+#ifndef TESTS_V2_UTIL_H
+#define TESTS_V2_UTIL_H
+
+#include <cstdint>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../model/march_model.h"
+#include "runner.h"
+#include "tb.h"
+
+// ----------------------------------------------------------------------------
+// Run description
+// ----------------------------------------------------------------------------
+struct V2Group {
+  int      ctrl  = 0;
+  int      group = 0;
+  int      prog  = reg::PROG_MARCH_CP;
+  std::vector<int> members;
+  Topo     topo[4] = {};            // TOPO as programmed, per shape
+  int      bg_count = 1;
+  int      bg_kind[kMaxBg] = {};
+  uint32_t seed = 1;
+  std::vector<uint32_t> ucode;      // user program for PROG_USER
+};
+
+// TOPO reset values with ROW_BITS cut to `row_bits` (0 keeps the full depth)
+V2Group v2_group(int ctrl, int group, const std::vector<int>& members, int row_bits);
+
+std::vector<int> v2_members_of(const Tb& tb, Shape shape);
+std::vector<uint32_t> v2_program_words(const V2Group& plan);
+LaneCfg v2_lane_cfg(const V2Group& plan, Shape shape);
+
+// ----------------------------------------------------------------------------
+// Run state
+// ----------------------------------------------------------------------------
+struct V2Run {
+  V2Group plan;
+  std::map<int, MacroModel> before;   // member macros as they were at the invoke
+  uint64_t invoke_cycle = 0;
+  uint64_t s = 0;
+  bool     started = false;
+  std::vector<uint64_t> frozen;        // frozen pin cycles, relative to s
+  std::map<int, LaneResult> result;    // per member instance
+  std::map<int, LaneResult> lane;      // per active shape, ops only
+  uint64_t cmax = 0;
+};
+
+// writes every register of the run and replaces nothing else
+void v2_program(Tb& tb, TestCtx& ctx, const V2Group& plan);
+
+// snapshots the member macros, clears the monitors and writes CMD.INVOKE
+void v2_invoke(Tb& tb, TestCtx& ctx, V2Run& run);
+
+// ticks until the first test op of a member reaches the pins and derives s
+bool v2_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles);
+
+// ticks until mbist_done, then evaluates the model with run.frozen
+bool v2_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles);
+
+// program, invoke and finish in one call
+bool v2_run(Tb& tb, TestCtx& ctx, V2Run& run);
+
+uint64_t v2_watchdog(const V2Run& run);
+
+// ----------------------------------------------------------------------------
+// Checks
+// ----------------------------------------------------------------------------
+struct V2Checks {
+  bool pins   = true;     // every test op against the model
+  bool gaps   = true;     // element gap rules of the built-in program
+  bool march  = true;     // 14 ops per word and read-write-read, built-in March C+ only
+  bool fails  = true;     // dyn_fail cycles and fail registers
+  bool done   = true;     // mbist_done at s + Cmax - 1 + 8 + frozen cycles
+};
+
+void v2_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks = {});
+
+void v2_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst);
+void v2_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t max_idle);
+void v2_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst);
+void v2_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run);
+void v2_check_done(Tb& tb, TestCtx& ctx, const V2Run& run);
+
+// test ops of an instance at the pins, functional ones left out
+std::vector<PinOp> v2_test_ops(const Tb& tb, int inst);
+
+uint32_t v2_read(Tb& tb, TestCtx& ctx, uint16_t addr);
+void v2_write(Tb& tb, TestCtx& ctx, uint16_t addr, uint32_t data);
+
+std::string v2_cycles_text(const std::vector<uint64_t>& cycles, size_t limit = 12);
+
+#endif
