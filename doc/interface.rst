@@ -411,13 +411,18 @@ INST_CFG[i] holds EN (0), GROUP (7:4) and WEIGHT (15:8). An instance with EN
 clear is in no group. BUDGET and ACTIVE_WEIGHT are in the same units as
 WEIGHT.
 
-TOPO[s] holds ROW_BITS (3:0), COL_BITS (7:4, read-only), TWIST (8), MIRROR
-(9), SCR_ROW (10) and SCR_COL (11). ROW_BITS must be at least 1 and at most
+TOPO[s] holds ROW_BITS (3:0), COL_BITS (7:4), TWIST (8), MIRROR (9), SCR_ROW
+(10) and SCR_COL (11). COL_BITS is fixed by the macro, and a write of any
+other value is refused. ROW_BITS must be at least 1 and at most
 the shape's row bits, or the write is refused. A smaller ROW_BITS makes the
 lanes test only the first 2^(ROW_BITS+COL_BITS) words, which is how a
 smaller macro of the shape is covered.
 
 HOLD bits 3:0 are the software hold of each controller.
+
+The microcode store is not reset. It is cleared to zero in the 64 cycles
+after the clk domain leaves reset, and a read of a word not yet cleared
+returns zero.
 
 8 Programs
 ==========
@@ -446,7 +451,9 @@ the element's order before the next instruction. A read checks the word
 against the background (or its inverse) and a write stores it. LOOP advances
 to the next background and jumps to the loop start, which is the last
 instruction with MARK set executed in this pass, or instruction 0 when there
-is none. After the last background LOOP falls through. PAUSE issues nothing
+is none. A LOOP that carries MARK is its own loop start. After the last
+background LOOP falls through and the background index stays at the last
+entry, so a later LOOP in the same pass also falls through. PAUSE issues nothing
 for its cycle count. WAIT stops the lane until a release (section 11.3). END
 ends the pass. Running past word 63 acts as END.
 
@@ -578,7 +585,7 @@ instructions.
 ==========  ==============================================================
 Kind        Cycles
 ==========  ==============================================================
-element     NOPS x N, one operation per cycle
+element     (NOPS + 1) x N, one operation per cycle
 loop        1, taken or not
 pause       CYCLES (at least 1), no operation
 wait        until released (section 11.3), no operation
@@ -595,7 +602,9 @@ cycles at the pins.
 
 Let s be the cycle in which the active lanes start their first instruction.
 When the program starts with an element, the first operation is at the macro
-pins in cycle s. The cost C of a lane is the sum of the costs of every
+pins in cycle s. When the first operation is not visible (a write on the ROM
+lane), s is the first visible operation's cycle less its offset in the
+program. The cost C of a lane is the sum of the costs of every
 instruction it executes in both passes. Its main-pass END occupies cycle
 s + C - 1. ``mbist_done`` rises, for a run whose last group this is, in cycle
 s + Cmax - 1 + 8, where Cmax is the largest C among the group's lanes
@@ -625,7 +634,8 @@ where F is 0 for a built-in program and the number of instructions executed
 by all lanes for a user program, H the number of frozen cycles, and W the
 sum over waits for release of the cycles from the lane's arrival at the wait
 to the release plus 8 (SMB_RELEASE_MAX). A group that can start at once
-starts within NUM_INST + 16 cycles of the invoke's edge.
+starts within NUM_INST + 16 cycles of the invoke's edge, and every further
+group that can start at once follows within 2 cycles of the previous start.
 
 11 Hold, pause, wait and abort
 ==============================
@@ -656,7 +666,9 @@ first after it, plus one cycle per frozen cycle during the pause.
 
 A lane that reaches WAIT stops. ``mbist_paused[c]`` is set only when every
 active lane of the running group that has not executed its main-pass END is
-waiting. A release (CMD.RELEASE bit c) is accepted only while
+waiting, and never before the last operation ahead of the wait has been at
+the macro pins, so no operation of the controller reaches the pins while it
+is set. A release (CMD.RELEASE bit c) is accepted only while
 ``mbist_paused[c]`` is set, and frees all waiting lanes together. A release
 that arrives earlier is refused, so a lane can never skip a wait. The first
 operation after the wait is at the macro pins within 8 cycles of the
@@ -737,8 +749,9 @@ mismatches raises ``mbist_dyn_fail`` for that instance in cycle n+3, for one
 cycle, and sets a sticky flag in the same cycle.
 
 A mismatch in the data bits of a main-pass read sets the instance's fail
-(INST_FAIL), which feeds the group fail and the global fail. A mismatch only
-in spare I/O bits, or any mismatch in the spare pass, sets SPARE_FAIL instead,
+(INST_FAIL), which feeds the group fail and the global fail, whether or not
+spare I/O bits of the same read also mismatch. A mismatch only in spare I/O
+bits, or any mismatch in the spare pass, sets SPARE_FAIL instead,
 so a faulty unused spare does not fail a good or repaired instance. Spare
 fails still reach redundancy analysis and the log. The ROM has no comparator
 and is checked by its MISR (section 16.5).
