@@ -1,0 +1,1235 @@
+// ============================================================================
+// tb_controller.cpp : cycle-exact unit testbench of smb_controller
+// ============================================================================
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vsmb_controller.h"
+#include "verilated.h"
+
+namespace {
+
+// ----------------------------------------------------------------------------
+// Timing of this controller
+// ----------------------------------------------------------------------------
+// The specification leaves the start and release latencies to the design and
+// bounds the release at 8 cycles. The values below are the implemented ones.
+constexpr int64_t kStartToPin   = 7;  // start in cycle t, first op at the pins in t+7
+constexpr int64_t kSeqToPin     = 3;  // sequencer cycle to pins
+constexpr int64_t kReleaseToPin = 5;  // release in cycle r, next op at the pins in r+5
+constexpr int64_t kReleaseMax   = 8;  // SMB_RELEASE_MAX
+constexpr int64_t kDoneDelay    = 8;  // SMB_DONE_DELAY, end cycle to GROUP_DONE
+constexpr int64_t kFetchStall   = 8;  // SMB_FETCH_STALL_MAX
+constexpr int64_t kTagDelay     = 3;  // SMB_FAIL_DELAY
+constexpr uint32_t kLfsrTaps    = 0x00400007u;
+
+enum Kind { kElem = 0, kLoop = 1, kPause = 2, kWait = 3, kEnd = 4 };
+enum Bg { kSolid = 0, kChecker = 1, kRowStripe = 2, kColStripe = 3, kLfsr = 4 };
+enum Prog { kMarchCp = 0, kRomRead = 1, kUser = 2 };
+
+// ----------------------------------------------------------------------------
+// Shapes and topology
+// ----------------------------------------------------------------------------
+struct Geom {
+  const char* name;
+  int addr_w;
+  int row_bits;
+  int col_bits;
+  int spare_rows;
+  int macro_w;
+};
+
+const Geom kGeom[4] = {
+    {"A", 13, 10, 3, 2, 74},
+    {"B", 11, 9, 2, 1, 146},
+    {"C", 9, 7, 2, 0, 128},
+    {"D", 12, 9, 3, 0, 64},
+};
+
+struct Topo {
+  int row_bits;
+  bool twist, mirror, scr_row, scr_col;
+};
+
+Topo default_topo(int shape) {
+  switch (shape) {
+    case 0: return {10, false, true, true, false};
+    case 1: return {9, true, true, false, true};
+    case 2: return {7, false, true, false, false};
+    default: return {9, false, false, false, false};
+  }
+}
+
+uint32_t topo_bits(int shape, const Topo& t) {
+  return uint32_t(t.row_bits) | uint32_t(kGeom[shape].col_bits) << 4 | uint32_t(t.twist) << 8 |
+         uint32_t(t.mirror) << 9 | uint32_t(t.scr_row) << 10 | uint32_t(t.scr_col) << 11;
+}
+
+// ----------------------------------------------------------------------------
+// Microcode words
+// ----------------------------------------------------------------------------
+// ops are given as strings of r0, r1, w0, w1
+uint32_t elem(int order, bool down, const std::vector<std::string>& ops, bool mark = false) {
+  uint32_t w = uint32_t(kElem) << 29 | uint32_t(mark) << 28 | uint32_t(order & 3) << 26 |
+               uint32_t(down) << 25 | uint32_t(ops.size() - 1) << 22;
+  for (size_t k = 0; k < ops.size(); ++k) {
+    uint32_t code = (ops[k][0] == 'w' ? 1u : 0u) | (ops[k][1] == '1' ? 2u : 0u);
+    w |= code << (2 * k);
+  }
+  return w;
+}
+uint32_t loop_word(bool mark = false) { return uint32_t(kLoop) << 29 | uint32_t(mark) << 28; }
+uint32_t pause_word(uint32_t cycles, bool mark = false) {
+  return uint32_t(kPause) << 29 | uint32_t(mark) << 28 | (cycles & 0xFFFFFFu);
+}
+uint32_t wait_word() { return uint32_t(kWait) << 29; }
+uint32_t end_word(int kind = kEnd) { return uint32_t(kind) << 29; }
+
+// The two built-in programs as written in the specification tables.
+std::vector<uint32_t> march_cp_program() {
+  return {elem(0, false, {"w0"}, true),
+          elem(0, false, {"r0", "w1", "r1"}),
+          elem(0, false, {"r1", "w0", "r0"}),
+          elem(0, true, {"r0", "w1", "r1"}),
+          elem(0, true, {"r1", "w0", "r0"}),
+          elem(0, true, {"r0"}),
+          loop_word(),
+          end_word()};
+}
+std::vector<uint32_t> rom_read_program() { return {elem(0, false, {"r0"}), end_word()}; }
+
+// ----------------------------------------------------------------------------
+// Reference model
+// ----------------------------------------------------------------------------
+struct Op {
+  int64_t cycle = 0;  // at the macro pins
+  bool we = false, spare = false;
+  uint32_t addr = 0;
+  bool lfsr_sel = false, x_even = false, x_odd = false;
+  uint32_t lfsr = 0;
+  // model only
+  int kind = 0;
+  bool inv = false;
+  int pass = 0, bg = 0, instr = 0, op = 0;
+};
+
+struct LaneCfg {
+  int shape = 0;
+  Topo topo{};
+  int bg_count = 1;
+  int bg_kind[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  uint32_t seed = 1;
+  std::vector<uint32_t> program;  // up to 64 words, the rest is END
+};
+
+uint32_t lfsr_next(uint32_t l) { return (l << 1) ^ ((l >> 31) ? kLfsrTaps : 0u); }
+
+// Pin value of data bit b, from the physical cell definitions.
+bool pin_bit(const LaneCfg& cfg, bool spare, uint32_t addr, int b, int kind, uint32_t lfsr, bool inv) {
+  const int cb = kGeom[cfg.shape].col_bits;
+  const uint32_t c = addr & ((1u << cb) - 1);
+  const uint32_t r = addr >> cb;
+  int pr;
+  if (spare) {
+    pr = int(r & 1);
+  } else {
+    int r1 = cfg.topo.row_bits >= 2 ? int((r >> 1) & 1) : 0;
+    pr = int(r & 1) ^ (cfg.topo.twist ? r1 : 0);
+  }
+  const uint32_t col = (cfg.topo.mirror && (b & 1)) ? ((1u << cb) - 1 - c) : c;
+  const uint32_t pcol = uint32_t(b) * (1u << cb) + col;
+  const int pc = int(pcol & 1);
+  int phys = 0;
+  switch (kind) {
+    case kChecker: phys = pr ^ pc; break;
+    case kRowStripe: phys = pr; break;
+    case kColStripe: phys = pc; break;
+    case kLfsr: phys = int((lfsr >> (b % 32)) & 1); break;
+    default: phys = 0; break;
+  }
+  const int scr = (cfg.topo.scr_row ? pr : 0) ^ (cfg.topo.scr_col ? pc : 0);
+  return (phys ^ scr ^ int(inv)) != 0;
+}
+
+// One lane, interpreted instruction by instruction. Cycles are offsets from
+// s, the cycle of the first operation at the pins.
+class LaneModel {
+ public:
+  explicit LaneModel(const LaneCfg& cfg) : cfg_(cfg) {
+    passes_ = kGeom[cfg.shape].spare_rows > 0 ? 2 : 1;
+    begin_pass(0);
+  }
+
+  enum Stop { kAtWait, kFinished };
+
+  Stop run() {
+    for (;;) {
+      uint32_t w = pc_ <= 63 && pc_ < int(cfg_.program.size()) ? cfg_.program[pc_] : end_word();
+      if (pc_ > 63) w = end_word();
+      const int kind = int(w >> 29);
+      if (pc_ <= 63 && ((w >> 28) & 1)) mark_ = pc_;
+      executed_++;
+      if (kind == kElem) {
+        run_element(w);
+        pc_++;
+      } else if (kind == kLoop) {
+        t_++;
+        if (bg_ < cfg_.bg_count - 1) {
+          bg_++;
+          lfsr_ = lfsr_next(lfsr_);
+          pc_ = mark_;
+        } else {
+          pc_++;
+        }
+      } else if (kind == kPause) {
+        uint32_t n = w & 0xFFFFFFu;
+        t_ += n == 0 ? 1 : n;
+        pc_++;
+      } else if (kind == kWait) {
+        wait_arrival = t_;
+        return kAtWait;
+      } else {
+        t_++;
+        if (pass_ + 1 < passes_) {
+          begin_pass(pass_ + 1);
+        } else {
+          end_t = t_ - 1;
+          finished = true;
+          return kFinished;
+        }
+      }
+    }
+  }
+
+  void resume(int64_t t_next) {
+    t_ = t_next;
+    pc_++;
+  }
+
+  std::vector<Op> ops;
+  int64_t end_t = 0;
+  int64_t wait_arrival = 0;
+  bool finished = false;
+  int executed_ = 0;
+
+ private:
+  void begin_pass(int p) {
+    pass_ = p;
+    pc_ = 0;
+    bg_ = 0;
+    mark_ = 0;
+    lfsr_ = cfg_.seed == 0 ? 1u : cfg_.seed;
+  }
+
+  bool spare_pass() const { return passes_ == 2 && pass_ == 0; }
+
+  void run_element(uint32_t w) {
+    const int cb = kGeom[cfg_.shape].col_bits;
+    const int rb = spare_pass() ? (kGeom[cfg_.shape].spare_rows == 2 ? 1 : 0) : cfg_.topo.row_bits;
+    const uint32_t n = 1u << (rb + cb);
+    const int order = int((w >> 26) & 3);
+    const bool down = (w >> 25) & 1;
+    const int nops = int((w >> 22) & 7) + 1;
+    for (uint32_t step = 0; step < n; ++step) {
+      const uint32_t k = down ? n - 1 - step : step;
+      uint32_t a;
+      if (order == 1) {
+        a = ((k % (1u << rb)) << cb) | (k >> rb);
+      } else if (order == 2) {
+        const uint32_t j = k >> 1;
+        a = (k & 1) ? n - 1 - j : j;
+      } else {
+        a = k;
+      }
+      for (int o = 0; o < nops; ++o) {
+        const uint32_t code = (w >> (2 * o)) & 3;
+        Op op;
+        op.cycle = t_++;
+        op.we = code & 1;
+        op.inv = (code >> 1) & 1;
+        op.spare = spare_pass();
+        op.addr = a;
+        op.kind = cfg_.bg_kind[bg_];
+        op.lfsr = lfsr_;
+        op.lfsr_sel = op.kind == kLfsr;
+        op.pass = spare_pass() ? 0 : 1;
+        op.bg = bg_;
+        op.instr = pc_;
+        op.op = o;
+        ops.push_back(op);
+      }
+    }
+  }
+
+  LaneCfg cfg_;
+  int passes_ = 1;
+  int pass_ = 0;
+  int pc_ = 0;
+  int bg_ = 0;
+  int mark_ = 0;
+  uint32_t lfsr_ = 1;
+  int64_t t_ = 0;
+};
+
+// All active lanes with waits resolved. release_delay[k] is the number of
+// cycles between the k-th pause and its release.
+struct GroupResult {
+  std::vector<Op> ops[4];
+  int64_t end_t[4] = {0, 0, 0, 0};
+  int64_t end_max = 0;
+  int executed = 0;
+  std::vector<int64_t> paused_rise;  // offsets from s
+  std::vector<int64_t> release;      // offsets from s
+};
+
+GroupResult model_group(const LaneCfg lanes[4], unsigned lane_en, const std::vector<int64_t>& release_delay) {
+  GroupResult g;
+  std::vector<std::unique_ptr<LaneModel>> m(4);
+  for (int x = 0; x < 4; ++x) {
+    if (lane_en & (1u << x)) m[x].reset(new LaneModel(lanes[x]));
+  }
+  size_t round = 0;
+  for (;;) {
+    bool any_wait = false;
+    int64_t blocked = 0;
+    for (int x = 0; x < 4; ++x) {
+      if (!m[x]) continue;
+      if (!m[x]->finished) {
+        LaneModel::Stop st = m[x]->run();
+        if (st == LaneModel::kAtWait) any_wait = true;
+      }
+      // A waiting lane blocks the pause until its wait reaches the pins. A
+      // finished lane blocks it until the cycle after its main END in the
+      // sequencer and until its last operation has left the pins.
+      int64_t b = m[x]->wait_arrival;
+      if (m[x]->finished) {
+        const int64_t last_op = m[x]->ops.empty() ? 0 : m[x]->ops.back().cycle + 1;
+        b = std::max(m[x]->end_t - kSeqToPin + 1, last_op);
+      }
+      blocked = std::max(blocked, b);
+    }
+    if (!any_wait) break;
+    const int64_t delay = round < release_delay.size() ? release_delay[round] : 0;
+    const int64_t r = blocked + delay;
+    g.paused_rise.push_back(blocked);
+    g.release.push_back(r);
+    for (int x = 0; x < 4; ++x) {
+      if (m[x] && !m[x]->finished) m[x]->resume(r + kReleaseToPin);
+    }
+    round++;
+  }
+  for (int x = 0; x < 4; ++x) {
+    if (!m[x]) continue;
+    g.ops[x] = m[x]->ops;
+    g.end_t[x] = m[x]->end_t;
+    g.end_max = std::max(g.end_max, m[x]->end_t);
+    g.executed += m[x]->executed_;
+  }
+  return g;
+}
+
+// Section 10.3 closed form of the built-in March C+ cost of one lane.
+int64_t march_cp_cost(int shape, int row_bits, int bgs) {
+  const int cb = kGeom[shape].col_bits;
+  int64_t c = 0;
+  if (kGeom[shape].spare_rows > 0) {
+    const int64_t n = int64_t(1) << ((kGeom[shape].spare_rows == 2 ? 1 : 0) + cb);
+    c += bgs * (14 * n + 1) + 1;
+  }
+  const int64_t n = int64_t(1) << (row_bits + cb);
+  c += bgs * (14 * n + 1) + 1;
+  return c;
+}
+
+// ----------------------------------------------------------------------------
+// DUT wrapper
+// ----------------------------------------------------------------------------
+struct Tag {
+  int64_t cycle;
+  int pass, bg, instr, op;
+  uint32_t addr;
+};
+
+class Bench {
+ public:
+  Bench() : ctx_(new VerilatedContext) {
+    // random initial state in every flop that reset does not clear
+    ctx_->randReset(2);
+    ctx_->randSeed(int(std::random_device{}() & 0x7FFFFFFF));
+    dut.reset(new Vsmb_controller(ctx_.get()));
+    dut->clk = 0;
+    dut->rst_n = 0;
+    dut->start = 0;
+    abort_pin() = 0;
+    dut->hold_pin = 0;
+    dut->sw_hold = 0;
+    dut->cmd_release = 0;
+    dut->ucode_wr_en = 0;
+    dut->ucode_rd_en = 0;
+    dut->cfg_bg_count = 1;
+    dut->cfg_bg_list = 0;
+    dut->cfg_lfsr_seed = 1;
+    uint64_t topo = 0;
+    for (int s = 0; s < 4; ++s) topo |= uint64_t(topo_bits(s, default_topo(s))) << (12 * s);
+    dut->cfg_topo = topo;
+    for (int k = 0; k < 4; ++k) step();
+    dut->rst_n = 1;
+    step();
+    for (auto& r : rec) r.clear();
+    for (auto& t : tags) t.clear();
+    done_cycles.clear();
+  }
+
+  ~Bench() { dut->final(); }
+
+  // Verilator renames the abort port because abort is a C library symbol.
+  CData& abort_pin() { return dut->__SYM__abort; }
+
+  // One cycle: inputs as set now, outputs sampled, then the rising edge.
+  void step() {
+    const int64_t c = cyc;
+    if (hold_cycles.count(c)) dut->hold_pin = 1;
+    if (sw_hold_cycles.count(c)) dut->sw_hold = 1;
+    if (release_cycles.count(c)) dut->cmd_release = 1;
+    if (c == abort_cycle) abort_pin() = 1;
+    dut->eval();
+    sample(c);
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    cyc++;
+    dut->hold_pin = 0;
+    dut->sw_hold = 0;
+    dut->cmd_release = 0;
+    abort_pin() = 0;
+    dut->start = 0;
+  }
+
+  void write_ucode(const std::vector<uint32_t>& prog) {
+    for (int a = 0; a < 64; ++a) {
+      dut->ucode_wr_en = 1;
+      dut->ucode_wr_addr = a;
+      dut->ucode_wr_data = a < int(prog.size()) ? prog[a] : end_word();
+      step();
+    }
+    dut->ucode_wr_en = 0;
+  }
+
+  void set_cfg(const LaneCfg lanes[4]) {
+    dut->cfg_bg_count = lanes[0].bg_count;
+    uint32_t list = 0;
+    for (int k = 0; k < 8; ++k) list |= uint32_t(lanes[0].bg_kind[k] & 7) << (4 * k);
+    dut->cfg_bg_list = list;
+    dut->cfg_lfsr_seed = lanes[0].seed;
+    uint64_t topo = 0;
+    for (int s = 0; s < 4; ++s) topo |= uint64_t(topo_bits(s, lanes[s].topo)) << (12 * s);
+    dut->cfg_topo = topo;
+  }
+
+  // start pulse in the current cycle, returns its cycle
+  int64_t start(int prog, unsigned lanes, int group = 5) {
+    dut->start = 1;
+    dut->start_prog = prog;
+    dut->start_lane_en = lanes;
+    dut->start_group = group;
+    const int64_t t = cyc;
+    step();
+    return t;
+  }
+
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vsmb_controller> dut;
+  int64_t cyc = 0;
+  std::vector<Op> rec[4];
+  std::vector<Tag> tags[4];
+  std::vector<int64_t> done_cycles;
+  std::map<int64_t, bool> busy_at, paused_at, frozen_at;
+  std::map<int64_t, uint32_t> status_at;
+  std::set<int64_t> hold_cycles, sw_hold_cycles, release_cycles;
+  int64_t abort_cycle = -1;
+
+ private:
+  void sample(int64_t c) {
+    record(0, c, dut->m_lane_a_valid, dut->m_lane_a_we, dut->m_lane_a_spare, dut->m_lane_a_addr,
+           dut->m_lane_a_lfsr_sel, dut->m_lane_a_x_even, dut->m_lane_a_x_odd, dut->m_lane_a_lfsr);
+    record(1, c, dut->m_lane_b_valid, dut->m_lane_b_we, dut->m_lane_b_spare, dut->m_lane_b_addr,
+           dut->m_lane_b_lfsr_sel, dut->m_lane_b_x_even, dut->m_lane_b_x_odd, dut->m_lane_b_lfsr);
+    record(2, c, dut->m_lane_c_valid, dut->m_lane_c_we, dut->m_lane_c_spare, dut->m_lane_c_addr,
+           dut->m_lane_c_lfsr_sel, dut->m_lane_c_x_even, dut->m_lane_c_x_odd, dut->m_lane_c_lfsr);
+    record(3, c, dut->m_lane_d_valid, dut->m_lane_d_we, dut->m_lane_d_spare, dut->m_lane_d_addr,
+           dut->m_lane_d_lfsr_sel, dut->m_lane_d_x_even, dut->m_lane_d_x_odd, dut->m_lane_d_lfsr);
+    if (dut->m_tag_a_valid)
+      tags[0].push_back({c, dut->m_tag_a_pass, dut->m_tag_a_bg, dut->m_tag_a_instr, dut->m_tag_a_op, dut->m_tag_a_addr});
+    if (dut->m_tag_b_valid)
+      tags[1].push_back({c, dut->m_tag_b_pass, dut->m_tag_b_bg, dut->m_tag_b_instr, dut->m_tag_b_op, dut->m_tag_b_addr});
+    if (dut->m_tag_c_valid)
+      tags[2].push_back({c, dut->m_tag_c_pass, dut->m_tag_c_bg, dut->m_tag_c_instr, dut->m_tag_c_op, dut->m_tag_c_addr});
+    if (dut->m_tag_d_valid)
+      tags[3].push_back({c, dut->m_tag_d_pass, dut->m_tag_d_bg, dut->m_tag_d_instr, dut->m_tag_d_op, dut->m_tag_d_addr});
+    if (dut->done) done_cycles.push_back(c);
+    busy_at[c] = dut->busy;
+    paused_at[c] = dut->paused;
+    frozen_at[c] = dut->frozen;
+    status_at[c] = dut->status;
+  }
+
+  // an op on the lane bus in cycle c is at the pins in c+1
+  void record(int x, int64_t c, bool valid, bool we, bool spare, uint32_t addr, bool sel, bool xe, bool xo,
+              uint32_t lfsr) {
+    if (!valid) return;
+    Op op;
+    op.cycle = c + 1;
+    op.we = we;
+    op.spare = spare;
+    op.addr = addr;
+    op.lfsr_sel = sel;
+    op.x_even = xe;
+    op.x_odd = xo;
+    op.lfsr = lfsr;
+    rec[x].push_back(op);
+  }
+};
+
+// ----------------------------------------------------------------------------
+// Checks
+// ----------------------------------------------------------------------------
+struct Failure {
+  std::string msg;
+};
+
+std::string fmt(const char* f, ...) {
+  char buf[512];
+  va_list ap;
+  va_start(ap, f);
+  vsnprintf(buf, sizeof buf, f, ap);
+  va_end(ap);
+  return buf;
+}
+
+void require(bool cond, const std::string& msg) {
+  if (!cond) throw Failure{msg};
+}
+
+// The frozen cycles map the model's timeline onto real cycles. A cycle with
+// the freeze set holds every stage before the macro input register.
+struct FreezeMap {
+  // real lane bus cycle of every model lane bus cycle
+  std::map<int64_t, int64_t> real_of;
+  int64_t bus(int64_t virt) const { return real_of.at(virt); }
+};
+
+FreezeMap freeze_map(int64_t t_start, const std::set<int64_t>& hold_in, int64_t horizon) {
+  FreezeMap fm;
+  int64_t unfrozen = 0;
+  for (int64_t c = t_start + 1; c < horizon; ++c) {
+    const bool frozen = hold_in.count(c - 1) != 0;
+    if (!frozen) {
+      fm.real_of[t_start + 1 + unfrozen] = c;
+      unfrozen++;
+    }
+  }
+  return fm;
+}
+
+void check_op(const LaneCfg& cfg, const Op& exp, const Op& got, int x, size_t i) {
+  const std::string where = fmt("lane %s op %zu (model cycle %lld)", kGeom[x].name, i, (long long)exp.cycle);
+  require(got.cycle == exp.cycle, where + fmt(": at pins in %lld, expected %lld", (long long)got.cycle,
+                                              (long long)exp.cycle));
+  require(got.we == exp.we, where + ": we");
+  require(got.spare == exp.spare, where + ": spare");
+  require(got.addr == exp.addr, where + fmt(": addr %u expected %u", got.addr, exp.addr));
+  require(got.lfsr_sel == exp.lfsr_sel, where + ": lfsr_sel");
+  require(got.lfsr == exp.lfsr, where + fmt(": lfsr %08x expected %08x", got.lfsr, exp.lfsr));
+  for (int b = 0; b < kGeom[x].macro_w; ++b) {
+    const bool want = pin_bit(cfg, exp.spare, exp.addr, b, exp.kind, exp.lfsr, exp.inv);
+    const bool have = (got.lfsr_sel && ((got.lfsr >> (b % 32)) & 1)) ^ ((b & 1) ? got.x_odd : got.x_even);
+    require(want == have, where + fmt(": data bit %d is %d, expected %d (addr %u kind %d)", b, have, want, exp.addr,
+                                      exp.kind));
+  }
+}
+
+void check_tags(const Bench& tb, const std::vector<Op>& exp, int x) {
+  const auto& tags = tb.tags[x];
+  require(tags.size() == exp.size(),
+          fmt("lane %s: %zu tags, expected %zu", kGeom[x].name, tags.size(), exp.size()));
+  for (size_t i = 0; i < exp.size(); ++i) {
+    const Tag& t = tags[i];
+    const Op& e = exp[i];
+    const std::string where = fmt("lane %s tag %zu", kGeom[x].name, i);
+    require(t.cycle == e.cycle + kTagDelay, where + fmt(": cycle %lld expected %lld", (long long)t.cycle,
+                                                         (long long)(e.cycle + kTagDelay)));
+    require(t.pass == e.pass && t.bg == e.bg && t.instr == e.instr && t.op == e.op && t.addr == e.addr,
+            where + fmt(": fields %d/%d/%d/%d/%u expected %d/%d/%d/%d/%u", t.pass, t.bg, t.instr, t.op, t.addr, e.pass,
+                        e.bg, e.instr, e.op, e.addr));
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Case runner
+// ----------------------------------------------------------------------------
+struct Case {
+  LaneCfg lanes[4];
+  unsigned lane_en = 0xF;
+  int prog = kMarchCp;
+  std::vector<uint32_t> ucode;
+  std::vector<int64_t> release_delay;
+  // hold pin and software hold, offsets from the start cycle
+  std::set<int64_t> hold_rel, sw_hold_rel;
+  int64_t abort_rel = -1;
+  bool exact = true;
+};
+
+Case base_case(int prog, unsigned lanes, int row_bits = 1) {
+  Case c;
+  c.prog = prog;
+  c.lane_en = lanes;
+  for (int s = 0; s < 4; ++s) {
+    c.lanes[s].shape = s;
+    c.lanes[s].topo = default_topo(s);
+    c.lanes[s].topo.row_bits = std::min(row_bits, kGeom[s].row_bits);
+  }
+  return c;
+}
+
+void set_bgs(Case& c, const std::vector<int>& kinds, uint32_t seed) {
+  for (auto& l : c.lanes) {
+    l.bg_count = int(kinds.size());
+    for (size_t k = 0; k < kinds.size(); ++k) l.bg_kind[k] = kinds[k];
+    l.seed = seed;
+  }
+}
+
+struct Outcome {
+  int64_t t = 0, s = 0;
+  GroupResult model;
+  std::unique_ptr<Bench> tb;
+};
+
+GroupResult model_case(Case& c) {
+  const std::vector<uint32_t> prog = c.prog == kMarchCp   ? march_cp_program()
+                                     : c.prog == kRomRead ? rom_read_program()
+                                                          : c.ucode;
+  for (auto& l : c.lanes) l.program = prog;
+  return model_group(c.lanes, c.lane_en, c.release_delay);
+}
+
+Outcome run_case(Case& c, int64_t lead = 3) {
+  Outcome o;
+  o.tb.reset(new Bench);
+  Bench& tb = *o.tb;
+  o.model = model_case(c);
+  if (c.prog == kUser) tb.write_ucode(c.ucode);
+  tb.set_cfg(c.lanes);
+  for (int k = 0; k < lead; ++k) tb.step();
+
+  const int64_t t = tb.cyc;
+  o.t = t;
+  o.s = t + kStartToPin;
+  for (int64_t h : c.hold_rel) tb.hold_cycles.insert(t + h);
+  for (int64_t h : c.sw_hold_rel) tb.sw_hold_cycles.insert(t + h);
+  for (int64_t r : o.model.release) tb.release_cycles.insert(o.s + r);
+  if (c.abort_rel >= 0) tb.abort_cycle = t + c.abort_rel;
+
+  tb.start(c.prog, c.lane_en);
+  const int64_t bound = o.s + o.model.end_max + 64 + int64_t(c.hold_rel.size() + c.sw_hold_rel.size()) +
+                        (c.exact ? 0 : kFetchStall * o.model.executed);
+  while (tb.cyc < bound) tb.step();
+  return o;
+}
+
+// Every lane bus op, every tag, busy and the done pulse against the model.
+void check_exact(Case& c, Outcome& o) {
+  Bench& tb = *o.tb;
+  std::set<int64_t> freeze_in;
+  for (int64_t h : tb.hold_cycles) freeze_in.insert(h);
+  for (int64_t h : tb.sw_hold_cycles) freeze_in.insert(h);
+  const FreezeMap fm = freeze_map(o.t, freeze_in, tb.cyc + 1);
+
+  for (int x = 0; x < 4; ++x) {
+    std::vector<Op> exp;
+    for (const Op& m : o.model.ops[x]) {
+      Op e = m;
+      e.cycle = fm.bus(o.s + m.cycle - 1) + 1;
+      exp.push_back(e);
+    }
+    if ((c.lane_en & (1u << x)) == 0) exp.clear();
+    require(tb.rec[x].size() == exp.size(),
+            fmt("lane %s: %zu ops at the pins, expected %zu", kGeom[x].name, tb.rec[x].size(), exp.size()));
+    for (size_t i = 0; i < exp.size(); ++i) check_op(c.lanes[x], exp[i], tb.rec[x][i], x, i);
+    check_tags(tb, exp, x);
+  }
+
+  const int64_t end_pin = fm.bus(o.s + o.model.end_max - 1) + 1;
+  const int64_t done_at = end_pin + kDoneDelay - 1;
+  require(tb.done_cycles.size() == 1, fmt("%zu done pulses", tb.done_cycles.size()));
+  require(tb.done_cycles[0] == done_at,
+          fmt("done in cycle %lld, expected %lld", (long long)tb.done_cycles[0], (long long)done_at));
+  require(!tb.busy_at[o.t], "busy in the start cycle");
+  for (int64_t k = o.t + 1; k <= done_at; ++k) require(tb.busy_at[k], fmt("busy low in cycle %lld", (long long)k));
+  require(!tb.busy_at[done_at + 1], "busy after done");
+  const uint32_t st = tb.status_at[done_at];
+  require((st & 0xF) == c.lane_en && ((st >> 4) & 0xF) == c.lane_en && ((st >> 8) & 1) && ((st >> 12) & 0xF) == 5,
+          fmt("status %04x at done", st));
+}
+
+// ----------------------------------------------------------------------------
+// Tests
+// ----------------------------------------------------------------------------
+using TestFn = std::function<void()>;
+std::vector<std::pair<std::string, TestFn>>& registry() {
+  static std::vector<std::pair<std::string, TestFn>> r;
+  return r;
+}
+struct Register {
+  Register(const char* n, TestFn f) { registry().push_back({n, f}); }
+};
+#define TEST(name)                                 \
+  void test_##name();                              \
+  const Register reg_##name(#name, test_##name);   \
+  void test_##name()
+
+void run_exact(Case& c) {
+  Outcome o = run_case(c);
+  check_exact(c, o);
+}
+
+TEST(march_cp_each_shape_bg1) {
+  for (int s = 0; s < 4; ++s) {
+    Case c = base_case(kMarchCp, 1u << s, 2);
+    run_exact(c);
+  }
+}
+
+TEST(march_cp_all_lanes_bg3_lfsr_checker) {
+  Case c = base_case(kMarchCp, 0xF, 1);
+  set_bgs(c, {kChecker, kLfsr, kRowStripe}, 0x9E3779B9u);
+  c.lanes[0].topo.twist = true;
+  c.lanes[0].topo.row_bits = 3;
+  c.lanes[1].topo.scr_row = true;
+  c.lanes[2].topo.scr_col = true;
+  c.lanes[3].topo.mirror = true;
+  run_exact(c);
+}
+
+TEST(march_cp_bg8_zero_seed) {
+  Case c = base_case(kMarchCp, 0xF, 1);
+  set_bgs(c, {kSolid, kChecker, kRowStripe, kColStripe, kLfsr, kChecker, kLfsr, kColStripe}, 0);
+  run_exact(c);
+}
+
+TEST(march_cp_topology_sweep) {
+  for (int combo = 0; combo < 16; ++combo) {
+    Case c = base_case(kMarchCp, 0xF, 2);
+    set_bgs(c, {kChecker, kColStripe}, 0x1234567u + combo);
+    for (auto& l : c.lanes) {
+      l.topo.twist = combo & 1;
+      l.topo.mirror = combo & 2;
+      l.topo.scr_row = combo & 4;
+      l.topo.scr_col = combo & 8;
+    }
+    run_exact(c);
+  }
+}
+
+TEST(march_cp_cost_formula) {
+  for (int bgs : {1, 3}) {
+    for (int rows : {1, 2}) {
+      Case c = base_case(kMarchCp, 0xF, rows);
+      std::vector<int> kinds(bgs, kChecker);
+      set_bgs(c, kinds, 7);
+      Outcome o = run_case(c);
+      check_exact(c, o);
+      int64_t cmax = 0;
+      for (int s = 0; s < 4; ++s) cmax = std::max(cmax, march_cp_cost(s, c.lanes[s].topo.row_bits, bgs));
+      const int64_t done_at = o.s + cmax - 1 + kDoneDelay - 1;
+      require(o.tb->done_cycles.size() == 1 && o.tb->done_cycles[0] == done_at,
+              fmt("bgs %d rows %d: done not in s + Cmax - 1 + 7 = %lld", bgs, rows, (long long)done_at));
+    }
+  }
+}
+
+TEST(march_cp_full_depth_shape_a) {
+  Case c = base_case(kMarchCp, 0x1, 10);
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  const int64_t cost = 1 * 225 + 1 + 1 * 114689 + 1;
+  require(march_cp_cost(0, 10, 1) == cost, "closed form of the full-depth cost");
+  require(o.tb->done_cycles[0] == o.s + cost - 1 + kDoneDelay - 1, "full-depth done cycle");
+}
+
+TEST(rom_read_program) {
+  Case c = base_case(kRomRead, 0xF, 2);
+  set_bgs(c, {kSolid, kChecker, kLfsr}, 5);
+  run_exact(c);
+}
+
+TEST(user_orders_and_directions) {
+  Case c = base_case(kUser, 0xF, 2);
+  set_bgs(c, {kChecker}, 3);
+  c.ucode = {elem(0, false, {"w0", "r0"}), elem(0, true, {"r0", "w1"}), elem(1, false, {"r1", "w0"}),
+             elem(1, true, {"r0", "w1"}),  elem(2, false, {"r1", "w0"}), elem(2, true, {"r0", "r0"}),
+             elem(3, false, {"w1", "r1"}), elem(3, true, {"r1", "w0"}),  end_word()};
+  run_exact(c);
+}
+
+TEST(user_pause_lengths) {
+  Case c = base_case(kUser, 0xF, 1);
+  c.ucode = {elem(0, false, {"w0", "r0"}), pause_word(1),  elem(1, false, {"r0", "w1"}), pause_word(2),
+             elem(2, true, {"r1", "w0"}),  pause_word(37), elem(0, true, {"r0", "r0"}),  pause_word(0),
+             elem(0, false, {"w1", "r1"}), end_word()};
+  run_exact(c);
+}
+
+TEST(user_mark_loop_lfsr) {
+  Case c = base_case(kUser, 0xF, 1);
+  set_bgs(c, {kLfsr, kChecker, kLfsr, kRowStripe}, 0x80000001u);
+  c.ucode = {elem(0, false, {"w0", "w0"}),       pause_word(9, true), elem(1, false, {"r0", "w1", "r1"}),
+             elem(2, true, {"r1", "w0"}),        loop_word(),         pause_word(8),
+             elem(0, false, {"r0", "r0"}, true), pause_word(8),       loop_word(),
+             pause_word(8),                      end_word()};
+  run_exact(c);
+}
+
+TEST(user_loop_without_mark) {
+  Case c = base_case(kUser, 0xF, 1);
+  set_bgs(c, {kColStripe, kLfsr, kChecker}, 11);
+  c.ucode = {elem(0, false, {"w0", "r0"}), elem(2, true, {"r0", "w1"}), loop_word(), pause_word(8), end_word(6)};
+  run_exact(c);
+}
+
+TEST(user_end_kinds_and_past_last_word) {
+  for (int kind : {4, 5, 7}) {
+    Case c = base_case(kUser, 0xF, 1);
+    c.ucode = {elem(0, false, {"w1", "r1"}), end_word(kind), elem(0, false, {"w0"})};
+    run_exact(c);
+  }
+  Case c = base_case(kUser, 0xF, 1);
+  for (int a = 0; a < 64; ++a) c.ucode.push_back(elem(a % 3, a & 1, {a & 2 ? "w1" : "w0", "r1"}));
+  run_exact(c);
+}
+
+TEST(user_all_lanes_random_programs) {
+  std::mt19937_64 rng(20240611);
+  const char* names[4] = {"r0", "r1", "w0", "w1"};
+  for (int prog = 0; prog < 24; ++prog) {
+    Case c = base_case(kUser, 0xF, 1 + int(rng() % 2));
+    const int bgs = 1 + int(rng() % 3);
+    std::vector<int> kinds;
+    for (int k = 0; k < bgs; ++k) kinds.push_back(int(rng() % 5));
+    set_bgs(c, kinds, uint32_t(rng()));
+    for (auto& l : c.lanes) {
+      l.topo.twist = rng() & 1;
+      l.topo.mirror = rng() & 1;
+      l.topo.scr_row = rng() & 1;
+      l.topo.scr_col = rng() & 1;
+    }
+    // every element has two ops or more, so two instructions always last
+    // 8 cycles or more, the pair rule of an exact user program
+    const int len = 3 + int(rng() % 10);
+    bool marked = false;
+    for (int k = 0; k < len; ++k) {
+      const int pick = int(rng() % 8);
+      if (pick < 5) {
+        std::vector<std::string> ops;
+        const int n = 2 + int(rng() % 7);
+        for (int o = 0; o < n; ++o) ops.push_back(names[rng() % 4]);
+        const bool mark = !marked && (rng() % 3 == 0);
+        marked |= mark;
+        c.ucode.push_back(elem(int(rng() % 4), rng() & 1, ops, mark));
+      } else if (pick < 7) {
+        c.ucode.push_back(pause_word(7 + uint32_t(rng() % 30)));
+      } else if (!c.ucode.empty()) {
+        c.ucode.push_back(loop_word());
+        c.ucode.push_back(pause_word(7 + uint32_t(rng() % 4)));
+      }
+    }
+    c.ucode.push_back(pause_word(8));
+    c.ucode.push_back(end_word());
+    run_exact(c);
+  }
+}
+
+// March C+ as microcode has LOOP and END back to back, which the pair rule
+// does not cover. The ops must still be the same and the group must finish
+// within the bound of section 10.4.
+TEST(user_short_pairs_within_bound) {
+  Case c = base_case(kUser, 0xF, 1);
+  set_bgs(c, {kChecker, kSolid}, 1);
+  c.ucode = march_cp_program();
+  c.exact = false;
+  Outcome o = run_case(c);
+  Bench& tb = *o.tb;
+  int64_t cmax = 0;
+  for (int s = 0; s < 4; ++s) cmax = std::max(cmax, march_cp_cost(s, 1, 2));
+  require(o.model.end_max + 1 == cmax, "model cost against the closed form");
+  for (int x = 0; x < 4; ++x) {
+    require(tb.rec[x].size() == o.model.ops[x].size(), fmt("lane %s op count", kGeom[x].name));
+    for (size_t i = 0; i < tb.rec[x].size(); ++i) {
+      Op e = o.model.ops[x][i];
+      e.cycle = tb.rec[x][i].cycle;
+      check_op(c.lanes[x], e, tb.rec[x][i], x, i);
+    }
+  }
+  require(tb.done_cycles.size() == 1, "one done pulse");
+  const int64_t limit = o.s + cmax + kDoneDelay + kFetchStall * o.model.executed - 1;
+  require(tb.done_cycles[0] <= limit, fmt("done %lld past the bound %lld", (long long)tb.done_cycles[0],
+                                          (long long)limit));
+}
+
+// Holds placed against the model timeline of an unheld run.
+TEST(hold_phases) {
+  Case ref = base_case(kUser, 0xF, 1);
+  set_bgs(ref, {kChecker, kLfsr}, 77);
+  ref.ucode = {elem(0, false, {"w0", "r0"}), pause_word(12), elem(1, true, {"r0", "w1", "r1"}), loop_word(),
+               pause_word(8), end_word()};
+  GroupResult g = model_case(ref);
+  // lane C: first element ends, pause, second element, loop
+  const auto& ops = g.ops[2];
+  const int64_t first_end = ops[15].cycle;           // last op of element 0 (8 words x 2 ops)
+  const int64_t second_start = ops[16].cycle;        // first op after the pause
+  const int64_t mid = ops[30].cycle;                 // inside element 2
+  const int64_t loop_pin = ops[16 + 24 - 1].cycle + 1;  // the LOOP after element 2
+  // pins offset p from s is start offset p + 7, and a hold in cycle h clears
+  // the pins from h+2
+  auto rel = [](int64_t pin) { return pin + kStartToPin - 2; };
+  const std::vector<std::vector<int64_t>> holds = {
+      {rel(first_end + 1)},                                  // element boundary into the pause
+      {rel(mid), rel(mid) + 1, rel(mid) + 2},                // mid element
+      {rel(first_end + 5), rel(first_end + 6)},              // inside the pause
+      {rel(loop_pin), rel(loop_pin) + 3},                    // on the LOOP
+      {rel(second_start - 1)},                               // last pause cycle
+      {0, 1, 2, 3, 4, 5},                                    // through the start sequence
+      {rel(0), rel(0) + 1},                                  // first op
+      {rel(g.end_max - 1), rel(g.end_max - 1) + 1},          // last op before END
+      {rel(g.end_max), rel(g.end_max) + 2},                  // on the END
+      {rel(g.end_max + 1), rel(g.end_max + 3)},              // after the END
+  };
+  for (const auto& h : holds) {
+    Case c = ref;
+    for (int64_t x : h) c.hold_rel.insert(x);
+    run_exact(c);
+  }
+  Case c = ref;
+  for (int64_t x = rel(mid); x < rel(mid) + 20; x += 3) c.sw_hold_rel.insert(x);
+  c.hold_rel.insert(rel(mid) + 1);
+  run_exact(c);
+}
+
+TEST(hold_march_cp_random) {
+  std::mt19937_64 rng(99);
+  for (int run = 0; run < 6; ++run) {
+    Case c = base_case(kMarchCp, 0xF, 1);
+    set_bgs(c, {kChecker, kLfsr, kSolid}, uint32_t(rng()));
+    GroupResult g = model_case(c);
+    for (int k = 0; k < 40; ++k) c.hold_rel.insert(int64_t(rng() % uint64_t(g.end_max + 20)));
+    run_exact(c);
+  }
+}
+
+// Hold timing at the pins as section 11.1 states it.
+TEST(hold_pin_timing) {
+  Case c = base_case(kMarchCp, 0x4, 1);
+  const int64_t h = 30;
+  for (int64_t k = h; k < h + 5; ++k) c.hold_rel.insert(k);
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  std::set<int64_t> pins;
+  for (const Op& op : o.tb->rec[2]) pins.insert(op.cycle);
+  const int64_t hh = o.t + h, r = o.t + h + 5;
+  require(pins.count(hh + 1), "op at the pins in h+1");
+  for (int64_t k = hh + 2; k < r + 2; ++k) require(!pins.count(k), fmt("op at the pins in h+%lld", (long long)(k - hh)));
+  require(pins.count(r + 2), "no op at the pins in r+2");
+  require(o.tb->frozen_at[hh + 1] && !o.tb->frozen_at[hh], "frozen status");
+}
+
+TEST(wait_release_lanes_apart) {
+  Case c = base_case(kUser, 0x3, 1);
+  c.lanes[0].topo.row_bits = 4;
+  c.lanes[1].topo.row_bits = 1;
+  c.ucode = {elem(0, false, {"w0", "r0"}), wait_word(), elem(1, false, {"r0", "w1"}), pause_word(8), end_word()};
+  for (std::vector<int64_t> d : {std::vector<int64_t>{0, 0}, {3, 11}, {25, 1}}) {
+    Case k = c;
+    k.release_delay = d;
+    Outcome o = run_case(k);
+    check_exact(k, o);
+    require(o.model.paused_rise.size() == 2, "two pauses in the model");
+    for (size_t i = 0; i < o.model.paused_rise.size(); ++i) {
+      const int64_t rise = o.s + o.model.paused_rise[i];
+      const int64_t rel = o.s + o.model.release[i];
+      require(!o.tb->paused_at[rise - 1], fmt("paused early before release %zu", i));
+      for (int64_t q = rise; q <= rel; ++q) require(o.tb->paused_at[q], fmt("paused low before release %zu", i));
+      require(!o.tb->paused_at[rel + 1], "paused after release");
+      require(((o.tb->status_at[rise] >> 9) & 1), "STATUS.paused");
+    }
+    require(kReleaseToPin <= kReleaseMax, "release latency bound");
+  }
+}
+
+TEST(wait_release_all_lanes_and_finished_lane) {
+  // lane D finishes its program while the others wait in the main pass
+  Case c = base_case(kUser, 0xF, 2);
+  c.lanes[3].topo.row_bits = 1;
+  c.ucode = {elem(0, false, {"w0", "r0"}), wait_word(), elem(2, true, {"r0", "w1"}), wait_word(),
+             elem(1, false, {"r1", "r1"}), end_word()};
+  c.release_delay = {2, 0, 5, 9};
+  run_exact(c);
+}
+
+TEST(release_before_pause_ignored) {
+  Case c = base_case(kUser, 0x3, 1);
+  c.lanes[0].topo.row_bits = 3;
+  c.ucode = {elem(0, false, {"w0", "r0"}), wait_word(), elem(0, false, {"r0", "w1"}), pause_word(8), end_word()};
+  c.release_delay = {4, 4};
+  GroupResult g = model_case(c);
+  Outcome o;
+  o.tb.reset(new Bench);
+  // an early release while only lane B waits must not free it
+  Bench& tb = *o.tb;
+  tb.write_ucode(c.ucode);
+  tb.set_cfg(c.lanes);
+  o.model = g;
+  o.t = tb.cyc;
+  o.s = o.t + kStartToPin;
+  for (int64_t r : g.release) tb.release_cycles.insert(o.s + r);
+  const int64_t lane_b_wait = o.s + g.ops[1][7].cycle + 1 - kSeqToPin;
+  tb.release_cycles.insert(lane_b_wait + 2);
+  require(lane_b_wait + 2 < o.s + g.paused_rise[0], "early release lands before the pause");
+  tb.start(kUser, c.lane_en);
+  while (tb.cyc < o.s + g.end_max + 40) tb.step();
+  check_exact(c, o);
+}
+
+// A release that arrives while the controller is frozen is kept and acts in
+// the first unfrozen cycle.
+TEST(release_during_hold) {
+  Case c = base_case(kUser, 0x4, 1);
+  c.ucode = {elem(0, false, {"w0", "r0"}), wait_word(), elem(1, true, {"r0", "w1"}), pause_word(8), end_word()};
+  const GroupResult free_run = model_case(c);
+  const int64_t rise = free_run.paused_rise[0];
+  // hold in rise+1..rise+6 freezes rise+2..rise+7, release lands in rise+3
+  const int64_t frozen = 6;
+  const int64_t release_at = rise + 3;
+  // the wait ends in the first unfrozen cycle after the release, which is
+  // rise+1 on the model timeline, so the model sees a release in rise+1
+  c.release_delay = {1};
+  Outcome o;
+  o.tb.reset(new Bench);
+  Bench& tb = *o.tb;
+  o.model = model_case(c);
+  tb.write_ucode(c.ucode);
+  tb.set_cfg(c.lanes);
+  o.t = tb.cyc;
+  o.s = o.t + kStartToPin;
+  for (int64_t k = 1; k <= frozen; ++k) tb.hold_cycles.insert(o.s + rise + k);
+  tb.release_cycles.insert(o.s + release_at);
+  tb.start(kUser, c.lane_en);
+  while (tb.cyc < o.s + o.model.end_max + 40) tb.step();
+  require(tb.paused_at[o.s + release_at], "paused when the release arrives");
+  check_exact(c, o);
+}
+
+// BG_COUNT outside 1 to 8 never reaches the controller through the
+// registers. Driven directly, 0 runs one background and 12 runs eight.
+TEST(bg_count_outside_range) {
+  for (int drive : {0, 12}) {
+    Case c = base_case(kMarchCp, 0xF, 1);
+    set_bgs(c, {kChecker, kLfsr, kRowStripe, kColStripe, kSolid, kLfsr, kChecker, kRowStripe}, 3);
+    for (auto& l : c.lanes) l.bg_count = drive == 0 ? 1 : 8;
+    Outcome o;
+    o.tb.reset(new Bench);
+    Bench& tb = *o.tb;
+    o.model = model_case(c);
+    tb.set_cfg(c.lanes);
+    tb.dut->cfg_bg_count = drive;
+    o.t = tb.cyc;
+    o.s = o.t + kStartToPin;
+    tb.start(kMarchCp, c.lane_en);
+    while (tb.cyc < o.s + o.model.end_max + 40) tb.step();
+    check_exact(c, o);
+  }
+}
+
+TEST(abort_mid_run_and_restart) {
+  Case c = base_case(kMarchCp, 0xF, 2);
+  set_bgs(c, {kChecker, kLfsr}, 19);
+  for (int64_t at : {1, 5, 8, 40, 333}) {
+    Case k = c;
+    k.abort_rel = at;
+    Outcome o = run_case(k);
+    Bench& tb = *o.tb;
+    const int64_t a = o.t + at;
+    for (int x = 0; x < 4; ++x) {
+      std::vector<Op> exp;
+      for (const Op& m : o.model.ops[x])
+        if (o.s + m.cycle <= a + 1) exp.push_back(Op(m));
+      require(tb.rec[x].size() == exp.size(), fmt("abort at %lld: lane %s has %zu ops, expected %zu", (long long)at,
+                                                  kGeom[x].name, tb.rec[x].size(), exp.size()));
+      for (size_t i = 0; i < exp.size(); ++i) {
+        exp[i].cycle += o.s;
+        check_op(k.lanes[x], exp[i], tb.rec[x][i], x, i);
+      }
+    }
+    require(tb.done_cycles.empty(), "done pulse after abort");
+    require(!tb.busy_at[a + 1], "busy after abort");
+    // the controller is clean for the next group
+    tb.rec[0].clear();
+    tb.rec[1].clear();
+    tb.rec[2].clear();
+    tb.rec[3].clear();
+    for (auto& t : tb.tags) t.clear();
+    tb.abort_cycle = -1;
+    Outcome again;
+    again.model = model_case(k);
+    again.t = tb.cyc;
+    again.s = again.t + kStartToPin;
+    tb.start(kMarchCp, 0xF);
+    while (tb.cyc < again.s + again.model.end_max + 40) tb.step();
+    again.tb = std::move(o.tb);
+    check_exact(c, again);
+  }
+}
+
+TEST(abort_while_held) {
+  Case c = base_case(kMarchCp, 0xF, 1);
+  for (int64_t k = 50; k < 70; ++k) c.hold_rel.insert(k);
+  c.abort_rel = 60;
+  Outcome o = run_case(c);
+  Bench& tb = *o.tb;
+  for (int x = 0; x < 4; ++x) {
+    for (const Op& op : tb.rec[x]) require(op.cycle <= o.t + 51, fmt("lane %s op after the hold", kGeom[x].name));
+  }
+  require(tb.done_cycles.empty(), "done pulse after abort");
+  require(!tb.busy_at[o.t + 61], "busy after abort");
+}
+
+TEST(ucode_read_back) {
+  Bench tb;
+  std::vector<uint32_t> words;
+  std::mt19937 rng(5);
+  for (int a = 0; a < 64; ++a) words.push_back(rng());
+  tb.write_ucode(words);
+  for (int a = 0; a < 64; ++a) {
+    tb.dut->ucode_rd_en = 1;
+    tb.dut->ucode_rd_addr = (a * 37) & 63;
+    tb.step();
+    tb.dut->ucode_rd_en = 0;
+    tb.dut->eval();
+    require(tb.dut->ucode_rd_data == words[(a * 37) & 63], fmt("word %d", (a * 37) & 63));
+  }
+}
+
+TEST(lane_subsets) {
+  for (unsigned en : {0x1u, 0x2u, 0x6u, 0x9u, 0xCu}) {
+    Case c = base_case(kMarchCp, en, 1);
+    set_bgs(c, {kRowStripe, kChecker}, 3);
+    run_exact(c);
+    Case u = base_case(kUser, en, 2);
+    u.ucode = {elem(2, true, {"w1", "r1", "w0"}), pause_word(3), elem(1, false, {"r0", "r0"}), end_word()};
+    run_exact(u);
+  }
+}
+
+TEST(back_to_back_groups) {
+  Case c = base_case(kMarchCp, 0xF, 1);
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  Bench& tb = *o.tb;
+  const int64_t d = tb.done_cycles[0];
+  // start in the first cycle that busy is low
+  while (tb.cyc < d + 1) tb.step();
+  for (auto& r : tb.rec) r.clear();
+  for (auto& t : tb.tags) t.clear();
+  tb.done_cycles.clear();
+  Outcome again;
+  again.model = model_case(c);
+  again.t = tb.cyc;
+  again.s = again.t + kStartToPin;
+  tb.start(kMarchCp, 0xF);
+  while (tb.cyc < again.s + again.model.end_max + 40) tb.step();
+  again.tb = std::move(o.tb);
+  check_exact(c, again);
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// Runner
+// ----------------------------------------------------------------------------
+// Each test runs in a child process, so an assertion that stops the
+// simulation fails that test alone.
+int main(int argc, char** argv) {
+  // plain names or --test NAME select tests, --list prints the names, and
+  // the options of the top-level runner (--seed N, --trace FILE) are ignored
+  std::vector<std::string> only;
+  for (int k = 1; k < argc; ++k) {
+    const std::string arg = argv[k];
+    if (arg == "--list") {
+      for (auto& t : registry()) printf("%s\n", t.first.c_str());
+      return 0;
+    }
+    if (arg == "--test" && k + 1 < argc) {
+      only.push_back(argv[++k]);
+    } else if ((arg == "--seed" || arg == "--trace") && k + 1 < argc) {
+      ++k;
+    } else if (arg.rfind("--", 0) != 0) {
+      only.push_back(arg);
+    }
+  }
+  int passed = 0, failed = 0;
+  for (auto& t : registry()) {
+    if (!only.empty() && std::find(only.begin(), only.end(), t.first) == only.end()) continue;
+    int fds[2];
+    if (pipe(fds) != 0) return 2;
+    fflush(stdout);
+    const pid_t pid = fork();
+    if (pid == 0) {
+      close(fds[0]);
+      std::string msg;
+      int rc = 0;
+      try {
+        t.second();
+      } catch (const Failure& f) {
+        msg = f.msg;
+        rc = 1;
+      } catch (const std::exception& e) {
+        msg = std::string("exception: ") + e.what();
+        rc = 1;
+      }
+      if (!msg.empty() && write(fds[1], msg.data(), msg.size()) < 0) rc = 1;
+      close(fds[1]);
+      _exit(rc);
+    }
+    close(fds[1]);
+    std::string msg;
+    char buf[256];
+    ssize_t n;
+    while ((n = read(fds[0], buf, sizeof buf)) > 0) msg.append(buf, size_t(n));
+    close(fds[0]);
+    int status = 0;
+    waitpid(pid, &status, 0);
+    const bool ok = WIFEXITED(status) && WEXITSTATUS(status) == 0;
+    if (ok) {
+      printf("PASS %s\n", t.first.c_str());
+      passed++;
+    } else {
+      if (msg.empty()) msg = "simulation stopped (assertion or crash)";
+      printf("FAIL %s: %s\n", t.first.c_str(), msg.c_str());
+      failed++;
+    }
+  }
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,509 @@
+// ============================================================================
+// smb_controller.v : March controller with four shape lanes
+// ============================================================================
+`include "smb_defs.vh"
+`include "smb_regs.vh"
+
+// CTRL_ID names the controller in the tile and does not change its logic.
+/* verilator lint_off UNUSEDPARAM */
+module smb_controller #(
+    parameter CTRL_ID = 0
+) (
+    /* verilator lint_on UNUSEDPARAM */
+    input  wire                       clk,
+    input  wire                       rst_n,
+    // scheduler
+    input  wire                       start,
+    input  wire [   `SMB_GROUP_W-1:0] start_group,
+    input  wire [    `SMB_PROG_W-1:0] start_prog,
+    input  wire [`SMB_NUM_SHAPES-1:0] start_lane_en,
+    // abort is the scheduler's name for the signal, not a C++ symbol here
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire                       abort,
+    /* verilator lint_on SYMRSVDWORD */
+    // hold and release
+    input  wire                       hold_pin,
+    input  wire                       sw_hold,
+    input  wire                       cmd_release,
+    // configuration
+    input  wire [                3:0] cfg_bg_count,
+    input  wire [               31:0] cfg_bg_list,
+    input  wire [    `SMB_LFSR_W-1:0] cfg_lfsr_seed,
+    input  wire [               47:0] cfg_topo,
+    // microcode store
+    input  wire                       ucode_wr_en,
+    input  wire [ `SMB_UC_ADDR_W-1:0] ucode_wr_addr,
+    input  wire [      `SMB_UC_W-1:0] ucode_wr_data,
+    input  wire                       ucode_rd_en,
+    input  wire [ `SMB_UC_ADDR_W-1:0] ucode_rd_addr,
+    output wire [      `SMB_UC_W-1:0] ucode_rd_data,
+    // state
+    output wire                       busy,
+    output wire                       done,
+    output wire                       paused,
+    output wire                       frozen,
+    output wire [               15:0] status,
+    // lane bus, shape A
+    output wire                       m_lane_a_valid,
+    output wire                       m_lane_a_we,
+    output wire                       m_lane_a_spare,
+    output wire [  `SMB_A_ADDR_W-1:0] m_lane_a_addr,
+    output wire                       m_lane_a_lfsr_sel,
+    output wire                       m_lane_a_x_even,
+    output wire                       m_lane_a_x_odd,
+    output wire [    `SMB_LFSR_W-1:0] m_lane_a_lfsr,
+    // lane bus, shape B
+    output wire                       m_lane_b_valid,
+    output wire                       m_lane_b_we,
+    output wire                       m_lane_b_spare,
+    output wire [  `SMB_B_ADDR_W-1:0] m_lane_b_addr,
+    output wire                       m_lane_b_lfsr_sel,
+    output wire                       m_lane_b_x_even,
+    output wire                       m_lane_b_x_odd,
+    output wire [    `SMB_LFSR_W-1:0] m_lane_b_lfsr,
+    // lane bus, shape C
+    output wire                       m_lane_c_valid,
+    output wire                       m_lane_c_we,
+    output wire                       m_lane_c_spare,
+    output wire [  `SMB_C_ADDR_W-1:0] m_lane_c_addr,
+    output wire                       m_lane_c_lfsr_sel,
+    output wire                       m_lane_c_x_even,
+    output wire                       m_lane_c_x_odd,
+    output wire [    `SMB_LFSR_W-1:0] m_lane_c_lfsr,
+    // lane bus, shape D
+    output wire                       m_lane_d_valid,
+    output wire                       m_lane_d_we,
+    output wire                       m_lane_d_spare,
+    output wire [  `SMB_D_ADDR_W-1:0] m_lane_d_addr,
+    output wire                       m_lane_d_lfsr_sel,
+    output wire                       m_lane_d_x_even,
+    output wire                       m_lane_d_x_odd,
+    output wire [    `SMB_LFSR_W-1:0] m_lane_d_lfsr,
+    // tags, shape A
+    output wire                       m_tag_a_valid,
+    output wire                       m_tag_a_pass,
+    output wire [  `SMB_BG_IDX_W-1:0] m_tag_a_bg,
+    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_a_instr,
+    output wire [  `SMB_OP_IDX_W-1:0] m_tag_a_op,
+    output wire [  `SMB_A_ADDR_W-1:0] m_tag_a_addr,
+    // tags, shape B
+    output wire                       m_tag_b_valid,
+    output wire                       m_tag_b_pass,
+    output wire [  `SMB_BG_IDX_W-1:0] m_tag_b_bg,
+    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_b_instr,
+    output wire [  `SMB_OP_IDX_W-1:0] m_tag_b_op,
+    output wire [  `SMB_B_ADDR_W-1:0] m_tag_b_addr,
+    // tags, shape C
+    output wire                       m_tag_c_valid,
+    output wire                       m_tag_c_pass,
+    output wire [  `SMB_BG_IDX_W-1:0] m_tag_c_bg,
+    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_c_instr,
+    output wire [  `SMB_OP_IDX_W-1:0] m_tag_c_op,
+    output wire [  `SMB_C_ADDR_W-1:0] m_tag_c_addr,
+    // tags, shape D
+    output wire                       m_tag_d_valid,
+    output wire                       m_tag_d_pass,
+    output wire [  `SMB_BG_IDX_W-1:0] m_tag_d_bg,
+    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_d_instr,
+    output wire [  `SMB_OP_IDX_W-1:0] m_tag_d_op,
+    output wire [  `SMB_D_ADDR_W-1:0] m_tag_d_addr
+);
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam NL = `SMB_NUM_SHAPES;
+  localparam PW = `SMB_UC_ADDR_W;
+  localparam UW = `SMB_UC_W;
+
+  localparam [2:0] PH_IDLE = 3'd0;
+  localparam [2:0] PH_PRIME0 = 3'd1;
+  localparam [2:0] PH_PRIME1 = 3'd2;
+  localparam [2:0] PH_GO = 3'd3;
+  localparam [2:0] PH_RUN = 3'd4;
+
+  // the end cycle at the pins is e, done follows in e + DONE_DELAY - 1
+  localparam DONE_STAGES = `SMB_DONE_DELAY - 1;
+
+  // --------------------------------------------------------------------------
+  // Run state
+  // --------------------------------------------------------------------------
+  reg                     freeze_reg;
+  reg                     busy_reg;
+  reg  [             2:0] phase_reg;
+  reg  [`SMB_GROUP_W-1:0] group_reg;
+  reg  [ `SMB_PROG_W-1:0] prog_reg;
+  reg  [          NL-1:0] active_reg;
+  reg  [          NL-1:0] pin_finished_reg;
+  reg                     all_finished_reg;
+  reg  [ DONE_STAGES-1:0] done_pipe_reg;
+  reg                     release_pending_reg;
+
+  wire                    start_accept = start & ~busy_reg & ~abort;
+  wire                    done_pulse = done_pipe_reg[DONE_STAGES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_reg <= 1'b0;
+    end else begin
+      freeze_reg <= hold_pin | sw_hold;
+    end
+  end
+
+  // Every stage before the macro input register, the start sequence
+  // included, holds while frozen.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= 1'b0;
+      phase_reg <= PH_IDLE;
+      group_reg <= {`SMB_GROUP_W{1'b0}};
+      prog_reg  <= `SMB_PROG_MARCH_CP;
+    end else if (abort) begin
+      busy_reg  <= 1'b0;
+      phase_reg <= PH_IDLE;
+    end else if (start_accept) begin
+      busy_reg  <= 1'b1;
+      phase_reg <= PH_PRIME0;
+      group_reg <= start_group;
+      prog_reg  <= start_prog;
+    end else if (done_pulse) begin
+      busy_reg  <= 1'b0;
+      phase_reg <= PH_IDLE;
+    end else if (~freeze_reg) begin
+      case (phase_reg)
+        PH_PRIME0: phase_reg <= PH_PRIME1;
+        PH_PRIME1: phase_reg <= PH_GO;
+        PH_GO:     phase_reg <= PH_RUN;
+        default:   phase_reg <= phase_reg;
+      endcase
+    end
+  end
+
+  wire             prime_phase = (phase_reg == PH_PRIME0) | (phase_reg == PH_PRIME1);
+  wire             prime_second = (phase_reg == PH_PRIME1);
+  wire             go = (phase_reg == PH_GO);
+  wire             prog_user = (prog_reg == `SMB_PROG_USER);
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+  wire [   NL-1:0] fetch_req;
+  wire [   NL-1:0] fetch_grant;
+  wire [NL*PW-1:0] fetch_addr;
+  wire [   UW-1:0] ram_rd_data;
+  wire [   NL-1:0] lane_waiting;
+  wire [   NL-1:0] lane_finished;
+  wire [   NL-1:0] lane_pin_end;
+  wire [   NL-1:0] lane_drained;
+
+  smb_ctrl_lane #(
+      .ADDR_W        (`SMB_A_ADDR_W),
+      .COL_BITS      (`SMB_A_COL_BITS),
+      .HAS_SPARE     (1),
+      .SPARE_ROW_BITS(1)
+  ) u_lane_a (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init           (start_accept),
+      .lane_en        (start_lane_en[`SMB_SHAPE_A]),
+      .abort          (abort),
+      .freeze         (freeze_reg),
+      .prime_second   (prime_second),
+      .go             (go),
+      .release_go     (release_pending_reg),
+      .prog           (prog_reg),
+      .bg_count       (cfg_bg_count),
+      .bg_list        (cfg_bg_list),
+      .lfsr_seed      (cfg_lfsr_seed),
+      .topo           (cfg_topo[`SMB_SHAPE_A*12+:12]),
+      .fetch_req      (fetch_req[`SMB_SHAPE_A]),
+      .fetch_addr     (fetch_addr[`SMB_SHAPE_A*PW+:PW]),
+      .fetch_grant    (fetch_grant[`SMB_SHAPE_A]),
+      .fetch_rdata    (ram_rd_data),
+      .m_lane_valid   (m_lane_a_valid),
+      .m_lane_we      (m_lane_a_we),
+      .m_lane_spare   (m_lane_a_spare),
+      .m_lane_addr    (m_lane_a_addr),
+      .m_lane_lfsr_sel(m_lane_a_lfsr_sel),
+      .m_lane_x_even  (m_lane_a_x_even),
+      .m_lane_x_odd   (m_lane_a_x_odd),
+      .m_lane_lfsr    (m_lane_a_lfsr),
+      .m_tag_valid    (m_tag_a_valid),
+      .m_tag_pass     (m_tag_a_pass),
+      .m_tag_bg       (m_tag_a_bg),
+      .m_tag_instr    (m_tag_a_instr),
+      .m_tag_op       (m_tag_a_op),
+      .m_tag_addr     (m_tag_a_addr),
+      .waiting        (lane_waiting[`SMB_SHAPE_A]),
+      .finished       (lane_finished[`SMB_SHAPE_A]),
+      .pin_end        (lane_pin_end[`SMB_SHAPE_A]),
+      .drained        (lane_drained[`SMB_SHAPE_A])
+  );
+
+  smb_ctrl_lane #(
+      .ADDR_W        (`SMB_B_ADDR_W),
+      .COL_BITS      (`SMB_B_COL_BITS),
+      .HAS_SPARE     (1),
+      .SPARE_ROW_BITS(0)
+  ) u_lane_b (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init           (start_accept),
+      .lane_en        (start_lane_en[`SMB_SHAPE_B]),
+      .abort          (abort),
+      .freeze         (freeze_reg),
+      .prime_second   (prime_second),
+      .go             (go),
+      .release_go     (release_pending_reg),
+      .prog           (prog_reg),
+      .bg_count       (cfg_bg_count),
+      .bg_list        (cfg_bg_list),
+      .lfsr_seed      (cfg_lfsr_seed),
+      .topo           (cfg_topo[`SMB_SHAPE_B*12+:12]),
+      .fetch_req      (fetch_req[`SMB_SHAPE_B]),
+      .fetch_addr     (fetch_addr[`SMB_SHAPE_B*PW+:PW]),
+      .fetch_grant    (fetch_grant[`SMB_SHAPE_B]),
+      .fetch_rdata    (ram_rd_data),
+      .m_lane_valid   (m_lane_b_valid),
+      .m_lane_we      (m_lane_b_we),
+      .m_lane_spare   (m_lane_b_spare),
+      .m_lane_addr    (m_lane_b_addr),
+      .m_lane_lfsr_sel(m_lane_b_lfsr_sel),
+      .m_lane_x_even  (m_lane_b_x_even),
+      .m_lane_x_odd   (m_lane_b_x_odd),
+      .m_lane_lfsr    (m_lane_b_lfsr),
+      .m_tag_valid    (m_tag_b_valid),
+      .m_tag_pass     (m_tag_b_pass),
+      .m_tag_bg       (m_tag_b_bg),
+      .m_tag_instr    (m_tag_b_instr),
+      .m_tag_op       (m_tag_b_op),
+      .m_tag_addr     (m_tag_b_addr),
+      .waiting        (lane_waiting[`SMB_SHAPE_B]),
+      .finished       (lane_finished[`SMB_SHAPE_B]),
+      .pin_end        (lane_pin_end[`SMB_SHAPE_B]),
+      .drained        (lane_drained[`SMB_SHAPE_B])
+  );
+
+  smb_ctrl_lane #(
+      .ADDR_W        (`SMB_C_ADDR_W),
+      .COL_BITS      (`SMB_C_COL_BITS),
+      .HAS_SPARE     (0),
+      .SPARE_ROW_BITS(0)
+  ) u_lane_c (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init           (start_accept),
+      .lane_en        (start_lane_en[`SMB_SHAPE_C]),
+      .abort          (abort),
+      .freeze         (freeze_reg),
+      .prime_second   (prime_second),
+      .go             (go),
+      .release_go     (release_pending_reg),
+      .prog           (prog_reg),
+      .bg_count       (cfg_bg_count),
+      .bg_list        (cfg_bg_list),
+      .lfsr_seed      (cfg_lfsr_seed),
+      .topo           (cfg_topo[`SMB_SHAPE_C*12+:12]),
+      .fetch_req      (fetch_req[`SMB_SHAPE_C]),
+      .fetch_addr     (fetch_addr[`SMB_SHAPE_C*PW+:PW]),
+      .fetch_grant    (fetch_grant[`SMB_SHAPE_C]),
+      .fetch_rdata    (ram_rd_data),
+      .m_lane_valid   (m_lane_c_valid),
+      .m_lane_we      (m_lane_c_we),
+      .m_lane_spare   (m_lane_c_spare),
+      .m_lane_addr    (m_lane_c_addr),
+      .m_lane_lfsr_sel(m_lane_c_lfsr_sel),
+      .m_lane_x_even  (m_lane_c_x_even),
+      .m_lane_x_odd   (m_lane_c_x_odd),
+      .m_lane_lfsr    (m_lane_c_lfsr),
+      .m_tag_valid    (m_tag_c_valid),
+      .m_tag_pass     (m_tag_c_pass),
+      .m_tag_bg       (m_tag_c_bg),
+      .m_tag_instr    (m_tag_c_instr),
+      .m_tag_op       (m_tag_c_op),
+      .m_tag_addr     (m_tag_c_addr),
+      .waiting        (lane_waiting[`SMB_SHAPE_C]),
+      .finished       (lane_finished[`SMB_SHAPE_C]),
+      .pin_end        (lane_pin_end[`SMB_SHAPE_C]),
+      .drained        (lane_drained[`SMB_SHAPE_C])
+  );
+
+  smb_ctrl_lane #(
+      .ADDR_W        (`SMB_D_ADDR_W),
+      .COL_BITS      (`SMB_D_COL_BITS),
+      .HAS_SPARE     (0),
+      .SPARE_ROW_BITS(0)
+  ) u_lane_d (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init           (start_accept),
+      .lane_en        (start_lane_en[`SMB_SHAPE_D]),
+      .abort          (abort),
+      .freeze         (freeze_reg),
+      .prime_second   (prime_second),
+      .go             (go),
+      .release_go     (release_pending_reg),
+      .prog           (prog_reg),
+      .bg_count       (cfg_bg_count),
+      .bg_list        (cfg_bg_list),
+      .lfsr_seed      (cfg_lfsr_seed),
+      .topo           (cfg_topo[`SMB_SHAPE_D*12+:12]),
+      .fetch_req      (fetch_req[`SMB_SHAPE_D]),
+      .fetch_addr     (fetch_addr[`SMB_SHAPE_D*PW+:PW]),
+      .fetch_grant    (fetch_grant[`SMB_SHAPE_D]),
+      .fetch_rdata    (ram_rd_data),
+      .m_lane_valid   (m_lane_d_valid),
+      .m_lane_we      (m_lane_d_we),
+      .m_lane_spare   (m_lane_d_spare),
+      .m_lane_addr    (m_lane_d_addr),
+      .m_lane_lfsr_sel(m_lane_d_lfsr_sel),
+      .m_lane_x_even  (m_lane_d_x_even),
+      .m_lane_x_odd   (m_lane_d_x_odd),
+      .m_lane_lfsr    (m_lane_d_lfsr),
+      .m_tag_valid    (m_tag_d_valid),
+      .m_tag_pass     (m_tag_d_pass),
+      .m_tag_bg       (m_tag_d_bg),
+      .m_tag_instr    (m_tag_d_instr),
+      .m_tag_op       (m_tag_d_op),
+      .m_tag_addr     (m_tag_d_addr),
+      .waiting        (lane_waiting[`SMB_SHAPE_D]),
+      .finished       (lane_finished[`SMB_SHAPE_D]),
+      .pin_end        (lane_pin_end[`SMB_SHAPE_D]),
+      .drained        (lane_drained[`SMB_SHAPE_D])
+  );
+
+  // --------------------------------------------------------------------------
+  // Microcode read port
+  // --------------------------------------------------------------------------
+  // Built-in programs read the constant table of each lane, so every request
+  // is granted. In the two prime cycles all lanes ask for the same word and
+  // share one read. Otherwise one lane is served per cycle in round robin.
+  reg [NL-1:0] rr_above_reg;
+  reg [PW-1:0] grant_addr;
+
+  integer lane;
+
+  // lanes above the last grant go first, then the rest from lane 0
+  wire [NL-1:0] req_above = fetch_req & rr_above_reg;
+  wire [NL-1:0] req_pick = (|req_above) ? req_above : fetch_req;
+  wire [NL-1:0] rr_grant = {
+    req_pick[3] & ~|req_pick[2:0],
+    req_pick[2] & ~|req_pick[1:0],
+    req_pick[1] & ~req_pick[0],
+    req_pick[0]
+  };
+
+  // The lanes ignore a grant while frozen, so the freeze only gates the read
+  // enable and stays off the address path.
+  assign fetch_grant = (~prog_user | prime_phase) ? fetch_req : rr_grant;
+
+  always @* begin
+    grant_addr = {PW{1'b0}};
+    for (lane = 0; lane < NL; lane = lane + 1) begin
+      if (fetch_grant[lane]) begin
+        grant_addr = grant_addr | fetch_addr[lane*PW+:PW];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_above_reg <= {NL{1'b0}};
+    end else if (start_accept) begin
+      rr_above_reg <= {NL{1'b0}};
+    end else if (prog_user & ~prime_phase & ~freeze_reg & (|fetch_req)) begin
+      rr_above_reg <= {|rr_grant[2:0], |rr_grant[1:0], rr_grant[0], 1'b0};
+    end
+  end
+
+  wire          fetch_read = busy_reg & prog_user & ~freeze_reg & (|fetch_grant);
+  wire          ram_rd_en = busy_reg ? fetch_read : ucode_rd_en;
+  wire [PW-1:0] ram_rd_addr = busy_reg ? grant_addr : ucode_rd_addr;
+
+  smb_ram_1r1w #(
+      .DEPTH (`SMB_UC_DEPTH),
+      .ADDR_W(PW),
+      .DATA_W(UW)
+  ) u_ucode (
+      .clk    (clk),
+      .wr_en  (ucode_wr_en),
+      .wr_addr(ucode_wr_addr),
+      .wr_data(ucode_wr_data),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  assign ucode_rd_data = ram_rd_data;
+
+  // --------------------------------------------------------------------------
+  // Wait for release
+  // --------------------------------------------------------------------------
+  // Paused also waits for the operations ahead of the wait to clear the
+  // macro pins, so software never sees paused with an operation still due.
+  wire lanes_blocked = ((active_reg & ~(lane_waiting | lane_finished)) == {NL{1'b0}});
+  wire lanes_drained = ((active_reg & ~lane_drained) == {NL{1'b0}});
+  wire paused_now    = busy_reg & ~release_pending_reg & (|(active_reg & lane_waiting)) &
+                       lanes_blocked & lanes_drained;
+
+  // A release is kept until the lanes leave the wait, because a frozen lane
+  // cannot act on it in the cycle it arrives.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_pending_reg <= 1'b0;
+    end else if (abort | start_accept) begin
+      release_pending_reg <= 1'b0;
+    end else if (cmd_release & paused_now) begin
+      release_pending_reg <= 1'b1;
+    end else if (~freeze_reg) begin
+      release_pending_reg <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Completion
+  // --------------------------------------------------------------------------
+  wire [NL-1:0] finished_next = pin_finished_reg | lane_pin_end;
+  wire          all_finished_next = ((active_reg & ~finished_next) == {NL{1'b0}});
+  wire          finish_event = busy_reg & ~all_finished_reg & all_finished_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg       <= {NL{1'b0}};
+      pin_finished_reg <= {NL{1'b0}};
+      all_finished_reg <= 1'b0;
+      done_pipe_reg    <= {DONE_STAGES{1'b0}};
+    end else if (abort) begin
+      all_finished_reg <= 1'b0;
+      done_pipe_reg    <= {DONE_STAGES{1'b0}};
+    end else if (start_accept) begin
+      active_reg       <= start_lane_en;
+      pin_finished_reg <= {NL{1'b0}};
+      all_finished_reg <= 1'b0;
+      done_pipe_reg    <= {DONE_STAGES{1'b0}};
+    end else begin
+      if (busy_reg) begin
+        pin_finished_reg <= finished_next & active_reg;
+        all_finished_reg <= all_finished_next;
+      end
+      done_pipe_reg <= {done_pipe_reg[DONE_STAGES-2:0], finish_event};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign busy                                                    = busy_reg;
+  assign done                                                    = done_pulse;
+  assign paused                                                  = paused_now;
+  assign frozen                                                  = freeze_reg;
+
+  assign status[`SMB_CST_LANE_ACTIVE_HI:`SMB_CST_LANE_ACTIVE_LO] = active_reg;
+  assign status[`SMB_CST_LANE_DONE_HI:`SMB_CST_LANE_DONE_LO]     = pin_finished_reg;
+  assign status[`SMB_CST_BUSY]                                   = busy_reg;
+  assign status[`SMB_CST_PAUSED]                                 = paused_now;
+  assign status[`SMB_CST_FROZEN]                                 = freeze_reg;
+  assign status[11]                                              = 1'b0;
+  assign status[`SMB_CST_GROUP_HI:`SMB_CST_GROUP_LO]             = group_reg;
+
+endmodule

@@ -1,0 +1,55 @@
+// ============================================================================
+// smb_march_rom.v : built-in March C+ and ROM read programs
+// ============================================================================
+`include "smb_defs.vh"
+
+module smb_march_rom (
+    input  wire [   `SMB_PROG_W-1:0] prog,
+    input  wire [`SMB_UC_ADDR_W-1:0] addr,
+    output reg  [     `SMB_UC_W-1:0] word
+);
+
+  // --------------------------------------------------------------------------
+  // Instruction words
+  // --------------------------------------------------------------------------
+  // kind 31:29, mark 28, order 27:26, dir 25, nops 24:22, ops 15:0
+  // op code per slot: 2'b00 r0, 2'b01 w0, 2'b10 r1, 2'b11 w1
+  localparam [`SMB_UC_W-1:0] UP_W0_MARK = 32'h1000_0001;
+  localparam [`SMB_UC_W-1:0] UP_R0W1R1 = 32'h0080_002c;
+  localparam [`SMB_UC_W-1:0] UP_R1W0R0 = 32'h0080_0006;
+  localparam [`SMB_UC_W-1:0] DN_R0W1R1 = 32'h0280_002c;
+  localparam [`SMB_UC_W-1:0] DN_R1W0R0 = 32'h0280_0006;
+  localparam [`SMB_UC_W-1:0] DN_R0 = 32'h0200_0000;
+  localparam [`SMB_UC_W-1:0] UP_R0 = 32'h0000_0000;
+  localparam [`SMB_UC_W-1:0] LOOP = 32'h2000_0000;
+  localparam [`SMB_UC_W-1:0] END = 32'h8000_0000;
+
+  // --------------------------------------------------------------------------
+  // Table
+  // --------------------------------------------------------------------------
+  always @* begin
+    word = END;
+    case (prog)
+      `SMB_PROG_MARCH_CP: begin
+        case (addr)
+          6'd0:    word = UP_W0_MARK;
+          6'd1:    word = UP_R0W1R1;
+          6'd2:    word = UP_R1W0R0;
+          6'd3:    word = DN_R0W1R1;
+          6'd4:    word = DN_R1W0R0;
+          6'd5:    word = DN_R0;
+          6'd6:    word = LOOP;
+          default: word = END;
+        endcase
+      end
+      `SMB_PROG_ROM_READ: begin
+        case (addr)
+          6'd0:    word = UP_R0;
+          default: word = END;
+        endcase
+      end
+      default: word = END;
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,411 @@
+// ============================================================================
+// smb_sequencer.v : lane program counter, prefetch queue and execution
+// ============================================================================
+`include "smb_defs.vh"
+
+module smb_sequencer #(
+    parameter ADDR_W    = 13,
+    parameter HAS_SPARE = 1
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    // run control
+    input  wire                      init,
+    input  wire                      lane_en,
+    input  wire                      abort,
+    input  wire                      stall,
+    input  wire                      prime_second,
+    input  wire                      go,
+    input  wire                      release_go,
+    input  wire [   `SMB_PROG_W-1:0] prog,
+    input  wire [               3:0] bg_count,
+    input  wire [        ADDR_W-1:0] word_last_main,
+    input  wire [        ADDR_W-1:0] word_last_spare,
+    // instruction fetch
+    output wire                      fetch_req,
+    output wire [`SMB_UC_ADDR_W-1:0] fetch_addr,
+    input  wire                      fetch_grant,
+    input  wire [     `SMB_UC_W-1:0] fetch_rdata,
+    // operation of this cycle
+    output wire                      op_valid,
+    output wire                      op_we,
+    output wire                      op_invert,
+    output wire [ `SMB_OP_IDX_W-1:0] op_index,
+    output wire [        ADDR_W-1:0] op_word,
+    output wire [  `SMB_ORDER_W-1:0] op_order,
+    output wire                      op_dir,
+    output wire                      op_pass,
+    output wire [ `SMB_BG_IDX_W-1:0] op_bg,
+    output wire [`SMB_UC_ADDR_W-1:0] op_instr,
+    output wire                      loop_step,
+    output wire                      pass_end,
+    output wire                      main_end,
+    // state
+    output wire                      waiting,
+    output wire                      finished
+);
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam UW = `SMB_UC_W;
+  localparam PW = `SMB_UC_ADDR_W;
+  localparam BW = `SMB_BG_IDX_W;
+
+  localparam [2:0] F_FETCH = 3'd0;
+  localparam [2:0] F_MARK = 3'd1;
+  localparam [2:0] F_START = 3'd2;
+  localparam [2:0] F_PAST = 3'd3;
+  localparam [2:0] F_STOP = 3'd4;
+
+  localparam [PW-1:0] LAST_PC = {PW{1'b1}};
+  localparam [UW-1:0] END_WORD = {`SMB_KIND_END, {(UW - `SMB_KIND_W) {1'b0}}};
+  localparam [BW-1:0] LAST_BG = {BW{1'b1}};
+
+  localparam PASS_FIRST = HAS_SPARE ? `SMB_PASS_SPARE : `SMB_PASS_MAIN;
+
+  // queue entry layout
+  localparam E_WORD_LO = 0;
+  localparam E_PC_LO = E_WORD_LO + UW;
+  localparam E_BG_LO = E_PC_LO + PW;
+  localparam E_PASS = E_BG_LO + BW;
+  localparam E_TAKEN = E_PASS + 1;
+  localparam E_ELEM = E_TAKEN + 1;
+  localparam E_LOOP = E_ELEM + 1;
+  localparam E_PAUSE = E_LOOP + 1;
+  localparam E_WAIT = E_PAUSE + 1;
+  localparam E_END = E_WAIT + 1;
+  localparam E_W = E_END + 1;
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  reg active_reg;
+  reg run_reg;
+  reg finished_reg;
+
+  reg [2:0] fetch_mode_reg;
+  reg [PW-1:0] fetch_pc_reg;
+  reg [BW-1:0] fetch_bg_reg;
+  reg fetch_pass_reg;
+  reg mark_none_reg;
+  reg [PW-1:0] mark_pc_reg;
+  reg [UW-1:0] mark_word_reg;
+  reg [UW-1:0] start_word_reg;
+  reg resp_valid_reg;
+  reg [PW-1:0] resp_pc_reg;
+  reg [UW-1:0] rom_word_reg;
+
+  reg [1:0] queue_valid_reg;
+  reg [E_W-1:0] queue0_reg;
+  reg [E_W-1:0] queue1_reg;
+
+  reg cur_valid_reg;
+  reg [E_W-1:0] cur_reg;
+  reg [2:0] op_index_reg;
+  reg last_op_reg;
+  reg [ADDR_W-1:0] word_reg;
+  reg last_word_reg;
+  reg [23:0] pause_count_reg;
+  reg pause_last_reg;
+
+  wire enable = active_reg & ~stall;
+
+  // --------------------------------------------------------------------------
+  // Fetch request
+  // --------------------------------------------------------------------------
+  // A fetch starts only while the queue has a free slot, so its response
+  // always finds room. The second prime read is speculative.
+  wire fetch_normal = (fetch_mode_reg == F_FETCH) & ~resp_valid_reg & ~queue_valid_reg[1];
+
+  assign fetch_req  = active_reg & (fetch_normal | prime_second);
+  assign fetch_addr = prime_second ? {{(PW - 1) {1'b0}}, 1'b1} : fetch_pc_reg;
+
+  wire          builtin = (prog != `SMB_PROG_USER);
+  wire [UW-1:0] rom_word;
+
+  smb_march_rom u_rom (
+      .prog(prog),
+      .addr(fetch_addr),
+      .word(rom_word)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_reg <= 1'b0;
+      resp_pc_reg    <= {PW{1'b0}};
+    end else if (abort | init) begin
+      resp_valid_reg <= 1'b0;
+    end else if (enable) begin
+      resp_valid_reg <= fetch_req & fetch_grant;
+      resp_pc_reg    <= fetch_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enable & fetch_req & fetch_grant & builtin) begin
+      rom_word_reg <= rom_word;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Emission source
+  // --------------------------------------------------------------------------
+  wire [UW-1:0] resp_word = builtin ? rom_word_reg : fetch_rdata;
+  // A response is dropped only when instruction 0 does not fall through. In
+  // the fetch mode every response is the word at fetch_pc_reg, the speculative
+  // one included, because instruction 0 falling through leaves fetch_pc_reg at 1.
+  wire resp_take = resp_valid_reg & (fetch_mode_reg == F_FETCH);
+  wire          reg_mode = (fetch_mode_reg == F_MARK) | (fetch_mode_reg == F_START) | (fetch_mode_reg == F_PAST);
+  wire reg_take = reg_mode & ~queue_valid_reg[1];
+  wire emit = enable & (resp_take | reg_take);
+
+  reg [UW-1:0] src_word;
+  reg [PW-1:0] src_pc;
+
+  always @* begin
+    case (fetch_mode_reg)
+      F_MARK: begin
+        src_word = mark_none_reg ? start_word_reg : mark_word_reg;
+        src_pc   = mark_none_reg ? {PW{1'b0}} : mark_pc_reg;
+      end
+      F_START: begin
+        src_word = start_word_reg;
+        src_pc   = {PW{1'b0}};
+      end
+      F_PAST: begin
+        src_word = END_WORD;
+        src_pc   = LAST_PC;
+      end
+      default: begin
+        src_word = resp_word;
+        src_pc   = resp_pc_reg;
+      end
+    endcase
+  end
+
+  // decode
+  wire [`SMB_KIND_W-1:0] src_kind = src_word[`SMB_UC_KIND_HI:`SMB_UC_KIND_LO];
+  wire src_mark = src_word[`SMB_UC_MARK];
+  wire src_elem = (src_kind == `SMB_KIND_ELEM);
+  wire src_loop = (src_kind == `SMB_KIND_LOOP);
+  wire src_pause = (src_kind == `SMB_KIND_PAUSE);
+  wire src_wait = (src_kind == `SMB_KIND_WAIT);
+  wire src_end = ~(src_elem | src_loop | src_pause | src_wait);
+
+  wire [4:0] bg_after = {2'b00, fetch_bg_reg} + 5'd1;
+  wire loop_taken = src_loop & (fetch_bg_reg != LAST_BG) & (bg_after < {1'b0, bg_count});
+
+  wire [E_W-1:0] src_entry = {
+    src_end,
+    src_wait,
+    src_pause,
+    src_loop,
+    src_elem,
+    loop_taken,
+    fetch_pass_reg,
+    fetch_bg_reg,
+    src_pc,
+    src_word
+  };
+
+  // --------------------------------------------------------------------------
+  // Fetch path state
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_mode_reg <= F_STOP;
+      fetch_pc_reg   <= {PW{1'b0}};
+      fetch_bg_reg   <= {BW{1'b0}};
+      fetch_pass_reg <= PASS_FIRST;
+      mark_none_reg  <= 1'b1;
+      mark_pc_reg    <= {PW{1'b0}};
+    end else if (abort) begin
+      fetch_mode_reg <= F_STOP;
+    end else if (init) begin
+      fetch_mode_reg <= lane_en ? F_FETCH : F_STOP;
+      fetch_pc_reg   <= {PW{1'b0}};
+      fetch_bg_reg   <= {BW{1'b0}};
+      fetch_pass_reg <= PASS_FIRST;
+      mark_none_reg  <= 1'b1;
+    end else if (emit) begin
+      if (src_mark) begin
+        mark_none_reg <= 1'b0;
+        mark_pc_reg   <= src_pc;
+      end
+
+      if (src_end) begin
+        if (fetch_pass_reg == `SMB_PASS_SPARE) begin
+          fetch_mode_reg <= F_START;
+          fetch_pass_reg <= `SMB_PASS_MAIN;
+          fetch_bg_reg   <= {BW{1'b0}};
+          mark_none_reg  <= 1'b1;
+        end else begin
+          fetch_mode_reg <= F_STOP;
+        end
+      end else if (loop_taken) begin
+        fetch_mode_reg <= F_MARK;
+        fetch_bg_reg   <= bg_after[BW-1:0];
+      end else if (src_pc == LAST_PC) begin
+        fetch_mode_reg <= F_PAST;
+      end else begin
+        fetch_mode_reg <= F_FETCH;
+        fetch_pc_reg   <= src_pc + {{(PW - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit & src_mark) begin
+      mark_word_reg <= src_word;
+    end
+    if (enable & resp_take & (resp_pc_reg == {PW{1'b0}})) begin
+      start_word_reg <= resp_word;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Execution stage
+  // --------------------------------------------------------------------------
+  wire cur_pass = cur_reg[E_PASS];
+  wire cur_elem = cur_reg[E_ELEM];
+  wire cur_loop = cur_reg[E_LOOP];
+  wire cur_pause = cur_reg[E_PAUSE];
+  wire cur_wait = cur_reg[E_WAIT];
+  wire cur_end = cur_reg[E_END];
+  wire [2:0] cur_nops = cur_reg[E_WORD_LO+`SMB_UC_NOPS_LO+:3];
+  wire [15:0] cur_ops = cur_reg[E_WORD_LO+`SMB_UC_OPS_LO+:16];
+  wire [1:0] cur_order = cur_reg[E_WORD_LO+`SMB_UC_ORDER_LO+:`SMB_ORDER_W];
+  wire cur_dir = cur_reg[E_WORD_LO+`SMB_UC_DIR];
+
+  wire finish = cur_valid_reg & ((cur_elem & last_op_reg & last_word_reg) | cur_loop | cur_end |
+                                 (cur_pause & pause_last_reg) | (cur_wait & release_go));
+
+  wire load = enable & queue_valid_reg[0] & (go | (run_reg & (finish | ~cur_valid_reg)));
+
+  wire [2:0] queue0_nops = queue0_reg[E_WORD_LO+`SMB_UC_NOPS_LO+:3];
+  wire [23:0] queue0_pause = queue0_reg[E_WORD_LO+`SMB_UC_PAUSE_LO+:24];
+
+  wire [ADDR_W-1:0] word_last = (cur_pass == `SMB_PASS_MAIN) ? word_last_main : word_last_spare;
+  wire [ADDR_W-1:0] word_next = word_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
+  wire [2:0] op_index_next = op_index_reg + 3'd1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg    <= 1'b0;
+      run_reg       <= 1'b0;
+      finished_reg  <= 1'b0;
+      cur_valid_reg <= 1'b0;
+    end else if (abort) begin
+      active_reg    <= 1'b0;
+      run_reg       <= 1'b0;
+      cur_valid_reg <= 1'b0;
+    end else if (init) begin
+      active_reg    <= lane_en;
+      run_reg       <= 1'b0;
+      finished_reg  <= 1'b0;
+      cur_valid_reg <= 1'b0;
+    end else if (enable) begin
+      if (go) begin
+        run_reg <= 1'b1;
+      end
+      if (cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_MAIN)) begin
+        finished_reg <= 1'b1;
+      end
+      if (load) begin
+        cur_valid_reg <= 1'b1;
+      end else if (finish) begin
+        cur_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      cur_reg         <= queue0_reg;
+      op_index_reg    <= 3'd0;
+      last_op_reg     <= (queue0_nops == 3'd0);
+      word_reg        <= {ADDR_W{1'b0}};
+      last_word_reg   <= 1'b0;
+      pause_count_reg <= queue0_pause;
+      pause_last_reg  <= (queue0_pause[23:1] == 23'd0);
+    end else if (enable & cur_valid_reg) begin
+      if (cur_elem) begin
+        if (last_op_reg) begin
+          op_index_reg  <= 3'd0;
+          last_op_reg   <= (cur_nops == 3'd0);
+          word_reg      <= word_next;
+          last_word_reg <= (word_next == word_last);
+        end else begin
+          op_index_reg <= op_index_next;
+          last_op_reg  <= (op_index_next == cur_nops);
+        end
+      end
+      if (cur_pause) begin
+        pause_count_reg <= pause_count_reg - 24'd1;
+        pause_last_reg  <= (pause_count_reg == 24'd2);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Prefetch queue
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_valid_reg <= 2'b00;
+    end else if (abort | init) begin
+      queue_valid_reg <= 2'b00;
+    end else if (enable) begin
+      case ({
+        load, queue_valid_reg
+      })
+        3'b0_00: queue_valid_reg <= {1'b0, emit};
+        3'b0_01: queue_valid_reg <= {emit, 1'b1};
+        3'b1_01: queue_valid_reg <= {1'b0, emit};
+        3'b1_11: queue_valid_reg <= {emit, 1'b1};
+        default: queue_valid_reg <= queue_valid_reg;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enable & (load | emit)) begin
+      if (load) begin
+        queue0_reg <= queue_valid_reg[1] ? queue1_reg : src_entry;
+        queue1_reg <= src_entry;
+      end else if (~queue_valid_reg[0]) begin
+        queue0_reg <= src_entry;
+      end else if (~queue_valid_reg[1]) begin
+        queue1_reg <= src_entry;
+      end
+    end
+  end
+
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       queue_overrun = emit & ~load & queue_valid_reg[1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  wire [1:0] op_code = cur_ops[{op_index_reg, 1'b0}+:2];
+
+  assign op_valid  = active_reg & cur_valid_reg & cur_elem;
+  assign op_we     = op_code[`SMB_OP_WRITE_BIT];
+  assign op_invert = op_code[`SMB_OP_INVERT_BIT];
+  assign op_index  = op_index_reg;
+  assign op_word   = word_reg;
+  assign op_order  = cur_order;
+  assign op_dir    = cur_dir;
+  assign op_pass   = cur_pass;
+  assign op_bg     = cur_reg[E_BG_LO+:BW];
+  assign op_instr  = cur_reg[E_PC_LO+:PW];
+  assign loop_step = active_reg & cur_valid_reg & cur_loop & cur_reg[E_TAKEN];
+  assign pass_end  = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_SPARE);
+  assign main_end  = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_MAIN);
+  assign waiting   = active_reg & cur_valid_reg & cur_wait;
+  assign finished  = finished_reg;
+
+endmodule

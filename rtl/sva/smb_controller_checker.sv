@@ -1,0 +1,135 @@
+// ============================================================================
+// smb_controller_checker.sv : lane bus, tag and run state assertions
+// ============================================================================
+module smb_controller_checker #(
+    parameter NL = 4
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          freeze_reg,
+    input logic          busy,
+    input logic          done,
+    input logic          abort,
+    input logic          prog_user,
+    input logic          prime_phase,
+    input logic [NL-1:0] lane_valid,
+    input logic [NL-1:0] tag_valid,
+    input logic [NL-1:0] fetch_req,
+    input logic [NL-1:0] fetch_grant,
+    input logic [NL-1:0] seq_op,
+    input logic [NL-1:0] seq_loop,
+    input logic [NL-1:0] seq_pass_end,
+    input logic [NL-1:0] seq_main_end,
+    input logic [NL-1:0] queue_overrun
+);
+
+  // --------------------------------------------------------------------------
+  // Cycles since reset
+  // --------------------------------------------------------------------------
+  // The tag line holds four stages that reset clears, so the tag check waits
+  // until every stage has been loaded from a known lane bus.
+  logic [2:0] settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled <= 3'd0;
+    end else if (settled != 3'd7) begin
+      settled <= settled + 3'd1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lane bus
+  // --------------------------------------------------------------------------
+  a_frozen_no_op :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_reg |-> (lane_valid == '0));
+
+  a_idle_no_op :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (lane_valid == '0));
+
+  a_abort_no_op :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> (lane_valid == '0) && !busy);
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NL; lane++) begin : g_lane
+      a_one_op_per_cycle :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+          {seq_op[lane], seq_loop[lane], seq_pass_end[lane], seq_main_end[lane]}
+      ));
+
+      a_tag_follows_op :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (settled >= 3'd4) |-> (tag_valid[lane] == $past(
+          lane_valid[lane], 4
+      )));
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Prefetch and fetch port
+  // --------------------------------------------------------------------------
+  a_queue_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_overrun == '0);
+
+  a_grant_has_req :
+  assert property (@(posedge clk) disable iff (!rst_n) (fetch_grant & ~fetch_req) == '0);
+
+  // A lane waiting for the shared port is served within three unfrozen
+  // cycles, which the exact fetch timing of user programs relies on.
+  logic [2:0] fetch_wait[NL];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NL; k++) begin
+      if (!rst_n || !busy || !prog_user || fetch_grant[k] || !fetch_req[k]) begin
+        fetch_wait[k] <= 3'd0;
+      end else if (!freeze_reg && fetch_wait[k] != 3'd7) begin
+        fetch_wait[k] <= fetch_wait[k] + 3'd1;
+      end
+    end
+  end
+
+  generate
+    for (lane = 0; lane < NL; lane++) begin : g_fetch
+      a_fetch_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) fetch_wait[lane] <= 3'd3);
+    end
+  endgenerate
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) (prog_user && !prime_phase) |-> $onehot0(
+      fetch_grant
+  ));
+
+  // --------------------------------------------------------------------------
+  // Run state
+  // --------------------------------------------------------------------------
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy ##1 (!done && !busy));
+
+endmodule
+
+bind smb_controller smb_controller_checker u_controller_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .freeze_reg(freeze_reg),
+    .busy(busy),
+    .done(done),
+    .abort(abort),
+    .prog_user(prog_user),
+    .prime_phase(prime_phase),
+    .lane_valid({m_lane_d_valid, m_lane_c_valid, m_lane_b_valid, m_lane_a_valid}),
+    .tag_valid({m_tag_d_valid, m_tag_c_valid, m_tag_b_valid, m_tag_a_valid}),
+    .fetch_req(fetch_req),
+    .fetch_grant(fetch_grant),
+    .seq_op({u_lane_d.op_valid, u_lane_c.op_valid, u_lane_b.op_valid, u_lane_a.op_valid}),
+    .seq_loop({u_lane_d.loop_step, u_lane_c.loop_step, u_lane_b.loop_step, u_lane_a.loop_step}),
+    .seq_pass_end({u_lane_d.pass_end, u_lane_c.pass_end, u_lane_b.pass_end, u_lane_a.pass_end}),
+    .seq_main_end({u_lane_d.main_end, u_lane_c.main_end, u_lane_b.main_end, u_lane_a.main_end}),
+    .queue_overrun({
+      u_lane_d.u_sequencer.queue_overrun,
+      u_lane_c.u_sequencer.queue_overrun,
+      u_lane_b.u_sequencer.queue_overrun,
+      u_lane_a.u_sequencer.queue_overrun
+    })
+);
