@@ -1,0 +1,175 @@
+# ============================================================================
+# Makefile : lint, elaboration, simulation and mutant runs
+# ============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+.SUFFIXES:
+
+BUILD        ?= build
+NPROC        := $(shell nproc)
+TOP          := smb_top
+
+TILE_F       := rtl/smb_tile.f
+REDUCED_F    := rtl/smb_reduced.f
+SVA_F        := rtl/sva/smb_sva.f
+INCLUDES     := -Irtl/include
+WAIVERS      := syn/verilator_waivers.vlt
+
+TEST_ARGS    ?=
+TEST_TIMEOUT ?= 2400
+
+# ----------------------------------------------------------------------------
+# Compiler cache
+# ----------------------------------------------------------------------------
+# The cache is kept under the build folder so that an empty HOME works. The
+# base directory makes hits independent of where the work tree is checked out.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE       := $(CCACHE)
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+endif
+
+.PHONY: all lint elab test mutants clean FORCE
+all: lint elab test
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+VERILATOR_LINT := verilator --lint-only --quiet -Wall $(INCLUDES) --top-module $(TOP) $(WAIVERS)
+SLANG_LINT     := slang -q -Wextra -Werror $(INCLUDES) --top $(TOP)
+
+lint:
+	$(VERILATOR_LINT) -f $(TILE_F)
+	$(VERILATOR_LINT) -f $(REDUCED_F)
+	$(VERILATOR_LINT) --assert -f $(TILE_F) -f $(SVA_F)
+	$(VERILATOR_LINT) --assert -f $(REDUCED_F) -f $(SVA_F)
+	$(SLANG_LINT) -f $(TILE_F)
+	$(SLANG_LINT) -f $(REDUCED_F)
+	$(SLANG_LINT) -f $(TILE_F) -f $(SVA_F)
+	$(SLANG_LINT) -f $(REDUCED_F) -f $(SVA_F)
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+# Yosys prints only the first error line under -q, so the slang diagnostics
+# are taken from the log when the read fails.
+define yosys_elab
+	yosys -q -l $(BUILD)/elab/$(1).log \
+	  -p 'read_slang $(INCLUDES) -f $(2) --top $(TOP); script syn/elab.ys' \
+	  || { grep -E ': (error|warning):' $(BUILD)/elab/$(1).log || true; false; }
+endef
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call yosys_elab,tile,$(TILE_F))
+	$(call yosys_elab,reduced,$(REDUCED_F))
+
+# ----------------------------------------------------------------------------
+# Simulation builds
+# ----------------------------------------------------------------------------
+# Warnings are not fatal here because lint owns them, and a mutant that only
+# adds a width warning must still build.
+# TRACE=1 adds FST tracing for the --trace option of the binaries.
+TRACE_FLAGS   := $(if $(filter 1,$(TRACE)),--trace-fst)
+VERILATOR_SIM := verilator --cc --exe --build -j $(NPROC) $(INCLUDES) $(WAIVERS) \
+                 --assert --x-assign unique --x-initial unique -O2 -Wno-fatal $(TRACE_FLAGS)
+CXX_FLAGS     := -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model
+TB_CPP        := $(abspath $(wildcard dv/tb/*.cpp dv/model/*.cpp dv/tests/*.cpp))
+
+# Verilator skips unchanged steps itself, so these always run.
+$(BUILD)/reduced/tb_reduced: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR_SIM) --top-module $(TOP) --Mdir $(@D) -o $(@F) \
+	  -f $(REDUCED_F) -f $(SVA_F) \
+	  -CFLAGS "$(CXX_FLAGS) -DSMB_CFG_REDUCED" $(TB_CPP)
+
+$(BUILD)/full/tb_full: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR_SIM) --top-module $(TOP) --Mdir $(@D) -o $(@F) \
+	  -f $(TILE_F) -f $(SVA_F) \
+	  -CFLAGS "$(CXX_FLAGS) -DSMB_CFG_FULL" $(TB_CPP)
+
+# ----------------------------------------------------------------------------
+# Unit benches
+# ----------------------------------------------------------------------------
+# Every dv/unit/<unit>/build.mk sets UNIT_TOP (top module), UNIT_VFLAGS
+# (Verilog sources, file lists and -G overrides, relative to the repository)
+# and UNIT_CPP (C++ sources), and may set UNIT_CFLAGS. The bench is built as
+# build/unit/<unit>/tb_<unit> with the simulation flags above.
+define unit_bench
+UNIT_TOP    :=
+UNIT_VFLAGS :=
+UNIT_CPP    :=
+UNIT_CFLAGS :=
+include dv/unit/$(1)/build.mk
+UNIT_BINS += $(BUILD)/unit/$(1)/tb_$(1)
+$(BUILD)/unit/$(1)/tb_$(1): BENCH_MK     := dv/unit/$(1)/build.mk
+$(BUILD)/unit/$(1)/tb_$(1): BENCH_TOP    := $$(UNIT_TOP)
+$(BUILD)/unit/$(1)/tb_$(1): BENCH_VFLAGS := $$(UNIT_VFLAGS)
+$(BUILD)/unit/$(1)/tb_$(1): BENCH_CPP    := $$(abspath $$(UNIT_CPP))
+$(BUILD)/unit/$(1)/tb_$(1): BENCH_CFLAGS := $$(UNIT_CFLAGS) -I$(CURDIR)/dv/unit/$(1)
+endef
+
+UNITS     := $(patsubst dv/unit/%/build.mk,%,$(wildcard dv/unit/*/build.mk))
+UNIT_BINS :=
+$(foreach unit,$(UNITS),$(eval $(call unit_bench,$(unit))))
+
+$(UNIT_BINS): FORCE
+	@test -n "$(BENCH_TOP)" || { echo "$(BENCH_MK) sets no UNIT_TOP" >&2; false; }
+	@mkdir -p $(@D)
+	$(VERILATOR_SIM) --top-module $(BENCH_TOP) --Mdir $(@D) -o $(@F) \
+	  $(BENCH_VFLAGS) \
+	  -CFLAGS "$(CXX_FLAGS) $(BENCH_CFLAGS)" $(BENCH_CPP)
+
+# ----------------------------------------------------------------------------
+# Test run
+# ----------------------------------------------------------------------------
+# Every binary prints PASS, FAIL or XFAIL lines and closes with
+# "N passed, M failed". A binary that crashes, times out, runs nothing or
+# prints no closing line is counted as one more failure.
+TEST_BINS := $(BUILD)/reduced/tb_reduced $(BUILD)/full/tb_full $(UNIT_BINS)
+CLOSING   := ^[0-9]+ passed, [0-9]+ failed$$
+
+test: $(TEST_BINS)
+	@mkdir -p $(BUILD)/logs
+	@for bin in $^; do \
+	  log=$(BUILD)/logs/$${bin##*/}.log; \
+	  { timeout -k 10 $(TEST_TIMEOUT) $$bin $(TEST_ARGS) > $$log 2>&1 && rc=0 || rc=$$?; \
+	    echo "exit $$rc" >> $$log; } & \
+	done; \
+	wait
+	@total_passed=0; total_failed=0; summary=""; \
+	for bin in $^; do \
+	  name=$${bin##*/}; log=$(BUILD)/logs/$$name.log; \
+	  grep -Ev '$(CLOSING)|^exit [0-9]+$$' $$log || true; \
+	  rc=$$(tail -n 1 $$log | cut -d' ' -f2); \
+	  closing=$$(grep -E '$(CLOSING)' $$log | tail -n 1 || true); \
+	  passed=$$(echo "$$closing" | awk '{print $$1 + 0}'); \
+	  failed=$$(echo "$$closing" | awk '{print $$3 + 0}'); \
+	  xfail=$$(grep -c '^XFAIL ' $$log || true); \
+	  status=ok; \
+	  if [ -z "$$closing" ]; then status="no closing line, exit $$rc"; \
+	  elif [ $$((passed + failed + xfail)) -eq 0 ]; then status="ran no test"; \
+	  elif [ $$failed -gt 0 ]; then status=failed; \
+	  elif [ $$rc -ne 0 ]; then status="exit $$rc"; fi; \
+	  if [ "$$status" != ok ] && [ "$$status" != failed ]; then failed=$$((failed + 1)); fi; \
+	  total_passed=$$((total_passed + passed)); total_failed=$$((total_failed + failed)); \
+	  summary+=$$(printf '%-24s %7d %7d %7d   %s' $$name $$passed $$failed $$xfail "$$status")$$'\n'; \
+	done; \
+	echo; \
+	printf '%-24s %7s %7s %7s   %s\n' binary passed failed xfail status; \
+	printf '%s' "$$summary"; \
+	echo "$$total_passed passed, $$total_failed failed"; \
+	[ $$total_failed -eq 0 ]
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+mutants:
+	python3 scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD)
