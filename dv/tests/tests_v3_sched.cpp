@@ -356,10 +356,13 @@ SMB_TEST(v3_start_latency_at_invoke, CFG_REDUCED) {
   const std::vector<int> order = pin_start_order(tb, ctx, config, &seen);
   std::string starts;
   for (int g : order) starts += " " + std::to_string(seen[g].start - edge);
+  // first start within NUM_INST + 16, each further one within 2 cycles
+  uint64_t limit = edge + tb.num_inst() + kSchedStartMax;
   for (int g : order) {
-    ctx.check(seen[g].start <= edge + tb.num_inst() + kSchedStartMax,
+    ctx.check(seen[g].start <= limit,
               "group %d starts %llu cycles after the invoke edge, limit %llu (starts:%s)", g,
               static_cast<unsigned long long>(seen[g].start - edge),
-              static_cast<unsigned long long>(tb.num_inst() + kSchedStartMax), starts.c_str());
+              static_cast<unsigned long long>(limit - edge), starts.c_str());
+    limit = seen[g].start + 2;
   }
 }

@@ -598,6 +598,8 @@ int main(int argc, char** argv) {
   for (int k = 1; k < argc; ++k) {
     if (!std::strcmp(argv[k], "--seed") && k + 1 < argc)
       seed = std::strtoull(argv[++k], nullptr, 0);
+    else if (!std::strcmp(argv[k], "--test") && k + 1 < argc)
+      only.push_back(argv[++k]);
     else
       only.push_back(argv[k]);
   }

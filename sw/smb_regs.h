@@ -1,0 +1,141 @@
+/* ===========================================================================
+ * smb_regs.h : Smithers-MBIST register map for software
+ * =========================================================================== */
+#ifndef SMB_REGS_H
+#define SMB_REGS_H
+
+#include <stdint.h>
+
+/* ---------------------------------------------------------------------------
+ * Global registers
+ * --------------------------------------------------------------------------- */
+#define SMB_ID                  0x0000u
+#define SMB_CMD                 0x0004u
+#define SMB_HOLD                0x0008u
+#define SMB_STATUS              0x000Cu
+#define SMB_BUDGET              0x0010u
+#define SMB_ACTIVE_WEIGHT       0x0014u
+#define SMB_GROUP_ENABLE        0x0018u
+#define SMB_GROUP_DONE          0x001Cu
+#define SMB_GROUP_FAIL          0x0020u
+#define SMB_GROUP_ERROR         0x0024u
+#define SMB_GROUP_ABORTED       0x0028u
+#define SMB_GROUP_STARTED       0x002Cu
+#define SMB_INST_FAIL_LO        0x0030u
+#define SMB_INST_FAIL_HI        0x0034u
+#define SMB_SPARE_FAIL_LO       0x0038u
+#define SMB_SPARE_FAIL_HI       0x003Cu
+#define SMB_GROUP_CFG(g)        (0x0040u + 4u * (uint32_t)(g))
+#define SMB_INST_CFG(i)         (0x0080u + 4u * (uint32_t)(i))
+#define SMB_TOPO(s)             (0x0400u + 4u * (uint32_t)(s))
+#define SMB_UCODE(c, k)         (0x1000u + 0x100u * (uint32_t)(c) + 4u * (uint32_t)(k))
+
+#define SMB_ID_VALUE            0x534D4201u
+
+/* ---------------------------------------------------------------------------
+ * Controller block
+ * --------------------------------------------------------------------------- */
+#define SMB_CTRL_BASE(c)        (0x0200u + 0x40u * (uint32_t)(c))
+#define SMB_BG_COUNT(c)         (SMB_CTRL_BASE(c) + 0x00u)
+#define SMB_LFSR_SEED(c)        (SMB_CTRL_BASE(c) + 0x04u)
+#define SMB_BG_LIST(c)          (SMB_CTRL_BASE(c) + 0x08u)
+#define SMB_CTRL_STATUS(c)      (SMB_CTRL_BASE(c) + 0x0Cu)
+
+/* ---------------------------------------------------------------------------
+ * CMD fields
+ * --------------------------------------------------------------------------- */
+#define SMB_CMD_INVOKE          (1u << 0)
+#define SMB_CMD_ABORT           (1u << 1)
+#define SMB_CMD_RELEASE(c)      (1u << (8 + (c)))
+#define SMB_CMD_RESUME(c)       (1u << (12 + (c)))
+
+/* ---------------------------------------------------------------------------
+ * STATUS fields
+ * --------------------------------------------------------------------------- */
+#define SMB_ST_BUSY             (1u << 0)
+#define SMB_ST_DONE             (1u << 1)
+#define SMB_ST_FAIL             (1u << 2)
+#define SMB_ST_ABORTED          (1u << 3)
+#define SMB_ST_ERROR            (1u << 4)
+#define SMB_ST_INVOKE_PENDING   (1u << 5)
+#define SMB_ST_REPAIR_READY     (1u << 6)
+#define SMB_ST_REPAIR_ERROR     (1u << 7)
+#define SMB_ST_SPARE_FAIL       (1u << 8)
+#define SMB_ST_PAUSED(c)        (1u << (12 + (c)))
+#define SMB_ST_CTRL_BUSY(c)     (1u << (16 + (c)))
+
+/* ---------------------------------------------------------------------------
+ * Controller STATUS fields
+ * --------------------------------------------------------------------------- */
+#define SMB_CST_LANE_ACTIVE(s)  (1u << (s))
+#define SMB_CST_LANE_DONE(s)    (1u << (4 + (s)))
+#define SMB_CST_BUSY            (1u << 8)
+#define SMB_CST_PAUSED          (1u << 9)
+#define SMB_CST_FROZEN          (1u << 10)
+#define SMB_CST_GROUP(v)        (((v) >> 12) & 0xFu)
+
+/* ---------------------------------------------------------------------------
+ * Configuration fields
+ * --------------------------------------------------------------------------- */
+#define SMB_GCFG(ctrl, prog)    (((uint32_t)(ctrl) & 0x3u) | (((uint32_t)(prog) & 0x3u) << 4))
+#define SMB_PROG_MARCH_CP       0u
+#define SMB_PROG_ROM_READ       1u
+#define SMB_PROG_USER           2u
+
+#define SMB_ICFG(group, weight) (1u | (((uint32_t)(group) & 0xFu) << 4) | \
+                                 (((uint32_t)(weight) & 0xFFu) << 8))
+
+#define SMB_TOPO_FIELDS(row_bits, col_bits, twist, mirror, scr_row, scr_col)            \
+    (((uint32_t)(row_bits) & 0xFu) | (((uint32_t)(col_bits) & 0xFu) << 4) |             \
+     ((uint32_t)(twist) << 8) | ((uint32_t)(mirror) << 9) | ((uint32_t)(scr_row) << 10) | \
+     ((uint32_t)(scr_col) << 11))
+
+#define SMB_SHAPE_A             0u
+#define SMB_SHAPE_B             1u
+#define SMB_SHAPE_C             2u
+#define SMB_SHAPE_D             3u
+
+/* ---------------------------------------------------------------------------
+ * Backgrounds
+ * --------------------------------------------------------------------------- */
+#define SMB_BG_SOLID            0u
+#define SMB_BG_CHECKER          1u
+#define SMB_BG_ROW_STRIPE       2u
+#define SMB_BG_COL_STRIPE       3u
+#define SMB_BG_LFSR             4u
+#define SMB_BG_ENTRY(k, kind)   (((uint32_t)(kind) & 0x7u) << (4 * (k)))
+
+/* ---------------------------------------------------------------------------
+ * Microcode
+ * --------------------------------------------------------------------------- */
+#define SMB_UC_ELEM             0u
+#define SMB_UC_LOOP             1u
+#define SMB_UC_PAUSE            2u
+#define SMB_UC_WAIT             3u
+#define SMB_UC_END              4u
+
+#define SMB_ORDER_COL_FAST      0u
+#define SMB_ORDER_ROW_FAST      1u
+#define SMB_ORDER_ADDR_COMP     2u
+#define SMB_DIR_UP              0u
+#define SMB_DIR_DOWN            1u
+
+#define SMB_OP_R0               0x0u
+#define SMB_OP_W0               0x1u
+#define SMB_OP_R1               0x2u
+#define SMB_OP_W1               0x3u
+
+#define SMB_UC_KIND(k)          ((uint32_t)(k) << 29)
+#define SMB_UC_MARK             (1u << 28)
+
+/* element: ops[k] at bits 2k+1:2k, nops from 1 to 8 */
+#define SMB_UC_ELEMENT(order, dir, nops, ops)                                   \
+    (SMB_UC_KIND(SMB_UC_ELEM) | (((uint32_t)(order) & 0x3u) << 26) |            \
+     (((uint32_t)(dir) & 0x1u) << 25) | ((((uint32_t)(nops) - 1u) & 0x7u) << 22) | \
+     ((uint32_t)(ops) & 0xFFFFu))
+#define SMB_UC_PAUSE_CYCLES(c)  (SMB_UC_KIND(SMB_UC_PAUSE) | ((uint32_t)(c) & 0xFFFFFFu))
+#define SMB_UC_LOOP_INSTR       SMB_UC_KIND(SMB_UC_LOOP)
+#define SMB_UC_WAIT_INSTR       SMB_UC_KIND(SMB_UC_WAIT)
+#define SMB_UC_END_INSTR        SMB_UC_KIND(SMB_UC_END)
+
+#endif
