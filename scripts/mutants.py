@@ -266,11 +266,13 @@ def mutate(code, kind, start):
 # ----------------------------------------------------------------------------
 # Table
 # ----------------------------------------------------------------------------
+# Lines starting with # are notes kept above the header.
 def read_tsv(path, columns):
     if not path.exists():
         return []
     rows = []
-    for text in path.read_text().splitlines()[1:]:
+    body = [text for text in path.read_text().splitlines() if not text.startswith("#")]
+    for text in body[1:]:
         if text.strip():
             rows.append(dict(zip(columns, text.split("\t"))))
     return rows
@@ -278,7 +280,10 @@ def read_tsv(path, columns):
 
 def write_tsv(path, columns, rows):
     path.parent.mkdir(parents=True, exist_ok=True)
-    lines = ["\t".join(columns)] + ["\t".join(str(row[c]) for c in columns) for row in rows]
+    notes = []
+    if path.exists():
+        notes = [text for text in path.read_text().splitlines() if text.startswith("#")]
+    lines = notes + ["\t".join(columns)] + ["\t".join(str(row[c]) for c in columns) for row in rows]
     path.write_text("\n".join(lines) + "\n")
 
 
