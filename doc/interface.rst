@@ -282,6 +282,11 @@ has no effect:
 * a microcode read while the registers are locked (the lanes own the
   microcode port during a run).
 
+A microcode write takes effect one edge later than other writes, because
+the store has no byte enables and the write merges the strobed bytes into
+the old word. The command port accepts no access in the cycle after it, so a
+TAP access presented then sees one more wait state.
+
 PSTRB selects the byte lanes that a write updates. Bits in lanes whose strobe
 is clear keep their old value, and in CMD they are taken as zero. Range
 checks apply to the merged value. PPROT is ignored.
@@ -670,9 +675,10 @@ waiting, and never before the last operation ahead of the wait has been at
 the macro pins, so no operation of the controller reaches the pins while it
 is set. A release (CMD.RELEASE bit c) is accepted only while
 ``mbist_paused[c]`` is set, and frees all waiting lanes together. A release
-that arrives earlier is refused, so a lane can never skip a wait. The first
-operation after the wait is at the macro pins within 8 cycles of the
-release's edge.
+that arrives earlier is refused, so a lane can never skip a wait. A release
+accepted while the controller is frozen acts in the first cycle after the
+freeze drops. The first operation after the wait is at the macro pins within
+8 cycles of the release's edge, plus any frozen cycles.
 
 11.4 Abort
 ----------
@@ -707,6 +713,9 @@ start, the lowest group number starts first. At most one group is admitted
 every two cycles, and the headroom is a register updated by every start and
 completion, so ACTIVE_WEIGHT never exceeds BUDGET. A group with weight equal
 to the headroom starts. GROUP_STARTED[g] is set when group g starts.
+
+An abort that acts before the scan has finished marks every enabled group
+aborted and none in error.
 
 A group is done when every active lane has executed END and its operations
 have drained. Its fail is the OR of its members' main-array fails. The run is
