@@ -168,8 +168,10 @@ test: $(TEST_BINS)
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
+MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
+
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

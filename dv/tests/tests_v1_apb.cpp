@@ -121,6 +121,28 @@ SMB_TEST(apb_ucode_reset_value, CFG_REDUCED) {
         }
 }
 
+// The store itself is not reset, so words written before a reset must read
+// zero from the first access after it, while the clear is still walking.
+SMB_TEST(apb_ucode_read_during_clear, CFG_REDUCED) {
+    for (int c = 0; c < NUM_CTRL; ++c)
+        for (int k = 40; k < 64; ++k) tb.apb_write(reg::ucode(c, k), 0xA5A50000u | (c << 8) | k);
+    ctx.check(read_ok(tb, ctx, reg::ucode(2, 63)) == 0xA5A5023Fu, "written word reads back");
+
+    tb.reset();
+    int wrong = 0;
+    for (int c = NUM_CTRL - 1; c >= 0; --c)
+        for (int k = 63; k >= 60; --k) {
+            uint32_t v = read_ok(tb, ctx, reg::ucode(c, k));
+            if (v != 0 && wrong++ < 4) ctx.fail("UCODE[%d][%d] reads 0x%08x during the clear", c, k, v);
+        }
+    tb.tick(80);
+    for (int c = 0; c < NUM_CTRL; ++c)
+        for (int k = 40; k < 64; ++k) {
+            uint32_t v = read_ok(tb, ctx, reg::ucode(c, k));
+            if (v != 0 && wrong++ < 8) ctx.fail("UCODE[%d][%d] reads 0x%08x after the clear", c, k, v);
+        }
+}
+
 SMB_TEST(apb_pstrb_merge, CFG_BOTH) {
     const uint16_t seed = reg::lfsr_seed(1);
     tb.apb_write(seed, 0x11223344u);
