@@ -255,7 +255,9 @@ module smb_ctrl_lane #(
   // Tag line
   // --------------------------------------------------------------------------
   // Stage 0 matches the collar macro input register and loads an idle tag
-  // while frozen. Stages 1 to 3 always shift, like the comparator.
+  // while frozen. Stages 1 to 3 always shift, like the comparator. The
+  // collars leave test mode in the abort cycle, so the lane operation of that
+  // cycle never reaches the pins and gets no tag.
   localparam TAG_STAGES = 4;
   localparam TAG_W = 1 + `SMB_BG_IDX_W + `SMB_UC_ADDR_W + `SMB_OP_IDX_W + ADDR_W;
 
@@ -272,7 +274,7 @@ module smb_ctrl_lane #(
       tag_valid_reg <= {TAG_STAGES{1'b0}};
       pin_end_reg   <= 1'b0;
     end else begin
-      tag_valid_reg <= {tag_valid_reg[TAG_STAGES-2:0], m_lane_valid};
+      tag_valid_reg <= {tag_valid_reg[TAG_STAGES-2:0], m_lane_valid & ~abort};
       pin_end_reg   <= issue_main_end & ~freeze;
     end
   end

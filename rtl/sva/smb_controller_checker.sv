@@ -58,11 +58,14 @@ module smb_controller_checker #(
           {seq_op[lane], seq_loop[lane], seq_pass_end[lane], seq_main_end[lane]}
       ));
 
+      // the lane operation of the abort cycle never reaches the pins
       a_tag_follows_op :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (settled >= 3'd4) |-> (tag_valid[lane] == $past(
+          (settled >= 3'd4) |-> (tag_valid[lane] == ($past(
           lane_valid[lane], 4
-      )));
+      ) && !$past(
+          abort, 4
+      ))));
     end
   endgenerate
 

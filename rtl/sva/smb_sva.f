@@ -3,3 +3,4 @@ rtl/sva/smb_collar_checker.sv
 rtl/sva/smb_controller_checker.sv
 rtl/sva/smb_csr_checker.sv
 rtl/sva/smb_scheduler_checker.sv
+rtl/sva/smb_top_checker.sv
