@@ -171,8 +171,11 @@ module smb_scheduler_checker #(
   // ==========================================================================
   // Run status
   // ==========================================================================
+  // a one-cycle reset clears busy without done, so the cycle after a reset
+  // is left out
   a_busy_falls_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(run_busy) |-> $rose(run_done));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(run_busy) && $past(rst_n) |-> $rose(run_done));
 
   a_done_rises_with_busy_fall :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(run_done) |-> $fell(run_busy));
