@@ -1,0 +1,101 @@
+.. ===========================================================================
+.. verification.rst : testbench, reference model and test plan
+.. ===========================================================================
+
+=================================
+Smithers-MBIST Verification Plan
+=================================
+
+1 Testbench
+===========
+
+The top-level testbench is a C++ harness around the Verilated ``smb_top``.
+It is built twice from the same sources, as ``tb_reduced`` for the reduced
+configuration (4, 2, 2 and 2 instances of shapes A to D) and as ``tb_full``
+for the full tile. Cycle-accurate macro models sit behind the macro pins of
+every instance. They place each logical bit on a physical row and column as
+the topology table describes, store scrambled cells inverted, and inject the
+fault types of Design-for-Test for Digital IC's and Embedded Core Systems,
+Chapter 4 (Memory Test Architectures and Techniques): stuck-at bits and
+words, bridging, coupling, row and column decode faults and retention, in
+main cells, spare rows and spare I/O columns.
+
+Every test runs in its own process from a random initial state taken from
+its seed, with every bound checker of ``rtl/sva`` enabled. An assertion, a
+crash, an APB protocol error, a functional-path mismatch or the harness's
+cycle watchdog fails the test. Tests listed in
+``dv/tests/known_failures.txt`` still run and are reported as XFAIL.
+
+The reference model is a March interpreter over a copy of the same faulty
+macro model. It yields every operation of every lane with its cycle offset
+from the group start, the fails with their cycles and classes, and the
+closed-form cost of section 10.3 of the interface specification. A separate
+scheduler model gives the start order of groups under the budget. Neither
+model reads the RTL.
+
+The hardest units also have their own benches, each with a model written
+from the specification: the controller (every lane bus operation, tag and
+done pulse, cycle by cycle), the scheduler (start order, budget, abort, in
+both configurations) and the collars (pin behaviour, fail timing, repair
+masking).
+
+2 Test plan
+===========
+
+The top-level tests are grouped in the following table.
+
+===============================  ============================================
+Tests                            Cases
+===============================  ============================================
+``apb_*``                        reset values of every register, PSTRB
+                                 merge, every PSLVERR case, microcode clear
+``func_path_*``                  functional path equal to a plain register
+                                 stage with test off and beside a running
+                                 group
+``reset_*``, ``v3_invoke_at_*``  rst_n in mid-traffic and mid-run, APB and
+                                 functional access in the first cycle after
+``v2_cycle_count_*``             exact group cycle count on every shape,
+                                 mixed groups, 1 and 3 backgrounds, full depth
+``v2_read_write_read_pins``      back-to-back operations on one address
+``v2_fault_*``                   every fault type at word 0, the last word and
+                                 random places, under several topologies,
+                                 pass, fail class and dyn_fail cycles against
+                                 the model
+``v2_hold_*``, ``v2_pause_*``,   hold at element boundaries and mid-element,
+``v2_retention_pause``           pauses of 1, 2 and 100 cycles, a fail on the
+                                 cycle a pause begins
+``v3_*``                         banked and concurrent groups, budget
+                                 contention against the model's start order,
+                                 budget limits, lock and CMD refusals, wait
+                                 and release with lanes apart, abort during
+                                 concurrent groups and while held, faulty
+                                 unused spares
+``v4_*``                         constrained-random user programs, faults,
+                                 concurrent groups with holds, waits, runs
+                                 back to back, resets at random cycles
+===============================  ============================================
+
+The bound checkers run in every test. They cover the APB protocol and the
+command response latency, register lock, the budget, one admission every two
+cycles, fail final before done, the freeze and hold timing at the pins, no
+operation while paused, the functional path against a plain pipeline, the
+register file never using both ports in a test cycle, tag alignment, and
+the group bound of section 10.4 for the built-in programs.
+
+3 Mutants
+=========
+
+``dv/mutants/table.tsv`` holds one-line faults drawn with ``shuf`` across the
+units. They are deliberate test bugs. ``make mutants`` applies each one to a
+copy of the tree, builds the binary of its catching test and runs that test
+alone. A build error or a wall-clock time-out is not a kill. A survivor gets
+a new test or, at most twice, a written waiver.
+
+4 Not covered in this release
+=============================
+
+The TAP, the diagnostic log, redundancy analysis, the repair chain and fuse
+controller, the ROM MISR and scan isolation are not built, so their cases in
+section 2 of the design review wait for them. Coverage and formal targets
+are not run yet. The repair register can be loaded only by the repair chain,
+so repair masking of spare columns is covered by the collar bench alone.
