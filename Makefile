@@ -173,5 +173,10 @@ MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
+# ----------------------------------------------------------------------------
+# Synthesis and unplaced timing (outside CI)
+# ----------------------------------------------------------------------------
+include syn/synth.mk
+
 clean:
 	rm -rf $(BUILD)

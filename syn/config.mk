@@ -1,0 +1,45 @@
+# ============================================================================
+# config.mk : OpenROAD flow setup of smb_top on ASAP7
+# ============================================================================
+
+SMB_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+SMB_CONFIG ?= tile
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+# The sources and the -G overrides of a configuration are taken from its own
+# file list (rtl/smb_tile.f or rtl/smb_reduced.f), so lint, simulation and
+# synthesis always read the same design.
+SMB_FILE_LIST  := $(SMB_ROOT)/rtl/smb_$(SMB_CONFIG).f
+SMB_FILE_WORDS := $(shell cat $(SMB_FILE_LIST))
+
+ifeq ($(SMB_FILE_WORDS),)
+  $(error file list $(SMB_FILE_LIST) is missing or empty)
+endif
+
+export DESIGN_NAME          = smb_top
+export PLATFORM             = asap7
+
+export VERILOG_FILES        = $(addprefix $(SMB_ROOT)/,$(filter %.v,$(SMB_FILE_WORDS)))
+export VERILOG_INCLUDE_DIRS = $(SMB_ROOT)/rtl/include
+export VERILOG_TOP_PARAMS   = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(SMB_FILE_WORDS))))
+export SDC_FILE             = $(SMB_ROOT)/syn/constraint.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# Yosys skips its generic ABC pass, so gates are mapped once, by the
+# timing-driven ABC run against the slow library.
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# The platform maps against the fast library unless told otherwise. Mapping
+# against the slow one lets ABC size gates for the setup corner.
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

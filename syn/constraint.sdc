@@ -1,0 +1,55 @@
+# ============================================================================
+# constraint.sdc : clocks, port delays and exceptions of smb_top
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Clocks
+# ----------------------------------------------------------------------------
+# Times are in picoseconds, the unit of the ASAP7 libraries. clk_period must
+# stay the first period in this file because the flow hands it to ABC.
+set clk_period 1876
+set tck_period 10000
+
+create_clock -name clk -period $clk_period [get_ports clk]
+create_clock -name tck -period $tck_period [get_ports tck]
+
+# ----------------------------------------------------------------------------
+# Port delays
+# ----------------------------------------------------------------------------
+# Neighbouring blocks launch and capture in flops of the same clock. Their own
+# logic and wires take a fifth of the period at most and a twentieth at least.
+set io_max_fraction 0.20
+set io_min_fraction 0.05
+
+set tck_inputs  [get_ports {tms tdi trst_n}]
+set tck_outputs [get_ports {tdo tdo_en}]
+set clk_inputs  [delete_from_list [all_inputs -no_clocks] $tck_inputs]
+set clk_outputs [delete_from_list [all_outputs] $tck_outputs]
+
+set_input_delay  -max [expr {$clk_period * $io_max_fraction}] -clock clk $clk_inputs
+set_input_delay  -min [expr {$clk_period * $io_min_fraction}] -clock clk $clk_inputs
+set_output_delay -max [expr {$clk_period * $io_max_fraction}] -clock clk $clk_outputs
+set_output_delay -min [expr {$clk_period * $io_min_fraction}] -clock clk $clk_outputs
+
+# TDO is launched on the falling edge of tck and sampled by the next device on
+# the rising edge, so its output delay is referred to the rising edge.
+set_input_delay  -max [expr {$tck_period * $io_max_fraction}] -clock tck $tck_inputs
+set_input_delay  -min [expr {$tck_period * $io_min_fraction}] -clock tck $tck_inputs
+set_output_delay -max [expr {$tck_period * $io_max_fraction}] -clock tck $tck_outputs
+set_output_delay -min [expr {$tck_period * $io_min_fraction}] -clock tck $tck_outputs
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+# tck is asynchronous to clk. Every signal between the two domains passes a
+# two-flop synchronizer of the command crossing, so no path between them is
+# timed.
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+
+# rst_n may change at any time. It is sampled only by the first flop of
+# smb_reset_sync, whose second flop absorbs a metastable capture.
+set_false_path -from [get_ports rst_n]
+
+# scan_mode and scan_iso_mode are set before a scan session or a functional
+# run and held static throughout it, so no at-speed path starts at them.
+set_false_path -from [get_ports {scan_mode scan_iso_mode}]

@@ -1,0 +1,214 @@
+# ============================================================================
+# synth.mk : ASAP7 synthesis and unplaced timing of smb_top
+# ============================================================================
+
+# SMB_CONFIG names the file list rtl/smb_<config>.f (tile or reduced)
+BUILD           ?= build
+SMB_CONFIG      ?= tile
+
+SYNTH_DIR       := $(abspath $(BUILD)/synth)
+SYNTH_WORK      := $(SYNTH_DIR)/$(SMB_CONFIG)
+SYNTH_STEM      := $(SYNTH_DIR)/$(SMB_CONFIG)
+TIMING_SCRIPT   := $(SYNTH_WORK)/timing.tcl
+TIMING_PATHS    := 10
+TIMING_SECTIONS := Cells Registers Area "Setup at WC" "Hold at BC" \
+                   "Worst setup paths at WC" "Worst hold paths at BC" \
+                   "Worst setup slack per unit at WC" "Constraint checks"
+
+ORFS_MAKE        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                   DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+                   WORK_HOME=$(SYNTH_WORK) \
+                   SMB_CONFIG=$(SMB_CONFIG) \
+                   NUM_CORES=$(shell nproc)
+
+# ----------------------------------------------------------------------------
+# Timing script
+# ----------------------------------------------------------------------------
+# Written to the work folder and run by the flow, which supplies the corners,
+# libraries and result folders through its environment.
+define TIMING_TCL
+# The FF libraries group the XOR, XNOR and half-adder arcs differently from
+# the SS ones. The arcs are still found at both corners, so the warning is
+# dropped to keep the log readable.
+suppress_message STA 1111
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set top   $::env(DESIGN_NAME)
+set stem  $::env(SMB_TIMING_STEM)
+set paths $::env(SMB_TIMING_PATHS)
+
+# ----------------------------------------------------------------------------
+# Instance to module map
+# ----------------------------------------------------------------------------
+# The netlist is flat. The slang front end names every elaborated module
+# <module>$<top>.<instance path>, so the map is read from the RTLIL it wrote.
+set module_of [dict create]
+set channel [open $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil]
+while {[gets $channel line] >= 0} {
+  if {[regexp "^module \\\\(\\S+)\\\$$top\\.(\\S+)\$" $line -> module path]} {
+    dict set module_of $path $module
+  }
+}
+close $channel
+
+proc cell_of {pin_name} {
+  set cut [string last / $pin_name]
+  if {$cut < 0} {
+    return $pin_name
+  }
+  return [string range $pin_name 0 [expr {$cut - 1}]]
+}
+
+# Longest instance path that holds the cell, and its module
+proc owner_of {cell_name} {
+  global module_of top
+  set parts [split $cell_name .]
+  for {set depth [expr {[llength $parts] - 1}]} {$depth > 0} {incr depth -1} {
+    set path [join [lrange $parts 0 [expr {$depth - 1}]] .]
+    if {[dict exists $module_of $path]} {
+      return [list $path [dict get $module_of $path]]
+    }
+  }
+  return [list {} $top]
+}
+
+proc short_name {cell_name} {
+  regsub {\$_[A-Za-z0-9_]+_$} $cell_name {} cell_name
+  return $cell_name
+}
+
+proc worst_slack {scene min_max} {
+  set slack [sta::worst_slack_scene [sta::find_scene $scene] $min_max]
+  return [format %.1f [expr {$slack * 1e12}]]
+}
+
+proc failing_endpoints {scene path_delay} {
+  set file $::env(OBJECTS_DIR)/failing_${path_delay}_${scene}.txt
+  report_checks -path_delay $path_delay -scenes $scene -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1 -format end > $file
+  set count 0
+  set channel [open $file]
+  while {[gets $channel line] >= 0} {
+    if {[string match *VIOLATED* $line]} {
+      incr count
+    }
+  }
+  close $channel
+  return $count
+}
+
+proc path_table {channel path_ends} {
+  puts $channel [format "  %9s  %s" "slack ps" "start point (module) -> end point (module)"]
+  foreach path_end $path_ends {
+    set path  [$path_end path]
+    set start [cell_of [get_full_name [[$path start_path] pin]]]
+    set end   [cell_of [get_full_name [$path pin]]]
+    puts $channel [format "  %9.1f  %s (%s)" [expr {[$path_end slack] * 1e12}] \
+      [short_name $start] [lindex [owner_of $start] 1]]
+    puts $channel [format "  %9s  -> %s (%s)" "" [short_name $end] [lindex [owner_of $end] 1]]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Detailed paths
+# ----------------------------------------------------------------------------
+report_checks -path_delay max -scenes WC -group_path_count $paths \
+  -endpoint_path_count 1 -fields {slew cap fanout} -digits 1 > ${stem}_setup_wc.rpt
+report_checks -path_delay min -scenes BC -group_path_count $paths \
+  -endpoint_path_count 1 -fields {slew cap fanout} -digits 1 > ${stem}_hold_bc.rpt
+
+# ----------------------------------------------------------------------------
+# Worst setup path into each unit
+# ----------------------------------------------------------------------------
+# A unit is an instance of the top level. Generate scopes are part of its path.
+proc unit_of {cell_name} {
+  global module_of
+  set parts [split $cell_name .]
+  for {set depth 1} {$depth < [llength $parts]} {incr depth} {
+    set path [join [lrange $parts 0 [expr {$depth - 1}]] .]
+    if {[dict exists $module_of $path]} {
+      return $path
+    }
+  }
+  return {}
+}
+
+set unit_registers [dict create]
+foreach register [all_registers -cells] {
+  set unit [unit_of [get_full_name $register]]
+  if {$unit ne {}} {
+    dict lappend unit_registers $unit $register
+  }
+}
+
+set unit_rows [list]
+dict for {unit registers} $unit_registers {
+  set path_end [lindex [find_timing_paths -path_delay max -scenes WC -to $registers \
+    -group_path_count 1 -endpoint_path_count 1] 0]
+  if {$path_end ne {}} {
+    lappend unit_rows [list [expr {[$path_end slack] * 1e12}] $unit [dict get $module_of $unit]]
+  }
+}
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+set channel [open ${stem}_summary.txt w]
+puts $channel "Design                $top ($::env(SMB_CONFIG))"
+puts $channel "Cells                 [llength [get_cells *]]"
+puts $channel "Registers             [llength [all_registers -cells]]"
+puts $channel "Area                  [format %.1f [expr {[rsz::design_area] * 1e12}]] um2"
+puts $channel ""
+puts $channel "Setup at WC"
+puts $channel "  worst slack         [worst_slack WC max] ps"
+puts $channel "  failing endpoints   [failing_endpoints WC max]"
+puts $channel "Hold at BC"
+puts $channel "  worst slack         [worst_slack BC min] ps"
+puts $channel "  failing endpoints   [failing_endpoints BC min]"
+puts $channel ""
+puts $channel "Worst setup paths at WC"
+path_table $channel [find_timing_paths -path_delay max -scenes WC \
+  -group_path_count $paths -endpoint_path_count 1 -sort_by_slack]
+puts $channel ""
+puts $channel "Worst hold paths at BC"
+path_table $channel [find_timing_paths -path_delay min -scenes BC \
+  -group_path_count $paths -endpoint_path_count 1 -sort_by_slack]
+puts $channel ""
+puts $channel "Worst setup slack per unit at WC"
+puts $channel [format "  %9s  %-32s %s" "slack ps" instance module]
+foreach row [lsort -real -index 0 $unit_rows] {
+  puts $channel [format "  %9.1f  %-32s %s" {*}$row]
+}
+puts $channel ""
+puts $channel "Constraint checks"
+close $channel
+
+check_setup -verbose >> ${stem}_summary.txt
+endef
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing
+# ----------------------------------------------------------------------------
+.PHONY: synth
+synth: | $(SYNTH_WORK)
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow folder" >&2; false; }
+	@test -f rtl/smb_$(SMB_CONFIG).f || { echo "no file list rtl/smb_$(SMB_CONFIG).f" >&2; false; }
+	$(file > $(TIMING_SCRIPT),$(value TIMING_TCL))
+	rm -f $(SYNTH_STEM)_summary.txt $(SYNTH_STEM)_setup_wc.rpt $(SYNTH_STEM)_hold_bc.rpt
+	$(ORFS_MAKE) synth
+	SMB_TIMING_STEM=$(SYNTH_STEM) SMB_TIMING_PATHS=$(TIMING_PATHS) \
+	  $(ORFS_MAKE) run RUN_SCRIPT=$(TIMING_SCRIPT) RUN_LOG_NAME_STEM=timing
+	@for section in $(TIMING_SECTIONS); do \
+	  grep -q "^$$section" $(SYNTH_STEM)_summary.txt || \
+	    { echo "timing summary has no section '$$section'" >&2; exit 1; }; \
+	done
+	@for report in setup_wc hold_bc; do \
+	  grep -q "slack (" $(SYNTH_STEM)_$$report.rpt || \
+	    { echo "$(SYNTH_STEM)_$$report.rpt holds no timed path" >&2; exit 1; }; \
+	done
+	@cat $(SYNTH_STEM)_summary.txt
+
+$(SYNTH_WORK):
+	mkdir -p $@
