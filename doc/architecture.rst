@@ -93,9 +93,13 @@ address generator and a data generator, and it keeps its own program counter,
 element state, background index and LFSR. The lanes execute the same
 program at their own pace. The built-in programs come from a constant table.
 The user microcode is a 64-word store behind ``smb_ram_1r1w``, whose single
-read port the lanes share in turn. Each lane keeps two decoded instructions
-ahead, and registered copies of the program's first instruction and of the
-loop start, so an element follows the previous one with no idle cycle.
+read port the lanes share in turn. Each lane keeps up to three fetched
+instructions ahead, requests the next word in the cycle a read returns, and
+keeps registered copies of the program's first instruction and of the loop
+start, so an element follows the previous one with no idle cycle. Round robin
+serves a waiting lane within four cycles, so any user program whose
+consecutive instruction pairs last at least 8 cycles gets each word at least
+3 cycles before it is needed, with all four lanes active.
 
 The issue pipeline runs in lockstep from the sequencer to the macro input
 registers. The lane bus is registered at the controller and its valid bit is

@@ -46,8 +46,8 @@ No.   Failing case                                 Severity  Fix                
 9     Abort does not cancel an invoke held for     Serious   Abort cancels a held invoke and reports         ``v3_invoke_at_reset_release``
       the fuse load.                                         aborted.                                        (scheduler unit bench for the held case)
 10    A zero-count pause had no bound, and a       Serious   Separate WAIT instruction. Timed pause of at    ``v2_retention_pause``,
-      short pause after a fetch was not exact.               least one cycle, exact at the pins. Two-        ``v2_pause_fail_edge``,
-                                                             instruction prefetch.                           ``v2_pause_with_hold``
+      short pause after a fetch was not exact.               least one cycle, exact at the pins.             ``v2_pause_fail_edge``,
+                                                             Lane prefetch.                                  ``v2_pause_with_hold``
 11    One-cycle RA table update of about 2.6 ns.   Serious   Two-stage RA pipeline with forwarding.          RA unit bench (unit not built)
 12    RA repairs the physical row while the        Serious   RA takes the logical row from the collar        Repair test under a row twist (not built)
       macro repairs the logical one.                         pipeline.
@@ -79,7 +79,15 @@ No.   Failing case                                 Severity  Fix                
 24    One stuck I/O marks every spare row bad,     Serious   Failing I/Os of each spare row recorded. The    RA test (unit not built)
       so row-plus-column repairs are refused.                row is usable when good spare columns replace
                                                              them.
+25    Four lanes running user instructions that    Serious   Each lane requests in the cycle its read        ``user_four_lanes_pause_pairs``,
+      meet the 8-cycle pair rule saturate the                returns and queues up to three words, so round  ``user_four_lanes_lockstep_pairs``,
+      shared microcode port, and one lane stalls             robin keeps every lane ahead.                   ``user_four_lanes_tight_random``
+      a cycle, so the count is no longer exact.                                                              (controller bench)
 ====  ===========================================  ========  ==============================================  ==========================================
+
+Row 25 was found by reading the RTL against the specification after the plan
+was fixed. It changes the depth of the controller's fetch queue, not the
+units or their interfaces.
 
 2 Tests of units not built
 ==========================

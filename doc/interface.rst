@@ -52,15 +52,15 @@ per-instance register, status bit and port bit uses this number.
 
 The macro geometry of each shape is given in the following table.
 
-=====  =================  ===========  ====  =====  =====  ====  =====  ==========
-Shape  Kind               Words x bits Addr  Rows   Col    Sp.   Sp.    Macro data
-                                       bits  bits   bits   rows  I/O    width
-=====  =================  ===========  ====  =====  =====  ====  =====  ==========
-A      single-port SRAM   8192 x 72    13    10     3      2     2      74
-B      single-port SRAM   2048 x 144   11    9      2      1     2      146
-C      1R1W reg. file     512 x 128    9     7      2      0     0      128
-D      ROM                4096 x 64    12    9      3      0     0      64
-=====  =================  ===========  ====  =====  =====  ====  =====  ==========
+=====  =================  ============  ====  =====  =====  ====  =====  ==========
+Shape  Kind               Words x bits  Addr  Row    Col    Sp.   Sp.    Macro data
+                                        bits  bits   bits   rows  I/O    width
+=====  =================  ============  ====  =====  =====  ====  =====  ==========
+A      single-port SRAM   8192 x 72     13    10     3      2     2      74
+B      single-port SRAM   2048 x 144    11    9      2      1     2      146
+C      1R1W reg. file     512 x 128     9     7      2      0     0      128
+D      ROM                4096 x 64     12    9      3      0     0      64
+=====  =================  ============  ====  =====  =====  ====  =====  ==========
 
 The column field is the low address bits and the row field the bits above
 it, so a word address ``a`` has column ``a[COL_BITS-1:0]`` and row

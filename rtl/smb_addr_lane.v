@@ -6,7 +6,8 @@
 module smb_addr_lane #(
     parameter ADDR_W         = 13,
     parameter COL_BITS       = 3,
-    parameter SPARE_ROW_BITS = 1
+    parameter SPARE_ROW_BITS = 1,
+    parameter ROW_BITS_W     = 4
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -14,7 +15,7 @@ module smb_addr_lane #(
     input  wire                      init,
     input  wire                      stall,
     // lane topology
-    input  wire [               3:0] row_bits,
+    input  wire [    ROW_BITS_W-1:0] row_bits,
     input  wire                      twist,
     input  wire [        ADDR_W-1:0] word_last_main,
     // operation from the sequencer
@@ -32,19 +33,19 @@ module smb_addr_lane #(
     input  wire                      pass_end,
     input  wire                      main_end,
     // address stage
-    output reg                       s2_valid,
-    output reg                       s2_we,
-    output reg                       s2_invert,
-    output reg  [ `SMB_OP_IDX_W-1:0] s2_index,
-    output reg  [        ADDR_W-1:0] s2_addr,
-    output reg                       s2_prow_odd,
-    output reg                       s2_col_odd,
-    output reg                       s2_pass,
-    output reg  [ `SMB_BG_IDX_W-1:0] s2_bg,
-    output reg  [`SMB_UC_ADDR_W-1:0] s2_instr,
-    output reg                       s2_loop_step,
-    output reg                       s2_pass_end,
-    output reg                       s2_main_end
+    output wire                      stage2_valid,
+    output wire                      stage2_we,
+    output wire                      stage2_invert,
+    output wire [ `SMB_OP_IDX_W-1:0] stage2_index,
+    output wire [        ADDR_W-1:0] stage2_addr,
+    output wire                      stage2_prow_odd,
+    output wire                      stage2_col_odd,
+    output wire                      stage2_pass,
+    output wire [ `SMB_BG_IDX_W-1:0] stage2_bg,
+    output wire [`SMB_UC_ADDR_W-1:0] stage2_instr,
+    output wire                      stage2_loop_step,
+    output wire                      stage2_pass_end,
+    output wire                      stage2_main_end
 );
 
   // --------------------------------------------------------------------------
@@ -52,22 +53,22 @@ module smb_addr_lane #(
   // --------------------------------------------------------------------------
   localparam [ADDR_W-1:0] ONES = {ADDR_W{1'b1}};
   localparam [ADDR_W-1:0] SPARE_LAST = ~(ONES << (SPARE_ROW_BITS + COL_BITS));
-  localparam [3:0] SPARE_R = SPARE_ROW_BITS;
+  localparam [ROW_BITS_W-1:0] SPARE_R = SPARE_ROW_BITS;
 
-  wire              pass_main = (op_pass == `SMB_PASS_MAIN);
-  wire [ADDR_W-1:0] word_last = pass_main ? word_last_main : SPARE_LAST;
-  wire [       3:0] pass_rows = pass_main ? row_bits : SPARE_R;
+  wire                  pass_main = (op_pass == `SMB_PASS_MAIN);
+  wire [    ADDR_W-1:0] word_last = pass_main ? word_last_main : SPARE_LAST;
+  wire [ROW_BITS_W-1:0] pass_rows = pass_main ? row_bits : SPARE_R;
 
   // --------------------------------------------------------------------------
   // Address orders
   // --------------------------------------------------------------------------
-  wire [ADDR_W-1:0] step = op_dir ? (~op_word & word_last) : op_word;
-  wire [ADDR_W-1:0] row_mask = ~(ONES << pass_rows);
-  wire [ADDR_W-1:0] row_fast = ((step & row_mask) << COL_BITS) | (step >> pass_rows);
-  wire [ADDR_W-1:0] half = step >> 1;
-  wire [ADDR_W-1:0] compl = step[0] ? (~half & word_last) : half;
+  wire [    ADDR_W-1:0] step = op_dir ? (~op_word & word_last) : op_word;
+  wire [    ADDR_W-1:0] row_mask = ~(ONES << pass_rows);
+  wire [    ADDR_W-1:0] row_fast = ((step & row_mask) << COL_BITS) | (step >> pass_rows);
+  wire [    ADDR_W-1:0] half = step >> 1;
+  wire [    ADDR_W-1:0] compl = step[0] ? (~half & word_last) : half;
 
-  reg  [ADDR_W-1:0] addr;
+  reg  [    ADDR_W-1:0] addr;
 
   always @* begin
     case (op_order)
@@ -84,37 +85,65 @@ module smb_addr_lane #(
   // --------------------------------------------------------------------------
   // Stage register
   // --------------------------------------------------------------------------
+  reg stage2_valid_reg;
+  reg stage2_we_reg;
+  reg stage2_invert_reg;
+  reg [`SMB_OP_IDX_W-1:0] stage2_index_reg;
+  reg [ADDR_W-1:0] stage2_addr_reg;
+  reg stage2_prow_odd_reg;
+  reg stage2_col_odd_reg;
+  reg stage2_pass_reg;
+  reg [`SMB_BG_IDX_W-1:0] stage2_bg_reg;
+  reg [`SMB_UC_ADDR_W-1:0] stage2_instr_reg;
+  reg stage2_loop_step_reg;
+  reg stage2_pass_end_reg;
+  reg stage2_main_end_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid     <= 1'b0;
-      s2_loop_step <= 1'b0;
-      s2_pass_end  <= 1'b0;
-      s2_main_end  <= 1'b0;
+      stage2_valid_reg     <= 1'b0;
+      stage2_loop_step_reg <= 1'b0;
+      stage2_pass_end_reg  <= 1'b0;
+      stage2_main_end_reg  <= 1'b0;
     end else if (abort | init) begin
-      s2_valid     <= 1'b0;
-      s2_loop_step <= 1'b0;
-      s2_pass_end  <= 1'b0;
-      s2_main_end  <= 1'b0;
+      stage2_valid_reg     <= 1'b0;
+      stage2_loop_step_reg <= 1'b0;
+      stage2_pass_end_reg  <= 1'b0;
+      stage2_main_end_reg  <= 1'b0;
     end else if (~stall) begin
-      s2_valid     <= op_valid;
-      s2_loop_step <= loop_step;
-      s2_pass_end  <= pass_end;
-      s2_main_end  <= main_end;
+      stage2_valid_reg     <= op_valid;
+      stage2_loop_step_reg <= loop_step;
+      stage2_pass_end_reg  <= pass_end;
+      stage2_main_end_reg  <= main_end;
     end
   end
 
   always @(posedge clk) begin
     if (~stall) begin
-      s2_we       <= op_we;
-      s2_invert   <= op_invert;
-      s2_index    <= op_index;
-      s2_addr     <= addr;
-      s2_prow_odd <= prow_odd;
-      s2_col_odd  <= addr[0];
-      s2_pass     <= op_pass;
-      s2_bg       <= op_bg;
-      s2_instr    <= op_instr;
+      stage2_we_reg       <= op_we;
+      stage2_invert_reg   <= op_invert;
+      stage2_index_reg    <= op_index;
+      stage2_addr_reg     <= addr;
+      stage2_prow_odd_reg <= prow_odd;
+      stage2_col_odd_reg  <= addr[0];
+      stage2_pass_reg     <= op_pass;
+      stage2_bg_reg       <= op_bg;
+      stage2_instr_reg    <= op_instr;
     end
   end
+
+  assign stage2_valid     = stage2_valid_reg;
+  assign stage2_we        = stage2_we_reg;
+  assign stage2_invert    = stage2_invert_reg;
+  assign stage2_index     = stage2_index_reg;
+  assign stage2_addr      = stage2_addr_reg;
+  assign stage2_prow_odd  = stage2_prow_odd_reg;
+  assign stage2_col_odd   = stage2_col_odd_reg;
+  assign stage2_pass      = stage2_pass_reg;
+  assign stage2_bg        = stage2_bg_reg;
+  assign stage2_instr     = stage2_instr_reg;
+  assign stage2_loop_step = stage2_loop_step_reg;
+  assign stage2_pass_end  = stage2_pass_end_reg;
+  assign stage2_main_end  = stage2_main_end_reg;
 
 endmodule

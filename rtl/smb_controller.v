@@ -10,103 +10,104 @@ module smb_controller #(
     parameter CTRL_ID = 0
 ) (
     /* verilator lint_on UNUSEDPARAM */
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input  wire                                             clk,
+    input  wire                                             rst_n,
     // scheduler
-    input  wire                       start,
-    input  wire [   `SMB_GROUP_W-1:0] start_group,
-    input  wire [    `SMB_PROG_W-1:0] start_prog,
-    input  wire [`SMB_NUM_SHAPES-1:0] start_lane_en,
-    // abort is the scheduler's name for the signal, not a C++ symbol here
+    input  wire                                             start,
+    input  wire [                         `SMB_GROUP_W-1:0] start_group,
+    input  wire [                          `SMB_PROG_W-1:0] start_prog,
+    input  wire [                      `SMB_NUM_SHAPES-1:0] start_lane_en,
+    // The port keeps the name used by the scheduler and the top level, which
+    // lint reports because abort is also a C library function.
     /* verilator lint_off SYMRSVDWORD */
-    input  wire                       abort,
+    input  wire                                             abort,
     /* verilator lint_on SYMRSVDWORD */
     // hold and release
-    input  wire                       hold_pin,
-    input  wire                       sw_hold,
-    input  wire                       cmd_release,
+    input  wire                                             hold_pin,
+    input  wire                                             sw_hold,
+    input  wire                                             cmd_release,
     // configuration
-    input  wire [                3:0] cfg_bg_count,
-    input  wire [               31:0] cfg_bg_list,
-    input  wire [    `SMB_LFSR_W-1:0] cfg_lfsr_seed,
-    input  wire [               47:0] cfg_topo,
+    input  wire [                          `SMB_BG_IDX_W:0] cfg_bg_count,
+    input  wire [       `SMB_MAX_BG*(`SMB_BG_KIND_W+1)-1:0] cfg_bg_list,
+    input  wire [                          `SMB_LFSR_W-1:0] cfg_lfsr_seed,
+    input  wire [`SMB_NUM_SHAPES*(`SMB_TOPO_SCR_COL+1)-1:0] cfg_topo,
     // microcode store
-    input  wire                       ucode_wr_en,
-    input  wire [ `SMB_UC_ADDR_W-1:0] ucode_wr_addr,
-    input  wire [      `SMB_UC_W-1:0] ucode_wr_data,
-    input  wire                       ucode_rd_en,
-    input  wire [ `SMB_UC_ADDR_W-1:0] ucode_rd_addr,
-    output wire [      `SMB_UC_W-1:0] ucode_rd_data,
+    input  wire                                             ucode_wr_en,
+    input  wire [                       `SMB_UC_ADDR_W-1:0] ucode_wr_addr,
+    input  wire [                            `SMB_UC_W-1:0] ucode_wr_data,
+    input  wire                                             ucode_rd_en,
+    input  wire [                       `SMB_UC_ADDR_W-1:0] ucode_rd_addr,
+    output wire [                            `SMB_UC_W-1:0] ucode_rd_data,
     // state
-    output wire                       busy,
-    output wire                       done,
-    output wire                       paused,
-    output wire                       frozen,
-    output wire [               15:0] status,
+    output wire                                             busy,
+    output wire                                             done,
+    output wire                                             paused,
+    output wire                                             frozen,
+    output wire [                      `SMB_CST_GROUP_HI:0] status,
     // lane bus, shape A
-    output wire                       m_lane_a_valid,
-    output wire                       m_lane_a_we,
-    output wire                       m_lane_a_spare,
-    output wire [  `SMB_A_ADDR_W-1:0] m_lane_a_addr,
-    output wire                       m_lane_a_lfsr_sel,
-    output wire                       m_lane_a_x_even,
-    output wire                       m_lane_a_x_odd,
-    output wire [    `SMB_LFSR_W-1:0] m_lane_a_lfsr,
+    output wire                                             m_lane_a_valid,
+    output wire                                             m_lane_a_we,
+    output wire                                             m_lane_a_spare,
+    output wire [                        `SMB_A_ADDR_W-1:0] m_lane_a_addr,
+    output wire                                             m_lane_a_lfsr_sel,
+    output wire                                             m_lane_a_x_even,
+    output wire                                             m_lane_a_x_odd,
+    output wire [                          `SMB_LFSR_W-1:0] m_lane_a_lfsr,
     // lane bus, shape B
-    output wire                       m_lane_b_valid,
-    output wire                       m_lane_b_we,
-    output wire                       m_lane_b_spare,
-    output wire [  `SMB_B_ADDR_W-1:0] m_lane_b_addr,
-    output wire                       m_lane_b_lfsr_sel,
-    output wire                       m_lane_b_x_even,
-    output wire                       m_lane_b_x_odd,
-    output wire [    `SMB_LFSR_W-1:0] m_lane_b_lfsr,
+    output wire                                             m_lane_b_valid,
+    output wire                                             m_lane_b_we,
+    output wire                                             m_lane_b_spare,
+    output wire [                        `SMB_B_ADDR_W-1:0] m_lane_b_addr,
+    output wire                                             m_lane_b_lfsr_sel,
+    output wire                                             m_lane_b_x_even,
+    output wire                                             m_lane_b_x_odd,
+    output wire [                          `SMB_LFSR_W-1:0] m_lane_b_lfsr,
     // lane bus, shape C
-    output wire                       m_lane_c_valid,
-    output wire                       m_lane_c_we,
-    output wire                       m_lane_c_spare,
-    output wire [  `SMB_C_ADDR_W-1:0] m_lane_c_addr,
-    output wire                       m_lane_c_lfsr_sel,
-    output wire                       m_lane_c_x_even,
-    output wire                       m_lane_c_x_odd,
-    output wire [    `SMB_LFSR_W-1:0] m_lane_c_lfsr,
+    output wire                                             m_lane_c_valid,
+    output wire                                             m_lane_c_we,
+    output wire                                             m_lane_c_spare,
+    output wire [                        `SMB_C_ADDR_W-1:0] m_lane_c_addr,
+    output wire                                             m_lane_c_lfsr_sel,
+    output wire                                             m_lane_c_x_even,
+    output wire                                             m_lane_c_x_odd,
+    output wire [                          `SMB_LFSR_W-1:0] m_lane_c_lfsr,
     // lane bus, shape D
-    output wire                       m_lane_d_valid,
-    output wire                       m_lane_d_we,
-    output wire                       m_lane_d_spare,
-    output wire [  `SMB_D_ADDR_W-1:0] m_lane_d_addr,
-    output wire                       m_lane_d_lfsr_sel,
-    output wire                       m_lane_d_x_even,
-    output wire                       m_lane_d_x_odd,
-    output wire [    `SMB_LFSR_W-1:0] m_lane_d_lfsr,
+    output wire                                             m_lane_d_valid,
+    output wire                                             m_lane_d_we,
+    output wire                                             m_lane_d_spare,
+    output wire [                        `SMB_D_ADDR_W-1:0] m_lane_d_addr,
+    output wire                                             m_lane_d_lfsr_sel,
+    output wire                                             m_lane_d_x_even,
+    output wire                                             m_lane_d_x_odd,
+    output wire [                          `SMB_LFSR_W-1:0] m_lane_d_lfsr,
     // tags, shape A
-    output wire                       m_tag_a_valid,
-    output wire                       m_tag_a_pass,
-    output wire [  `SMB_BG_IDX_W-1:0] m_tag_a_bg,
-    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_a_instr,
-    output wire [  `SMB_OP_IDX_W-1:0] m_tag_a_op,
-    output wire [  `SMB_A_ADDR_W-1:0] m_tag_a_addr,
+    output wire                                             m_tag_a_valid,
+    output wire                                             m_tag_a_pass,
+    output wire [                        `SMB_BG_IDX_W-1:0] m_tag_a_bg,
+    output wire [                       `SMB_UC_ADDR_W-1:0] m_tag_a_instr,
+    output wire [                        `SMB_OP_IDX_W-1:0] m_tag_a_op,
+    output wire [                        `SMB_A_ADDR_W-1:0] m_tag_a_addr,
     // tags, shape B
-    output wire                       m_tag_b_valid,
-    output wire                       m_tag_b_pass,
-    output wire [  `SMB_BG_IDX_W-1:0] m_tag_b_bg,
-    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_b_instr,
-    output wire [  `SMB_OP_IDX_W-1:0] m_tag_b_op,
-    output wire [  `SMB_B_ADDR_W-1:0] m_tag_b_addr,
+    output wire                                             m_tag_b_valid,
+    output wire                                             m_tag_b_pass,
+    output wire [                        `SMB_BG_IDX_W-1:0] m_tag_b_bg,
+    output wire [                       `SMB_UC_ADDR_W-1:0] m_tag_b_instr,
+    output wire [                        `SMB_OP_IDX_W-1:0] m_tag_b_op,
+    output wire [                        `SMB_B_ADDR_W-1:0] m_tag_b_addr,
     // tags, shape C
-    output wire                       m_tag_c_valid,
-    output wire                       m_tag_c_pass,
-    output wire [  `SMB_BG_IDX_W-1:0] m_tag_c_bg,
-    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_c_instr,
-    output wire [  `SMB_OP_IDX_W-1:0] m_tag_c_op,
-    output wire [  `SMB_C_ADDR_W-1:0] m_tag_c_addr,
+    output wire                                             m_tag_c_valid,
+    output wire                                             m_tag_c_pass,
+    output wire [                        `SMB_BG_IDX_W-1:0] m_tag_c_bg,
+    output wire [                       `SMB_UC_ADDR_W-1:0] m_tag_c_instr,
+    output wire [                        `SMB_OP_IDX_W-1:0] m_tag_c_op,
+    output wire [                        `SMB_C_ADDR_W-1:0] m_tag_c_addr,
     // tags, shape D
-    output wire                       m_tag_d_valid,
-    output wire                       m_tag_d_pass,
-    output wire [  `SMB_BG_IDX_W-1:0] m_tag_d_bg,
-    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_d_instr,
-    output wire [  `SMB_OP_IDX_W-1:0] m_tag_d_op,
-    output wire [  `SMB_D_ADDR_W-1:0] m_tag_d_addr
+    output wire                                             m_tag_d_valid,
+    output wire                                             m_tag_d_pass,
+    output wire [                        `SMB_BG_IDX_W-1:0] m_tag_d_bg,
+    output wire [                       `SMB_UC_ADDR_W-1:0] m_tag_d_instr,
+    output wire [                        `SMB_OP_IDX_W-1:0] m_tag_d_op,
+    output wire [                        `SMB_D_ADDR_W-1:0] m_tag_d_addr
 );
 
   // --------------------------------------------------------------------------
@@ -115,6 +116,13 @@ module smb_controller #(
   localparam NL = `SMB_NUM_SHAPES;
   localparam PW = `SMB_UC_ADDR_W;
   localparam UW = `SMB_UC_W;
+  localparam TOPO_W = `SMB_TOPO_SCR_COL + 1;
+  localparam BG_LIST_W = `SMB_MAX_BG * (`SMB_BG_KIND_W + 1);
+
+  // unused STATUS bits between the frozen flag and the group
+  localparam CST_SPARE_LO = `SMB_CST_FROZEN + 1;
+  localparam CST_SPARE_HI = `SMB_CST_GROUP_LO - 1;
+  localparam CST_SPARE_W = CST_SPARE_HI - CST_SPARE_LO + 1;
 
   localparam [2:0] PH_IDLE = 3'd0;
   localparam [2:0] PH_PRIME0 = 3'd1;
@@ -179,9 +187,10 @@ module smb_controller #(
     end
   end
 
-  wire             prime_phase = (phase_reg == PH_PRIME0) | (phase_reg == PH_PRIME1);
-  wire             prime_second = (phase_reg == PH_PRIME1);
+  // Until the first load every active lane is in the same state and asks for
+  // the same word, so PH_GO counts as a prime cycle for the shared grant.
   wire             go = (phase_reg == PH_GO);
+  wire             prime_phase = (phase_reg == PH_PRIME0) | (phase_reg == PH_PRIME1) | go;
   wire             prog_user = (prog_reg == `SMB_PROG_USER);
 
   // --------------------------------------------------------------------------
@@ -200,7 +209,8 @@ module smb_controller #(
       .ADDR_W        (`SMB_A_ADDR_W),
       .COL_BITS      (`SMB_A_COL_BITS),
       .HAS_SPARE     (1),
-      .SPARE_ROW_BITS(1)
+      .SPARE_ROW_BITS(1),
+      .BG_LIST_W     (BG_LIST_W)
   ) u_lane_a (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -208,14 +218,13 @@ module smb_controller #(
       .lane_en        (start_lane_en[`SMB_SHAPE_A]),
       .abort          (abort),
       .freeze         (freeze_reg),
-      .prime_second   (prime_second),
       .go             (go),
       .release_go     (release_pending_reg),
       .prog           (prog_reg),
       .bg_count       (cfg_bg_count),
       .bg_list        (cfg_bg_list),
       .lfsr_seed      (cfg_lfsr_seed),
-      .topo           (cfg_topo[`SMB_SHAPE_A*12+:12]),
+      .topo           (cfg_topo[`SMB_SHAPE_A*TOPO_W+:TOPO_W]),
       .fetch_req      (fetch_req[`SMB_SHAPE_A]),
       .fetch_addr     (fetch_addr[`SMB_SHAPE_A*PW+:PW]),
       .fetch_grant    (fetch_grant[`SMB_SHAPE_A]),
@@ -244,7 +253,8 @@ module smb_controller #(
       .ADDR_W        (`SMB_B_ADDR_W),
       .COL_BITS      (`SMB_B_COL_BITS),
       .HAS_SPARE     (1),
-      .SPARE_ROW_BITS(0)
+      .SPARE_ROW_BITS(0),
+      .BG_LIST_W     (BG_LIST_W)
   ) u_lane_b (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -252,14 +262,13 @@ module smb_controller #(
       .lane_en        (start_lane_en[`SMB_SHAPE_B]),
       .abort          (abort),
       .freeze         (freeze_reg),
-      .prime_second   (prime_second),
       .go             (go),
       .release_go     (release_pending_reg),
       .prog           (prog_reg),
       .bg_count       (cfg_bg_count),
       .bg_list        (cfg_bg_list),
       .lfsr_seed      (cfg_lfsr_seed),
-      .topo           (cfg_topo[`SMB_SHAPE_B*12+:12]),
+      .topo           (cfg_topo[`SMB_SHAPE_B*TOPO_W+:TOPO_W]),
       .fetch_req      (fetch_req[`SMB_SHAPE_B]),
       .fetch_addr     (fetch_addr[`SMB_SHAPE_B*PW+:PW]),
       .fetch_grant    (fetch_grant[`SMB_SHAPE_B]),
@@ -288,7 +297,8 @@ module smb_controller #(
       .ADDR_W        (`SMB_C_ADDR_W),
       .COL_BITS      (`SMB_C_COL_BITS),
       .HAS_SPARE     (0),
-      .SPARE_ROW_BITS(0)
+      .SPARE_ROW_BITS(0),
+      .BG_LIST_W     (BG_LIST_W)
   ) u_lane_c (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -296,14 +306,13 @@ module smb_controller #(
       .lane_en        (start_lane_en[`SMB_SHAPE_C]),
       .abort          (abort),
       .freeze         (freeze_reg),
-      .prime_second   (prime_second),
       .go             (go),
       .release_go     (release_pending_reg),
       .prog           (prog_reg),
       .bg_count       (cfg_bg_count),
       .bg_list        (cfg_bg_list),
       .lfsr_seed      (cfg_lfsr_seed),
-      .topo           (cfg_topo[`SMB_SHAPE_C*12+:12]),
+      .topo           (cfg_topo[`SMB_SHAPE_C*TOPO_W+:TOPO_W]),
       .fetch_req      (fetch_req[`SMB_SHAPE_C]),
       .fetch_addr     (fetch_addr[`SMB_SHAPE_C*PW+:PW]),
       .fetch_grant    (fetch_grant[`SMB_SHAPE_C]),
@@ -332,7 +341,8 @@ module smb_controller #(
       .ADDR_W        (`SMB_D_ADDR_W),
       .COL_BITS      (`SMB_D_COL_BITS),
       .HAS_SPARE     (0),
-      .SPARE_ROW_BITS(0)
+      .SPARE_ROW_BITS(0),
+      .BG_LIST_W     (BG_LIST_W)
   ) u_lane_d (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -340,14 +350,13 @@ module smb_controller #(
       .lane_en        (start_lane_en[`SMB_SHAPE_D]),
       .abort          (abort),
       .freeze         (freeze_reg),
-      .prime_second   (prime_second),
       .go             (go),
       .release_go     (release_pending_reg),
       .prog           (prog_reg),
       .bg_count       (cfg_bg_count),
       .bg_list        (cfg_bg_list),
       .lfsr_seed      (cfg_lfsr_seed),
-      .topo           (cfg_topo[`SMB_SHAPE_D*12+:12]),
+      .topo           (cfg_topo[`SMB_SHAPE_D*TOPO_W+:TOPO_W]),
       .fetch_req      (fetch_req[`SMB_SHAPE_D]),
       .fetch_addr     (fetch_addr[`SMB_SHAPE_D*PW+:PW]),
       .fetch_grant    (fetch_grant[`SMB_SHAPE_D]),
@@ -376,8 +385,8 @@ module smb_controller #(
   // Microcode read port
   // --------------------------------------------------------------------------
   // Built-in programs read the constant table of each lane, so every request
-  // is granted. In the two prime cycles all lanes ask for the same word and
-  // share one read. Otherwise one lane is served per cycle in round robin.
+  // is granted. In the prime cycles all lanes ask for the same word and share
+  // one read. Otherwise one lane is served per cycle in round robin.
   reg [NL-1:0] rr_above_reg;
   reg [PW-1:0] grant_addr;
 
@@ -503,7 +512,7 @@ module smb_controller #(
   assign status[`SMB_CST_BUSY]                                   = busy_reg;
   assign status[`SMB_CST_PAUSED]                                 = paused_now;
   assign status[`SMB_CST_FROZEN]                                 = freeze_reg;
-  assign status[11]                                              = 1'b0;
+  assign status[CST_SPARE_HI:CST_SPARE_LO]                       = {CST_SPARE_W{1'b0}};
   assign status[`SMB_CST_GROUP_HI:`SMB_CST_GROUP_LO]             = group_reg;
 
 endmodule

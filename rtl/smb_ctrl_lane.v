@@ -8,69 +8,70 @@ module smb_ctrl_lane #(
     parameter ADDR_W         = 13,
     parameter COL_BITS       = 3,
     parameter HAS_SPARE      = 1,
-    parameter SPARE_ROW_BITS = 1
+    parameter SPARE_ROW_BITS = 1,
+    parameter BG_LIST_W      = 32
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // run control
-    input  wire                      init,
-    input  wire                      lane_en,
-    input  wire                      abort,
-    input  wire                      freeze,
-    input  wire                      prime_second,
-    input  wire                      go,
-    input  wire                      release_go,
-    input  wire [   `SMB_PROG_W-1:0] prog,
+    input  wire                       init,
+    input  wire                       lane_en,
+    input  wire                       abort,
+    input  wire                       freeze,
+    input  wire                       go,
+    input  wire                       release_go,
+    input  wire [    `SMB_PROG_W-1:0] prog,
     // configuration
-    input  wire [               3:0] bg_count,
-    input  wire [              31:0] bg_list,
-    input  wire [   `SMB_LFSR_W-1:0] lfsr_seed,
+    input  wire [    `SMB_BG_IDX_W:0] bg_count,
+    input  wire [      BG_LIST_W-1:0] bg_list,
+    input  wire [    `SMB_LFSR_W-1:0] lfsr_seed,
     // COL_BITS (7:4) of the entry is read-only and equals the parameter
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [              11:0] topo,
+    input  wire [`SMB_TOPO_SCR_COL:0] topo,
     /* verilator lint_on UNUSEDSIGNAL */
     // instruction fetch
-    output wire                      fetch_req,
-    output wire [`SMB_UC_ADDR_W-1:0] fetch_addr,
-    input  wire                      fetch_grant,
-    input  wire [     `SMB_UC_W-1:0] fetch_rdata,
+    output wire                       fetch_req,
+    output wire [ `SMB_UC_ADDR_W-1:0] fetch_addr,
+    input  wire                       fetch_grant,
+    input  wire [      `SMB_UC_W-1:0] fetch_rdata,
     // lane bus
-    output wire                      m_lane_valid,
-    output wire                      m_lane_we,
-    output wire                      m_lane_spare,
-    output wire [        ADDR_W-1:0] m_lane_addr,
-    output wire                      m_lane_lfsr_sel,
-    output wire                      m_lane_x_even,
-    output wire                      m_lane_x_odd,
-    output wire [   `SMB_LFSR_W-1:0] m_lane_lfsr,
+    output wire                       m_lane_valid,
+    output wire                       m_lane_we,
+    output wire                       m_lane_spare,
+    output wire [         ADDR_W-1:0] m_lane_addr,
+    output wire                       m_lane_lfsr_sel,
+    output wire                       m_lane_x_even,
+    output wire                       m_lane_x_odd,
+    output wire [    `SMB_LFSR_W-1:0] m_lane_lfsr,
     // tag at the dynamic fail cycle
-    output wire                      m_tag_valid,
-    output wire                      m_tag_pass,
-    output wire [ `SMB_BG_IDX_W-1:0] m_tag_bg,
-    output wire [`SMB_UC_ADDR_W-1:0] m_tag_instr,
-    output wire [ `SMB_OP_IDX_W-1:0] m_tag_op,
-    output wire [        ADDR_W-1:0] m_tag_addr,
+    output wire                       m_tag_valid,
+    output wire                       m_tag_pass,
+    output wire [  `SMB_BG_IDX_W-1:0] m_tag_bg,
+    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_instr,
+    output wire [  `SMB_OP_IDX_W-1:0] m_tag_op,
+    output wire [         ADDR_W-1:0] m_tag_addr,
     // state
-    output wire                      waiting,
-    output wire                      finished,
-    output wire                      pin_end,
-    output wire                      drained
+    output wire                       waiting,
+    output wire                       finished,
+    output wire                       pin_end,
+    output wire                       drained
 );
 
   // --------------------------------------------------------------------------
   // Topology registers
   // --------------------------------------------------------------------------
+  localparam ROW_BITS_W = `SMB_TOPO_ROW_BITS_HI - `SMB_TOPO_ROW_BITS_LO + 1;
   localparam [ADDR_W-1:0] ONES = {ADDR_W{1'b1}};
 
-  reg  [       3:0] row_bits_reg;
-  reg               twist_reg;
-  reg               mirror_reg;
-  reg               scr_row_reg;
-  reg               scr_col_reg;
-  reg  [ADDR_W-1:0] word_last_main_reg;
+  reg  [ROW_BITS_W-1:0] row_bits_reg;
+  reg                   twist_reg;
+  reg                   mirror_reg;
+  reg                   scr_row_reg;
+  reg                   scr_col_reg;
+  reg  [    ADDR_W-1:0] word_last_main_reg;
 
-  wire [       3:0] topo_rows = topo[`SMB_TOPO_ROW_BITS_HI:`SMB_TOPO_ROW_BITS_LO];
-  wire [       4:0] main_bits = {1'b0, topo_rows} + COL_BITS;
+  wire [ROW_BITS_W-1:0] topo_rows = topo[`SMB_TOPO_ROW_BITS_HI:`SMB_TOPO_ROW_BITS_LO];
+  wire [  ROW_BITS_W:0] main_bits = {1'b0, topo_rows} + COL_BITS;
 
   always @(posedge clk) begin
     if (init) begin
@@ -112,7 +113,6 @@ module smb_ctrl_lane #(
       .lane_en        (lane_en),
       .abort          (abort),
       .stall          (freeze),
-      .prime_second   (prime_second),
       .go             (go),
       .release_go     (release_go),
       .prog           (prog),
@@ -143,59 +143,60 @@ module smb_ctrl_lane #(
   // --------------------------------------------------------------------------
   // Address stage
   // --------------------------------------------------------------------------
-  wire                      s2_valid;
-  wire                      s2_we;
-  wire                      s2_invert;
-  wire [ `SMB_OP_IDX_W-1:0] s2_index;
-  wire [        ADDR_W-1:0] s2_addr;
-  wire                      s2_prow_odd;
-  wire                      s2_col_odd;
-  wire                      s2_pass;
-  wire [ `SMB_BG_IDX_W-1:0] s2_bg;
-  wire [`SMB_UC_ADDR_W-1:0] s2_instr;
-  wire                      s2_loop_step;
-  wire                      s2_pass_end;
-  wire                      s2_main_end;
+  wire                      stage2_valid;
+  wire                      stage2_we;
+  wire                      stage2_invert;
+  wire [ `SMB_OP_IDX_W-1:0] stage2_index;
+  wire [        ADDR_W-1:0] stage2_addr;
+  wire                      stage2_prow_odd;
+  wire                      stage2_col_odd;
+  wire                      stage2_pass;
+  wire [ `SMB_BG_IDX_W-1:0] stage2_bg;
+  wire [`SMB_UC_ADDR_W-1:0] stage2_instr;
+  wire                      stage2_loop_step;
+  wire                      stage2_pass_end;
+  wire                      stage2_main_end;
 
   smb_addr_lane #(
       .ADDR_W        (ADDR_W),
       .COL_BITS      (COL_BITS),
-      .SPARE_ROW_BITS(SPARE_ROW_BITS)
+      .SPARE_ROW_BITS(SPARE_ROW_BITS),
+      .ROW_BITS_W    (ROW_BITS_W)
   ) u_addr_lane (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .abort         (abort),
-      .init          (init),
-      .stall         (freeze),
-      .row_bits      (row_bits_reg),
-      .twist         (twist_reg),
-      .word_last_main(word_last_main_reg),
-      .op_valid      (op_valid),
-      .op_we         (op_we),
-      .op_invert     (op_invert),
-      .op_index      (op_index),
-      .op_word       (op_word),
-      .op_order      (op_order),
-      .op_dir        (op_dir),
-      .op_pass       (op_pass),
-      .op_bg         (op_bg),
-      .op_instr      (op_instr),
-      .loop_step     (loop_step),
-      .pass_end      (pass_end),
-      .main_end      (main_end),
-      .s2_valid      (s2_valid),
-      .s2_we         (s2_we),
-      .s2_invert     (s2_invert),
-      .s2_index      (s2_index),
-      .s2_addr       (s2_addr),
-      .s2_prow_odd   (s2_prow_odd),
-      .s2_col_odd    (s2_col_odd),
-      .s2_pass       (s2_pass),
-      .s2_bg         (s2_bg),
-      .s2_instr      (s2_instr),
-      .s2_loop_step  (s2_loop_step),
-      .s2_pass_end   (s2_pass_end),
-      .s2_main_end   (s2_main_end)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (abort),
+      .init            (init),
+      .stall           (freeze),
+      .row_bits        (row_bits_reg),
+      .twist           (twist_reg),
+      .word_last_main  (word_last_main_reg),
+      .op_valid        (op_valid),
+      .op_we           (op_we),
+      .op_invert       (op_invert),
+      .op_index        (op_index),
+      .op_word         (op_word),
+      .op_order        (op_order),
+      .op_dir          (op_dir),
+      .op_pass         (op_pass),
+      .op_bg           (op_bg),
+      .op_instr        (op_instr),
+      .loop_step       (loop_step),
+      .pass_end        (pass_end),
+      .main_end        (main_end),
+      .stage2_valid    (stage2_valid),
+      .stage2_we       (stage2_we),
+      .stage2_invert   (stage2_invert),
+      .stage2_index    (stage2_index),
+      .stage2_addr     (stage2_addr),
+      .stage2_prow_odd (stage2_prow_odd),
+      .stage2_col_odd  (stage2_col_odd),
+      .stage2_pass     (stage2_pass),
+      .stage2_bg       (stage2_bg),
+      .stage2_instr    (stage2_instr),
+      .stage2_loop_step(stage2_loop_step),
+      .stage2_pass_end (stage2_pass_end),
+      .stage2_main_end (stage2_main_end)
   );
 
   // --------------------------------------------------------------------------
@@ -209,44 +210,45 @@ module smb_ctrl_lane #(
   wire                      issue_main_end;
 
   smb_data_gen #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W   (ADDR_W),
+      .BG_LIST_W(BG_LIST_W)
   ) u_data_gen (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .abort         (abort),
-      .init          (init),
-      .stall         (freeze),
-      .seed          (lfsr_seed),
-      .bg_list       (bg_list),
-      .mirror        (mirror_reg),
-      .scr_row       (scr_row_reg),
-      .scr_col       (scr_col_reg),
-      .s2_valid      (s2_valid),
-      .s2_we         (s2_we),
-      .s2_invert     (s2_invert),
-      .s2_index      (s2_index),
-      .s2_addr       (s2_addr),
-      .s2_prow_odd   (s2_prow_odd),
-      .s2_col_odd    (s2_col_odd),
-      .s2_pass       (s2_pass),
-      .s2_bg         (s2_bg),
-      .s2_instr      (s2_instr),
-      .s2_loop_step  (s2_loop_step),
-      .s2_pass_end   (s2_pass_end),
-      .s2_main_end   (s2_main_end),
-      .issue_valid   (issue_valid),
-      .issue_we      (m_lane_we),
-      .issue_spare   (m_lane_spare),
-      .issue_addr    (m_lane_addr),
-      .issue_lfsr_sel(m_lane_lfsr_sel),
-      .issue_x_even  (m_lane_x_even),
-      .issue_x_odd   (m_lane_x_odd),
-      .issue_lfsr    (m_lane_lfsr),
-      .issue_pass    (issue_pass),
-      .issue_bg      (issue_bg),
-      .issue_instr   (issue_instr),
-      .issue_index   (issue_index),
-      .issue_main_end(issue_main_end)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (abort),
+      .init            (init),
+      .stall           (freeze),
+      .seed            (lfsr_seed),
+      .bg_list         (bg_list),
+      .mirror          (mirror_reg),
+      .scr_row         (scr_row_reg),
+      .scr_col         (scr_col_reg),
+      .stage2_valid    (stage2_valid),
+      .stage2_we       (stage2_we),
+      .stage2_invert   (stage2_invert),
+      .stage2_index    (stage2_index),
+      .stage2_addr     (stage2_addr),
+      .stage2_prow_odd (stage2_prow_odd),
+      .stage2_col_odd  (stage2_col_odd),
+      .stage2_pass     (stage2_pass),
+      .stage2_bg       (stage2_bg),
+      .stage2_instr    (stage2_instr),
+      .stage2_loop_step(stage2_loop_step),
+      .stage2_pass_end (stage2_pass_end),
+      .stage2_main_end (stage2_main_end),
+      .issue_valid     (issue_valid),
+      .issue_we        (m_lane_we),
+      .issue_spare     (m_lane_spare),
+      .issue_addr      (m_lane_addr),
+      .issue_lfsr_sel  (m_lane_lfsr_sel),
+      .issue_x_even    (m_lane_x_even),
+      .issue_x_odd     (m_lane_x_odd),
+      .issue_lfsr      (m_lane_lfsr),
+      .issue_pass      (issue_pass),
+      .issue_bg        (issue_bg),
+      .issue_instr     (issue_instr),
+      .issue_index     (issue_index),
+      .issue_main_end  (issue_main_end)
   );
 
   assign m_lane_valid = issue_valid & ~freeze;
@@ -287,10 +289,10 @@ module smb_ctrl_lane #(
   end
 
   assign {m_tag_pass, m_tag_bg, m_tag_instr, m_tag_op, m_tag_addr} = tag_data_reg[TAG_STAGES-1];
-  assign m_tag_valid                                               = tag_valid_reg[TAG_STAGES-1];
-  assign pin_end                                                   = pin_end_reg;
+  assign m_tag_valid = tag_valid_reg[TAG_STAGES-1];
+  assign pin_end = pin_end_reg;
 
   // no operation left between the sequencer and the macro pins
-  assign drained = ~op_valid & ~s2_valid & ~issue_valid & ~tag_valid_reg[0];
+  assign drained = ~op_valid & ~stage2_valid & ~issue_valid & ~tag_valid_reg[0];
 
 endmodule

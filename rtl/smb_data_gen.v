@@ -4,7 +4,8 @@
 `include "smb_defs.vh"
 
 module smb_data_gen #(
-    parameter ADDR_W = 13
+    parameter ADDR_W    = 13,
+    parameter BG_LIST_W = 32
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -13,38 +14,38 @@ module smb_data_gen #(
     input  wire                      stall,
     // lane configuration
     input  wire [   `SMB_LFSR_W-1:0] seed,
-    input  wire [              31:0] bg_list,
+    input  wire [     BG_LIST_W-1:0] bg_list,
     input  wire                      mirror,
     input  wire                      scr_row,
     input  wire                      scr_col,
     // address stage
-    input  wire                      s2_valid,
-    input  wire                      s2_we,
-    input  wire                      s2_invert,
-    input  wire [ `SMB_OP_IDX_W-1:0] s2_index,
-    input  wire [        ADDR_W-1:0] s2_addr,
-    input  wire                      s2_prow_odd,
-    input  wire                      s2_col_odd,
-    input  wire                      s2_pass,
-    input  wire [ `SMB_BG_IDX_W-1:0] s2_bg,
-    input  wire [`SMB_UC_ADDR_W-1:0] s2_instr,
-    input  wire                      s2_loop_step,
-    input  wire                      s2_pass_end,
-    input  wire                      s2_main_end,
+    input  wire                      stage2_valid,
+    input  wire                      stage2_we,
+    input  wire                      stage2_invert,
+    input  wire [ `SMB_OP_IDX_W-1:0] stage2_index,
+    input  wire [        ADDR_W-1:0] stage2_addr,
+    input  wire                      stage2_prow_odd,
+    input  wire                      stage2_col_odd,
+    input  wire                      stage2_pass,
+    input  wire [ `SMB_BG_IDX_W-1:0] stage2_bg,
+    input  wire [`SMB_UC_ADDR_W-1:0] stage2_instr,
+    input  wire                      stage2_loop_step,
+    input  wire                      stage2_pass_end,
+    input  wire                      stage2_main_end,
     // issue register
-    output reg                       issue_valid,
-    output reg                       issue_we,
-    output reg                       issue_spare,
-    output reg  [        ADDR_W-1:0] issue_addr,
-    output reg                       issue_lfsr_sel,
-    output reg                       issue_x_even,
-    output reg                       issue_x_odd,
-    output reg  [   `SMB_LFSR_W-1:0] issue_lfsr,
-    output reg                       issue_pass,
-    output reg  [ `SMB_BG_IDX_W-1:0] issue_bg,
-    output reg  [`SMB_UC_ADDR_W-1:0] issue_instr,
-    output reg  [ `SMB_OP_IDX_W-1:0] issue_index,
-    output reg                       issue_main_end
+    output wire                      issue_valid,
+    output wire                      issue_we,
+    output wire                      issue_spare,
+    output wire [        ADDR_W-1:0] issue_addr,
+    output wire                      issue_lfsr_sel,
+    output wire                      issue_x_even,
+    output wire                      issue_x_odd,
+    output wire [   `SMB_LFSR_W-1:0] issue_lfsr,
+    output wire                      issue_pass,
+    output wire [ `SMB_BG_IDX_W-1:0] issue_bg,
+    output wire [`SMB_UC_ADDR_W-1:0] issue_instr,
+    output wire [ `SMB_OP_IDX_W-1:0] issue_index,
+    output wire                      issue_main_end
 );
 
   // --------------------------------------------------------------------------
@@ -62,9 +63,9 @@ module smb_data_gen #(
   always @(posedge clk) begin
     if (init) begin
       lfsr_reg <= lfsr_start;
-    end else if (~stall & s2_pass_end) begin
+    end else if (~stall & stage2_pass_end) begin
       lfsr_reg <= lfsr_start;
-    end else if (~stall & s2_loop_step) begin
+    end else if (~stall & stage2_loop_step) begin
       lfsr_reg <= lfsr_step;
     end
   end
@@ -72,11 +73,13 @@ module smb_data_gen #(
   // --------------------------------------------------------------------------
   // Data code
   // --------------------------------------------------------------------------
-  wire [`SMB_BG_KIND_W-1:0] kind = bg_list[{s2_bg, 2'b00}+:`SMB_BG_KIND_W];
+  localparam BG_ENTRY_W = BG_LIST_W / `SMB_MAX_BG;
 
-  wire                      pr = s2_prow_odd;
-  wire                      pc_even = s2_col_odd;
-  wire                      pc_odd = s2_col_odd ^ mirror;
+  wire [`SMB_BG_KIND_W-1:0] kind = bg_list[stage2_bg*BG_ENTRY_W+:`SMB_BG_KIND_W];
+
+  wire                      pr = stage2_prow_odd;
+  wire                      pc_even = stage2_col_odd;
+  wire                      pc_odd = stage2_col_odd ^ mirror;
 
   reg                       phys_even;
   reg                       phys_odd;
@@ -102,39 +105,67 @@ module smb_data_gen #(
     endcase
   end
 
-  wire scramble_even = (scr_row & pr) ^ (scr_col & pc_even);
-  wire scramble_odd = (scr_row & pr) ^ (scr_col & pc_odd);
+  wire                      scramble_even = (scr_row & pr) ^ (scr_col & pc_even);
+  wire                      scramble_odd = (scr_row & pr) ^ (scr_col & pc_odd);
 
   // --------------------------------------------------------------------------
   // Issue register
   // --------------------------------------------------------------------------
+  reg                       issue_valid_reg;
+  reg                       issue_we_reg;
+  reg                       issue_spare_reg;
+  reg  [        ADDR_W-1:0] issue_addr_reg;
+  reg                       issue_lfsr_sel_reg;
+  reg                       issue_x_even_reg;
+  reg                       issue_x_odd_reg;
+  reg  [            LW-1:0] issue_lfsr_reg;
+  reg                       issue_pass_reg;
+  reg  [ `SMB_BG_IDX_W-1:0] issue_bg_reg;
+  reg  [`SMB_UC_ADDR_W-1:0] issue_instr_reg;
+  reg  [ `SMB_OP_IDX_W-1:0] issue_index_reg;
+  reg                       issue_main_end_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      issue_valid    <= 1'b0;
-      issue_main_end <= 1'b0;
+      issue_valid_reg    <= 1'b0;
+      issue_main_end_reg <= 1'b0;
     end else if (abort | init) begin
-      issue_valid    <= 1'b0;
-      issue_main_end <= 1'b0;
+      issue_valid_reg    <= 1'b0;
+      issue_main_end_reg <= 1'b0;
     end else if (~stall) begin
-      issue_valid    <= s2_valid;
-      issue_main_end <= s2_main_end;
+      issue_valid_reg    <= stage2_valid;
+      issue_main_end_reg <= stage2_main_end;
     end
   end
 
   always @(posedge clk) begin
     if (~stall) begin
-      issue_we       <= s2_we;
-      issue_spare    <= (s2_pass == `SMB_PASS_SPARE);
-      issue_addr     <= s2_addr;
-      issue_lfsr_sel <= (kind == `SMB_BG_LFSR);
-      issue_x_even   <= phys_even ^ scramble_even ^ s2_invert;
-      issue_x_odd    <= phys_odd ^ scramble_odd ^ s2_invert;
-      issue_lfsr     <= lfsr_reg;
-      issue_pass     <= s2_pass;
-      issue_bg       <= s2_bg;
-      issue_instr    <= s2_instr;
-      issue_index    <= s2_index;
+      issue_we_reg       <= stage2_we;
+      issue_spare_reg    <= (stage2_pass == `SMB_PASS_SPARE);
+      issue_addr_reg     <= stage2_addr;
+      issue_lfsr_sel_reg <= (kind == `SMB_BG_LFSR);
+      issue_x_even_reg   <= phys_even ^ scramble_even ^ stage2_invert;
+      issue_x_odd_reg    <= phys_odd ^ scramble_odd ^ stage2_invert;
+      issue_lfsr_reg     <= lfsr_reg;
+      issue_pass_reg     <= stage2_pass;
+      issue_bg_reg       <= stage2_bg;
+      issue_instr_reg    <= stage2_instr;
+      issue_index_reg    <= stage2_index;
     end
   end
+
+  assign issue_valid    = issue_valid_reg;
+  assign issue_we       = issue_we_reg;
+  assign issue_spare    = issue_spare_reg;
+  assign issue_addr     = issue_addr_reg;
+  assign issue_lfsr_sel = issue_lfsr_sel_reg;
+  assign issue_x_even   = issue_x_even_reg;
+  assign issue_x_odd    = issue_x_odd_reg;
+  assign issue_lfsr     = issue_lfsr_reg;
+  assign issue_pass     = issue_pass_reg;
+  assign issue_bg       = issue_bg_reg;
+  assign issue_instr    = issue_instr_reg;
+  assign issue_index    = issue_index_reg;
+  assign issue_main_end = issue_main_end_reg;
 
 endmodule

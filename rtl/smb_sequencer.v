@@ -14,11 +14,10 @@ module smb_sequencer #(
     input  wire                      lane_en,
     input  wire                      abort,
     input  wire                      stall,
-    input  wire                      prime_second,
     input  wire                      go,
     input  wire                      release_go,
     input  wire [   `SMB_PROG_W-1:0] prog,
-    input  wire [               3:0] bg_count,
+    input  wire [   `SMB_BG_IDX_W:0] bg_count,
     input  wire [        ADDR_W-1:0] word_last_main,
     input  wire [        ADDR_W-1:0] word_last_spare,
     // instruction fetch
@@ -51,6 +50,9 @@ module smb_sequencer #(
   localparam UW = `SMB_UC_W;
   localparam PW = `SMB_UC_ADDR_W;
   localparam BW = `SMB_BG_IDX_W;
+  // Three queue entries let four lanes on one read port keep up with a
+  // program that meets the fetch window.
+  localparam QD = 3;
 
   localparam [2:0] F_FETCH = 3'd0;
   localparam [2:0] F_MARK = 3'd1;
@@ -96,30 +98,25 @@ module smb_sequencer #(
   reg [PW-1:0] resp_pc_reg;
   reg [UW-1:0] rom_word_reg;
 
-  reg [1:0] queue_valid_reg;
+  reg [QD-1:0] queue_valid_reg;
   reg [E_W-1:0] queue0_reg;
   reg [E_W-1:0] queue1_reg;
-
-  reg cur_valid_reg;
-  reg [E_W-1:0] cur_reg;
-  reg [2:0] op_index_reg;
-  reg last_op_reg;
-  reg [ADDR_W-1:0] word_reg;
-  reg last_word_reg;
-  reg [23:0] pause_count_reg;
-  reg pause_last_reg;
+  reg [E_W-1:0] queue2_reg;
 
   wire enable = active_reg & ~stall;
 
   // --------------------------------------------------------------------------
   // Fetch request
   // --------------------------------------------------------------------------
-  // A fetch starts only while the queue has a free slot, so its response
-  // always finds room. The second prime read is speculative.
-  wire fetch_normal = (fetch_mode_reg == F_FETCH) & ~resp_valid_reg & ~queue_valid_reg[1];
+  // A lane asks for the next word in the cycle its response returns, at the
+  // address one past it, so the read data stays off the request and grant
+  // path. The queue must then have room for both words. The speculative word
+  // is discarded when the response does not fall through.
+  wire queue_room = resp_valid_reg ? ~queue_valid_reg[QD-2] : ~queue_valid_reg[QD-1];
+  wire fetch_normal = (fetch_mode_reg == F_FETCH) & queue_room;
 
-  assign fetch_req  = active_reg & (fetch_normal | prime_second);
-  assign fetch_addr = prime_second ? {{(PW - 1) {1'b0}}, 1'b1} : fetch_pc_reg;
+  assign fetch_req  = active_reg & fetch_normal;
+  assign fetch_addr = fetch_pc_reg + {{(PW - 1) {1'b0}}, resp_valid_reg};
 
   wire          builtin = (prog != `SMB_PROG_USER);
   wire [UW-1:0] rom_word;
@@ -152,12 +149,12 @@ module smb_sequencer #(
   // Emission source
   // --------------------------------------------------------------------------
   wire [UW-1:0] resp_word = builtin ? rom_word_reg : fetch_rdata;
-  // A response is dropped only when instruction 0 does not fall through. In
-  // the fetch mode every response is the word at fetch_pc_reg, the speculative
-  // one included, because instruction 0 falling through leaves fetch_pc_reg at 1.
+  // A speculative response whose predecessor did not fall through finds the
+  // fetch mode left and is dropped. In the fetch mode every response is the
+  // word at fetch_pc_reg.
   wire resp_take = resp_valid_reg & (fetch_mode_reg == F_FETCH);
   wire          reg_mode = (fetch_mode_reg == F_MARK) | (fetch_mode_reg == F_START) | (fetch_mode_reg == F_PAST);
-  wire reg_take = reg_mode & ~queue_valid_reg[1];
+  wire reg_take = reg_mode & ~queue_valid_reg[QD-1];
   wire emit = enable & (resp_take | reg_take);
 
   reg [UW-1:0] src_word;
@@ -193,7 +190,7 @@ module smb_sequencer #(
   wire src_wait = (src_kind == `SMB_KIND_WAIT);
   wire src_end = ~(src_elem | src_loop | src_pause | src_wait);
 
-  wire [4:0] bg_after = {2'b00, fetch_bg_reg} + 5'd1;
+  wire [BW+1:0] bg_after = {2'b00, fetch_bg_reg} + {{(BW + 1) {1'b0}}, 1'b1};
   wire loop_taken = src_loop & (fetch_bg_reg != LAST_BG) & (bg_after < {1'b0, bg_count});
 
   wire [E_W-1:0] src_entry = {
@@ -267,15 +264,32 @@ module smb_sequencer #(
   // --------------------------------------------------------------------------
   // Execution stage
   // --------------------------------------------------------------------------
+  localparam OW = `SMB_OP_IDX_W;
+  localparam NOPS_W = `SMB_UC_NOPS_HI - `SMB_UC_NOPS_LO + 1;
+  localparam OPS_W = `SMB_UC_OPS_HI - `SMB_UC_OPS_LO + 1;
+  localparam PAUSE_W = `SMB_UC_PAUSE_HI - `SMB_UC_PAUSE_LO + 1;
+  localparam [OW-1:0] OP_ONE = 1;
+  localparam [PAUSE_W-1:0] PAUSE_ONE = 1;
+  localparam [PAUSE_W-1:0] PAUSE_TWO = 2;
+
+  reg cur_valid_reg;
+  reg [E_W-1:0] cur_reg;
+  reg [OW-1:0] op_index_reg;
+  reg last_op_reg;
+  reg [ADDR_W-1:0] word_reg;
+  reg last_word_reg;
+  reg [PAUSE_W-1:0] pause_count_reg;
+  reg pause_last_reg;
+
   wire cur_pass = cur_reg[E_PASS];
   wire cur_elem = cur_reg[E_ELEM];
   wire cur_loop = cur_reg[E_LOOP];
   wire cur_pause = cur_reg[E_PAUSE];
   wire cur_wait = cur_reg[E_WAIT];
   wire cur_end = cur_reg[E_END];
-  wire [2:0] cur_nops = cur_reg[E_WORD_LO+`SMB_UC_NOPS_LO+:3];
-  wire [15:0] cur_ops = cur_reg[E_WORD_LO+`SMB_UC_OPS_LO+:16];
-  wire [1:0] cur_order = cur_reg[E_WORD_LO+`SMB_UC_ORDER_LO+:`SMB_ORDER_W];
+  wire [NOPS_W-1:0] cur_nops = cur_reg[E_WORD_LO+`SMB_UC_NOPS_LO+:NOPS_W];
+  wire [OPS_W-1:0] cur_ops = cur_reg[E_WORD_LO+`SMB_UC_OPS_LO+:OPS_W];
+  wire [`SMB_ORDER_W-1:0] cur_order = cur_reg[E_WORD_LO+`SMB_UC_ORDER_LO+:`SMB_ORDER_W];
   wire cur_dir = cur_reg[E_WORD_LO+`SMB_UC_DIR];
 
   wire finish = cur_valid_reg & ((cur_elem & last_op_reg & last_word_reg) | cur_loop | cur_end |
@@ -283,12 +297,12 @@ module smb_sequencer #(
 
   wire load = enable & queue_valid_reg[0] & (go | (run_reg & (finish | ~cur_valid_reg)));
 
-  wire [2:0] queue0_nops = queue0_reg[E_WORD_LO+`SMB_UC_NOPS_LO+:3];
-  wire [23:0] queue0_pause = queue0_reg[E_WORD_LO+`SMB_UC_PAUSE_LO+:24];
+  wire [NOPS_W-1:0] queue0_nops = queue0_reg[E_WORD_LO+`SMB_UC_NOPS_LO+:NOPS_W];
+  wire [PAUSE_W-1:0] queue0_pause = queue0_reg[E_WORD_LO+`SMB_UC_PAUSE_LO+:PAUSE_W];
 
   wire [ADDR_W-1:0] word_last = (cur_pass == `SMB_PASS_MAIN) ? word_last_main : word_last_spare;
   wire [ADDR_W-1:0] word_next = word_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
-  wire [2:0] op_index_next = op_index_reg + 3'd1;
+  wire [OW-1:0] op_index_next = op_index_reg + OP_ONE;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -322,18 +336,30 @@ module smb_sequencer #(
 
   always @(posedge clk) begin
     if (load) begin
-      cur_reg         <= queue0_reg;
-      op_index_reg    <= 3'd0;
-      last_op_reg     <= (queue0_nops == 3'd0);
+      cur_reg <= queue0_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_index_reg    <= {OW{1'b0}};
+      last_op_reg     <= 1'b0;
+      word_reg        <= {ADDR_W{1'b0}};
+      last_word_reg   <= 1'b0;
+      pause_count_reg <= {PAUSE_W{1'b0}};
+      pause_last_reg  <= 1'b0;
+    end else if (load) begin
+      op_index_reg    <= {OW{1'b0}};
+      last_op_reg     <= (queue0_nops == {NOPS_W{1'b0}});
       word_reg        <= {ADDR_W{1'b0}};
       last_word_reg   <= 1'b0;
       pause_count_reg <= queue0_pause;
-      pause_last_reg  <= (queue0_pause[23:1] == 23'd0);
+      pause_last_reg  <= (queue0_pause[PAUSE_W-1:1] == {(PAUSE_W - 1) {1'b0}});
     end else if (enable & cur_valid_reg) begin
       if (cur_elem) begin
         if (last_op_reg) begin
-          op_index_reg  <= 3'd0;
-          last_op_reg   <= (cur_nops == 3'd0);
+          op_index_reg  <= {OW{1'b0}};
+          last_op_reg   <= (cur_nops == {NOPS_W{1'b0}});
           word_reg      <= word_next;
           last_word_reg <= (word_next == word_last);
         end else begin
@@ -342,8 +368,8 @@ module smb_sequencer #(
         end
       end
       if (cur_pause) begin
-        pause_count_reg <= pause_count_reg - 24'd1;
-        pause_last_reg  <= (pause_count_reg == 24'd2);
+        pause_count_reg <= pause_count_reg - PAUSE_ONE;
+        pause_last_reg  <= (pause_count_reg == PAUSE_TWO);
       end
     end
   end
@@ -351,21 +377,17 @@ module smb_sequencer #(
   // --------------------------------------------------------------------------
   // Prefetch queue
   // --------------------------------------------------------------------------
+  // valid bits fill from entry 0 up, a load shifts every entry down one
+  wire [QD-1:0] queue_valid_popped = load ? {1'b0, queue_valid_reg[QD-1:1]} : queue_valid_reg;
+  wire [QD-1:0] queue_valid_next = emit ? {queue_valid_popped[QD-2:0], 1'b1} : queue_valid_popped;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      queue_valid_reg <= 2'b00;
+      queue_valid_reg <= {QD{1'b0}};
     end else if (abort | init) begin
-      queue_valid_reg <= 2'b00;
+      queue_valid_reg <= {QD{1'b0}};
     end else if (enable) begin
-      case ({
-        load, queue_valid_reg
-      })
-        3'b0_00: queue_valid_reg <= {1'b0, emit};
-        3'b0_01: queue_valid_reg <= {emit, 1'b1};
-        3'b1_01: queue_valid_reg <= {1'b0, emit};
-        3'b1_11: queue_valid_reg <= {emit, 1'b1};
-        default: queue_valid_reg <= queue_valid_reg;
-      endcase
+      queue_valid_reg <= queue_valid_next;
     end
   end
 
@@ -373,18 +395,21 @@ module smb_sequencer #(
     if (enable & (load | emit)) begin
       if (load) begin
         queue0_reg <= queue_valid_reg[1] ? queue1_reg : src_entry;
-        queue1_reg <= src_entry;
+        queue1_reg <= queue_valid_reg[2] ? queue2_reg : src_entry;
+        queue2_reg <= src_entry;
       end else if (~queue_valid_reg[0]) begin
         queue0_reg <= src_entry;
       end else if (~queue_valid_reg[1]) begin
         queue1_reg <= src_entry;
+      end else begin
+        queue2_reg <= src_entry;
       end
     end
   end
 
   // observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       queue_overrun = emit & ~load & queue_valid_reg[1];
+  wire queue_overrun = emit & ~load & queue_valid_reg[QD-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------

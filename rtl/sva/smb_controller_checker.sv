@@ -1,26 +1,31 @@
 // ============================================================================
 // smb_controller_checker.sv : lane bus, tag and run state assertions
 // ============================================================================
+`include "smb_defs.vh"
+
 module smb_controller_checker #(
-    parameter NL = 4
+    parameter NL = 4,
+    parameter PW = 6
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          freeze_reg,
-    input logic          busy,
-    input logic          done,
-    input logic          abort,
-    input logic          prog_user,
-    input logic          prime_phase,
-    input logic [NL-1:0] lane_valid,
-    input logic [NL-1:0] tag_valid,
-    input logic [NL-1:0] fetch_req,
-    input logic [NL-1:0] fetch_grant,
-    input logic [NL-1:0] seq_op,
-    input logic [NL-1:0] seq_loop,
-    input logic [NL-1:0] seq_pass_end,
-    input logic [NL-1:0] seq_main_end,
-    input logic [NL-1:0] queue_overrun
+    input logic             clk,
+    input logic             rst_n,
+    input logic             freeze_reg,
+    input logic             busy,
+    input logic             done,
+    input logic             abort,
+    input logic             prog_user,
+    input logic             prime_phase,
+    input logic [   NL-1:0] lane_valid,
+    input logic [   NL-1:0] tag_valid,
+    input logic [   NL-1:0] fetch_req,
+    input logic [   NL-1:0] fetch_grant,
+    input logic [NL*PW-1:0] fetch_addr,
+    input logic [   PW-1:0] ram_rd_addr,
+    input logic [   NL-1:0] seq_op,
+    input logic [   NL-1:0] seq_loop,
+    input logic [   NL-1:0] seq_pass_end,
+    input logic [   NL-1:0] seq_main_end,
+    input logic [   NL-1:0] queue_overrun
 );
 
   // --------------------------------------------------------------------------
@@ -99,6 +104,16 @@ module smb_controller_checker #(
     end
   endgenerate
 
+  // a shared grant serves only lanes that ask for the word being read
+  generate
+    for (lane = 0; lane < NL; lane++) begin : g_grant
+      a_grant_address :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (busy && prog_user && !freeze_reg && fetch_grant[lane]) |->
+          (fetch_addr[lane*PW+:PW] == ram_rd_addr));
+    end
+  endgenerate
+
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) (prog_user && !prime_phase) |-> $onehot0(
       fetch_grant
@@ -112,7 +127,10 @@ module smb_controller_checker #(
 
 endmodule
 
-bind smb_controller smb_controller_checker u_controller_checker (
+bind smb_controller smb_controller_checker #(
+    .NL(`SMB_NUM_SHAPES),
+    .PW(`SMB_UC_ADDR_W)
+) u_controller_checker (
     .clk(clk),
     .rst_n(rst_n),
     .freeze_reg(freeze_reg),
@@ -125,6 +143,8 @@ bind smb_controller smb_controller_checker u_controller_checker (
     .tag_valid({m_tag_d_valid, m_tag_c_valid, m_tag_b_valid, m_tag_a_valid}),
     .fetch_req(fetch_req),
     .fetch_grant(fetch_grant),
+    .fetch_addr(fetch_addr),
+    .ram_rd_addr(ram_rd_addr),
     .seq_op({u_lane_d.op_valid, u_lane_c.op_valid, u_lane_b.op_valid, u_lane_a.op_valid}),
     .seq_loop({u_lane_d.loop_step, u_lane_c.loop_step, u_lane_b.loop_step, u_lane_a.loop_step}),
     .seq_pass_end({u_lane_d.pass_end, u_lane_c.pass_end, u_lane_b.pass_end, u_lane_a.pass_end}),

@@ -33,6 +33,7 @@ constexpr int64_t kReleaseToPin = 5;  // release in cycle r, next op at the pins
 constexpr int64_t kReleaseMax   = 8;  // SMB_RELEASE_MAX
 constexpr int64_t kDoneDelay    = 8;  // SMB_DONE_DELAY, end cycle to GROUP_DONE
 constexpr int64_t kFetchStall   = 8;  // SMB_FETCH_STALL_MAX
+constexpr int64_t kFetchWindow  = 8;  // SMB_FETCH_WINDOW
 constexpr int64_t kTagDelay     = 3;  // SMB_FAIL_DELAY
 constexpr uint32_t kLfsrTaps    = 0x00400007u;
 
@@ -182,6 +183,8 @@ class LaneModel {
       const int kind = int(w >> 29);
       if (pc_ <= 63 && ((w >> 28) & 1)) mark_ = pc_;
       executed_++;
+      const int64_t t_before = t_;
+      costs.push_back(kind == kWait ? -1 : 0);
       if (kind == kElem) {
         run_element(w);
         pc_++;
@@ -203,6 +206,7 @@ class LaneModel {
         return kAtWait;
       } else {
         t_++;
+        costs.back() = 1;
         if (pass_ + 1 < passes_) {
           begin_pass(pass_ + 1);
         } else {
@@ -211,6 +215,7 @@ class LaneModel {
           return kFinished;
         }
       }
+      costs.back() = t_ - t_before;
     }
   }
 
@@ -220,6 +225,7 @@ class LaneModel {
   }
 
   std::vector<Op> ops;
+  std::vector<int64_t> costs;  // per executed instruction, -1 for a wait
   int64_t end_t = 0;
   int64_t wait_arrival = 0;
   bool finished = false;
@@ -288,6 +294,7 @@ class LaneModel {
 // cycles between the k-th pause and its release.
 struct GroupResult {
   std::vector<Op> ops[4];
+  std::vector<int64_t> costs[4];
   int64_t end_t[4] = {0, 0, 0, 0};
   int64_t end_max = 0;
   int executed = 0;
@@ -334,6 +341,7 @@ GroupResult model_group(const LaneCfg lanes[4], unsigned lane_en, const std::vec
   for (int x = 0; x < 4; ++x) {
     if (!m[x]) continue;
     g.ops[x] = m[x]->ops;
+    g.costs[x] = m[x]->costs;
     g.end_t[x] = m[x]->end_t;
     g.end_max = std::max(g.end_max, m[x]->end_t);
     g.executed += m[x]->executed_;
@@ -858,6 +866,136 @@ TEST(user_all_lanes_random_programs) {
     }
     c.ucode.push_back(pause_word(8));
     c.ucode.push_back(end_word());
+    run_exact(c);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Fetch window with four lanes
+// ----------------------------------------------------------------------------
+// Checks that a program meets the pair rule on every lane, so that a test
+// built to load the shared fetch port fully cannot drift below the rule.
+void require_fetch_window(const GroupResult& g, unsigned lane_en) {
+  for (int x = 0; x < 4; ++x) {
+    if ((lane_en & (1u << x)) == 0) continue;
+    const auto& cost = g.costs[x];
+    for (size_t i = 1; i < cost.size(); ++i) {
+      if (cost[i - 1] < 0 || cost[i] < 0) continue;
+      require(cost[i - 1] + cost[i] >= kFetchWindow,
+              fmt("lane %s: executed instructions %zu and %zu last %lld cycles", kGeom[x].name, i - 1, i,
+                  (long long)(cost[i - 1] + cost[i])));
+    }
+  }
+}
+
+// fewest words of any pass of the active lanes
+int64_t fewest_words(const Case& c) {
+  int64_t fewest = int64_t(1) << 30;
+  for (int x = 0; x < 4; ++x) {
+    if ((c.lane_en & (1u << x)) == 0) continue;
+    const int cb = kGeom[x].col_bits;
+    fewest = std::min(fewest, int64_t(1) << (c.lanes[x].topo.row_bits + cb));
+    if (kGeom[x].spare_rows > 0) {
+      fewest = std::min(fewest, int64_t(1) << ((kGeom[x].spare_rows == 2 ? 1 : 0) + cb));
+    }
+  }
+  return fewest;
+}
+
+// Random program whose pairs last 8 cycles or just above on the lane with
+// the shortest elements. A LOOP lasts one cycle, so it is placed only after
+// an instruction of 7 cycles or more, and every MARK and instruction 0 last
+// 7 cycles or more, which also covers the END of the spare pass.
+std::vector<uint32_t> tight_program(std::mt19937_64& rng, const Case& c) {
+  const char* names[4] = {"r0", "r1", "w0", "w1"};
+  const int64_t words = fewest_words(c);
+  const size_t length = 12 + size_t(rng() % 30);
+  std::vector<uint32_t> prog;
+  int64_t prev = 1;
+  bool marked = false;
+  while (prog.size() < length) {
+    const int pick = int(rng() % 10);
+    if (pick < 6) {
+      int64_t cycles = std::max<int64_t>(1, kFetchWindow - prev);
+      if (rng() % 4 == 0) cycles += int64_t(rng() % 3);
+      const bool mark = !marked && cycles >= kFetchWindow - 1 && rng() % 4 == 0;
+      marked |= mark;
+      prog.push_back(pause_word(uint32_t(cycles), mark));
+      prev = cycles;
+    } else if (pick < 8) {
+      int ops = 1 + int(rng() % 3);
+      while (ops * words + prev < kFetchWindow || ops * words < kFetchWindow - 1) ops++;
+      std::vector<std::string> list;
+      for (int o = 0; o < ops; ++o) list.push_back(names[rng() % 4]);
+      const bool mark = !marked && rng() % 3 == 0;
+      marked |= mark;
+      prog.push_back(elem(int(rng() % 4), rng() & 1, list, mark));
+      prev = ops * words;
+    } else if (prev >= kFetchWindow - 1) {
+      prog.push_back(loop_word());
+      prev = 1;
+    }
+  }
+  if (prev < kFetchWindow - 1) {
+    prog.push_back(pause_word(uint32_t(std::max<int64_t>(kFetchWindow - 1, kFetchWindow - prev))));
+  }
+  prog.push_back(end_word());
+  return prog;
+}
+
+// One element, then PAUSE 1 and PAUSE 7 alternating, as words given in hex.
+// The element lengths differ per lane, so the pauses of the four lanes
+// reach the shared port at different offsets.
+TEST(user_four_lanes_pause_pairs) {
+  Case c = base_case(kUser, 0xF, 1);
+  c.lanes[1].topo.row_bits = 3;
+  c.ucode.push_back(0x00400001u);
+  for (int k = 0; k < 40; ++k) c.ucode.push_back(k % 2 == 0 ? 0x40000001u : 0x40000007u);
+  c.ucode.push_back(0x80000000u);
+  require(c.ucode[0] == elem(0, false, {"w0", "r0"}) && c.ucode[1] == pause_word(1) && c.ucode[2] == pause_word(7) &&
+              c.ucode[41] == end_word(),
+          "hex words against the field encoders");
+  const GroupResult g = model_case(c);
+  require_fetch_window(g, c.lane_en);
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  // lane B is the slowest, with 4 spare and 32 main words of two ops, 20 pause
+  // pairs and an END in each pass
+  require(g.end_max + 1 == 394, fmt("lane B cost %lld, expected 394", (long long)(g.end_max + 1)));
+}
+
+// Pause pairs from instruction 0 run on the four lanes in the same cycles,
+// so every lane asks for the same word at the same time.
+TEST(user_four_lanes_lockstep_pairs) {
+  const std::vector<std::pair<uint32_t, uint32_t>> pairs = {{1, 7}, {7, 1}, {2, 6}, {3, 5}, {4, 4}, {5, 3}};
+  for (const auto& pair : pairs) {
+    Case c = base_case(kUser, 0xF, 1);
+    c.ucode.push_back(pause_word(7));
+    for (int k = 0; k < 24; ++k) c.ucode.push_back(pause_word(k % 2 == 0 ? pair.first : pair.second));
+    c.ucode.push_back(elem(0, false, {"w1", "r1"}));
+    for (int k = 0; k < 24; ++k) c.ucode.push_back(pause_word(k % 2 == 0 ? pair.first : pair.second));
+    c.ucode.push_back(pause_word(7));
+    c.ucode.push_back(end_word());
+    require_fetch_window(model_case(c), c.lane_en);
+    run_exact(c);
+  }
+}
+
+TEST(user_four_lanes_tight_random) {
+  std::mt19937_64 rng(0x5eed0403);
+  for (int prog = 0; prog < 24; ++prog) {
+    Case c = base_case(kUser, 0xF, 1);
+    for (auto& l : c.lanes) {
+      l.topo.row_bits = 1 + int(rng() % 3);
+      l.topo.twist = rng() & 1;
+      l.topo.mirror = rng() & 1;
+    }
+    const int bgs = 1 + int(rng() % 3);
+    std::vector<int> kinds;
+    for (int k = 0; k < bgs; ++k) kinds.push_back(int(rng() % 5));
+    set_bgs(c, kinds, uint32_t(rng()));
+    c.ucode = tight_program(rng, c);
+    require_fetch_window(model_case(c), c.lane_en);
     run_exact(c);
   }
 }
