@@ -68,11 +68,11 @@ module smb_cmd_arbiter (
     end
   end
 
-  assign m_cmd_valid     = s_apb_cmd_valid | s_tap_cmd_valid;
-  assign m_cmd_write     = grant_tap ? s_tap_cmd_write : s_apb_cmd_write;
-  assign m_cmd_addr      = grant_tap ? s_tap_cmd_addr : s_apb_cmd_addr;
-  assign m_cmd_wdata     = grant_tap ? s_tap_cmd_wdata : s_apb_cmd_wdata;
-  assign m_cmd_wstrb     = grant_tap ? s_tap_cmd_wstrb : s_apb_cmd_wstrb;
+  assign m_cmd_valid = s_apb_cmd_valid | s_tap_cmd_valid;
+  assign m_cmd_write = grant_tap ? s_tap_cmd_write : s_apb_cmd_write;
+  assign m_cmd_addr  = grant_tap ? s_tap_cmd_addr : s_apb_cmd_addr;
+  assign m_cmd_wdata = grant_tap ? s_tap_cmd_wdata : s_apb_cmd_wdata;
+  assign m_cmd_wstrb = grant_tap ? s_tap_cmd_wstrb : s_apb_cmd_wstrb;
 
   assign s_apb_cmd_ready = m_cmd_ready & ~grant_tap;
   assign s_tap_cmd_ready = m_cmd_ready & grant_tap;

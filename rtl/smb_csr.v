@@ -86,84 +86,147 @@ module smb_csr #(
   localparam NUM_CTRL   = `SMB_NUM_CTRL;
   localparam NUM_GROUPS = `SMB_NUM_GROUPS;
   localparam NUM_SHAPES = `SMB_NUM_SHAPES;
-  localparam TOPO_W     = 12;
-  localparam FAIL_W     = 64;
-  localparam INST_IDX_W = 7;
+  localparam CTRL_W     = `SMB_CTRL_W;
+  localparam SHAPE_W    = $clog2(NUM_SHAPES);
+  localparam INST_IDX_W = `SMB_INST_W;
+  localparam LFSR_W     = `SMB_LFSR_W;
+  localparam WORD_W     = 32;
+  localparam STRB_W     = WORD_W / 8;
+  localparam FAIL_W     = 2 * WORD_W;
+  localparam TOPO_W     = `SMB_TOPO_SCR_COL + 1;
+  localparam ROW_BITS_W = `SMB_TOPO_ROW_BITS_HI - `SMB_TOPO_ROW_BITS_LO + 1;
+  localparam COL_BITS_W = `SMB_TOPO_COL_BITS_HI - `SMB_TOPO_COL_BITS_LO + 1;
+  localparam BG_COUNT_W = 4;
+  localparam BG_SLOT_W  = 4;
+  localparam BG_LIST_W  = `SMB_MAX_BG * BG_SLOT_W;
+  localparam CST_W      = `SMB_CST_GROUP_HI + 1;
 
-  // global register index, address bits 5:2
-  localparam [3:0] G_ID            = 4'd0;
-  localparam [3:0] G_CMD           = 4'd1;
-  localparam [3:0] G_HOLD          = 4'd2;
-  localparam [3:0] G_STATUS        = 4'd3;
-  localparam [3:0] G_BUDGET        = 4'd4;
-  localparam [3:0] G_ACTIVE_WEIGHT = 4'd5;
-  localparam [3:0] G_GROUP_ENABLE  = 4'd6;
-  localparam [3:0] G_GROUP_DONE    = 4'd7;
-  localparam [3:0] G_GROUP_FAIL    = 4'd8;
-  localparam [3:0] G_GROUP_ERROR   = 4'd9;
-  localparam [3:0] G_GROUP_ABORTED = 4'd10;
-  localparam [3:0] G_GROUP_STARTED = 4'd11;
-  localparam [3:0] G_INST_FAIL_LO  = 4'd12;
-  localparam [3:0] G_INST_FAIL_HI  = 4'd13;
-  localparam [3:0] G_SPARE_FAIL_LO = 4'd14;
-  localparam [3:0] G_SPARE_FAIL_HI = 4'd15;
+  // ==========================================================================
+  // Address map
+  // ==========================================================================
+  // Bit positions are byte address bits. A region is hit when the address
+  // bits from its span upwards equal those of its base.
+  localparam ADDR_W      = `SMB_PADDR_W;
+  localparam WORD_LO     = 2;
+  localparam G_IDX_W     = 4;
+  localparam CREG_W      = 2;
+  localparam CTRL_LO     = $clog2(`SMB_REG_CTRL_STRIDE);
+  localparam UC_CTRL_LO  = $clog2(`SMB_REG_UCODE_STRIDE);
+  localparam GLOBAL_SPAN = WORD_LO + G_IDX_W;
+  localparam CTRL_SPAN   = CTRL_LO + CTRL_W;
+  localparam TOPO_SPAN   = WORD_LO + SHAPE_W;
+  localparam UCODE_SPAN  = UC_CTRL_LO + CTRL_W;
 
-  // controller block register index, address bits 3:2
-  localparam [1:0] C_BG_COUNT  = 2'd0;
-  localparam [1:0] C_LFSR_SEED = 2'd1;
-  localparam [1:0] C_BG_LIST   = 2'd2;
-  localparam [1:0] C_STATUS    = 2'd3;
+  localparam [ADDR_W-1:0] GLOBAL_BASE = `SMB_REG_ID;
+  localparam [ADDR_W-1:0] GCFG_BASE   = `SMB_REG_GROUP_CFG;
+  localparam [ADDR_W-1:0] ICFG_BASE   = `SMB_REG_INST_CFG;
+  localparam [ADDR_W-1:0] CTRL_BASE   = `SMB_REG_CTRL_BASE;
+  localparam [ADDR_W-1:0] TOPO_BASE   = `SMB_REG_TOPO_BASE;
+  localparam [ADDR_W-1:0] UCODE_BASE  = `SMB_REG_UCODE_BASE;
 
-  localparam [3:0]               BG_COUNT_RESET = 4'd1;
-  localparam [3:0]               BG_COUNT_MAX   = `SMB_MAX_BG;
-  localparam [2:0]               BG_KIND_MAX    = `SMB_BG_LFSR;
-  localparam [31:0]              BG_LIST_MASK   = 32'h7777_7777;
-  localparam [`SMB_BUDGET_W-1:0] BUDGET_RESET   = 16'hffff;
+  // INST_CFG word range, one word per instance
+  localparam [ADDR_W-1:WORD_LO] ICFG_COUNT = NI[ADDR_W-WORD_LO-1:0];
+  localparam [ADDR_W-1:WORD_LO] ICFG_FIRST = ICFG_BASE[ADDR_W-1:WORD_LO];
+  localparam [ADDR_W-1:WORD_LO] ICFG_LAST  = ICFG_FIRST + ICFG_COUNT - 1'b1;
 
-  // TOPO reset values, shape A in the low bits
-  localparam [NUM_SHAPES*TOPO_W-1:0] TOPO_RESET   = {12'h039, 12'h227, 12'hb29, 12'h63a};
-  localparam [3:0]                   ROW_MAX_A    = `SMB_A_ROW_BITS;
-  localparam [3:0]                   ROW_MAX_B    = `SMB_B_ROW_BITS;
-  localparam [3:0]                   ROW_MAX_C    = `SMB_C_ROW_BITS;
-  localparam [3:0]                   ROW_MAX_D    = `SMB_D_ROW_BITS;
-  localparam [NUM_SHAPES*4-1:0]      ROW_BITS_MAX = {ROW_MAX_D, ROW_MAX_C, ROW_MAX_B, ROW_MAX_A};
+  // global register index
+  localparam [G_IDX_W-1:0] G_ID            = 4'd0;
+  localparam [G_IDX_W-1:0] G_CMD           = 4'd1;
+  localparam [G_IDX_W-1:0] G_HOLD          = 4'd2;
+  localparam [G_IDX_W-1:0] G_STATUS        = 4'd3;
+  localparam [G_IDX_W-1:0] G_BUDGET        = 4'd4;
+  localparam [G_IDX_W-1:0] G_ACTIVE_WEIGHT = 4'd5;
+  localparam [G_IDX_W-1:0] G_GROUP_ENABLE  = 4'd6;
+  localparam [G_IDX_W-1:0] G_GROUP_DONE    = 4'd7;
+  localparam [G_IDX_W-1:0] G_GROUP_FAIL    = 4'd8;
+  localparam [G_IDX_W-1:0] G_GROUP_ERROR   = 4'd9;
+  localparam [G_IDX_W-1:0] G_GROUP_ABORTED = 4'd10;
+  localparam [G_IDX_W-1:0] G_GROUP_STARTED = 4'd11;
+  localparam [G_IDX_W-1:0] G_INST_FAIL_LO  = 4'd12;
+  localparam [G_IDX_W-1:0] G_INST_FAIL_HI  = 4'd13;
+  localparam [G_IDX_W-1:0] G_SPARE_FAIL_LO = 4'd14;
+  localparam [G_IDX_W-1:0] G_SPARE_FAIL_HI = 4'd15;
+
+  // controller block register index
+  localparam [CREG_W-1:0] C_BG_COUNT  = 2'd0;
+  localparam [CREG_W-1:0] C_LFSR_SEED = 2'd1;
+  localparam [CREG_W-1:0] C_BG_LIST   = 2'd2;
+  localparam [CREG_W-1:0] C_STATUS    = 2'd3;
+
+  // ==========================================================================
+  // Field values
+  // ==========================================================================
+  localparam [`SMB_PROG_W-1:0]    PROG_RESERVED  = 2'd3;
+  localparam [BG_COUNT_W-1:0]     BG_COUNT_RESET = 4'd1;
+  localparam [BG_COUNT_W-1:0]     BG_COUNT_MAX   = `SMB_MAX_BG;
+  localparam [`SMB_BG_KIND_W-1:0] BG_KIND_MAX    = `SMB_BG_LFSR;
+  localparam [BG_LIST_W-1:0]      BG_LIST_MASK   = 32'h7777_7777;
+  localparam [`SMB_BUDGET_W-1:0]  BUDGET_RESET   = 16'hffff;
+
+  // TOPO reset values and row limits
+  localparam [TOPO_W-1:0]     TOPO_RESET_A = 12'h63a;
+  localparam [TOPO_W-1:0]     TOPO_RESET_B = 12'hb29;
+  localparam [TOPO_W-1:0]     TOPO_RESET_C = 12'h227;
+  localparam [TOPO_W-1:0]     TOPO_RESET_D = 12'h039;
+  localparam [ROW_BITS_W-1:0] ROW_MAX_A    = `SMB_A_ROW_BITS;
+  localparam [ROW_BITS_W-1:0] ROW_MAX_B    = `SMB_B_ROW_BITS;
+  localparam [ROW_BITS_W-1:0] ROW_MAX_C    = `SMB_C_ROW_BITS;
+  localparam [ROW_BITS_W-1:0] ROW_MAX_D    = `SMB_D_ROW_BITS;
+
+  localparam [NUM_SHAPES*TOPO_W-1:0] TOPO_RESET = {
+    TOPO_RESET_D, TOPO_RESET_C, TOPO_RESET_B, TOPO_RESET_A
+  };
+  localparam [NUM_SHAPES*ROW_BITS_W-1:0] ROW_BITS_MAX = {
+    ROW_MAX_D, ROW_MAX_C, ROW_MAX_B, ROW_MAX_A
+  };
+
   // writable TOPO bits: ROW_BITS and TWIST, MIRROR, SCR_ROW, SCR_COL
   localparam [TOPO_W-1:0] TOPO_WR_MASK = 12'hf0f;
 
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  function [31:0] byte_mask;
-    input [3:0] strobes;
+  function [WORD_W-1:0] byte_mask;
+    input [STRB_W-1:0] strobes;
+    integer b;
     begin
-      byte_mask = {{8{strobes[3]}}, {8{strobes[2]}}, {8{strobes[1]}}, {8{strobes[0]}}};
+      byte_mask = {WORD_W{1'b0}};
+      for (b = 0; b < STRB_W; b = b + 1) begin
+        byte_mask[8*b+:8] = {8{strobes[b]}};
+      end
     end
   endfunction
 
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  wire [`SMB_PADDR_W-1:2] addr  = s_cmd_addr[`SMB_PADDR_W-1:2];
-  wire [3:0]              g_idx = addr[5:2];
-  wire [1:0]              c_idx = addr[7:6];
-  wire [1:0]              c_reg = addr[3:2];
-  wire [1:0]              s_idx = addr[3:2];
+  wire [  ADDR_W-1:WORD_LO] addr    = s_cmd_addr[ADDR_W-1:WORD_LO];
+  wire [       G_IDX_W-1:0] g_idx   = addr[WORD_LO+:G_IDX_W];
+  wire [        CTRL_W-1:0] c_idx   = addr[CTRL_LO+:CTRL_W];
+  wire [        CREG_W-1:0] c_reg   = addr[WORD_LO+:CREG_W];
+  wire [       SHAPE_W-1:0] s_idx   = addr[WORD_LO+:SHAPE_W];
+  wire [        CTRL_W-1:0] uc_ctrl = addr[UC_CTRL_LO+:CTRL_W];
+  wire [`SMB_UC_ADDR_W-1:0] uc_word = addr[WORD_LO+:`SMB_UC_ADDR_W];
 
-  // INST_CFG spans 0x080 to 0x1fc; entries past the instance count are unmapped
-  wire [INST_IDX_W-1:0] i_idx = addr[8:2] - 7'd32;
+  // Only the low bits of the offset are kept, which is exact for every
+  // address inside the INST_CFG range.
+  wire [INST_IDX_W-1:0] i_idx = addr[WORD_LO+:INST_IDX_W] - ICFG_FIRST[WORD_LO+:INST_IDX_W];
 
-  wire hit_global = (addr[15:6] == 10'h000);
-  wire hit_gcfg   = (addr[15:6] == 10'h001);
-  wire hit_icfg   = (addr[15:9] == 7'h00) & (addr[8:7] != 2'b00) & ({25'd0, i_idx} < NI);
-  wire hit_ctrl   = (addr[15:8] == 8'h02) & (addr[5:4] == 2'b00);
-  wire hit_topo   = (addr[15:4] == 12'h040);
-  wire hit_ucode  = (addr[15:10] == 6'b000100);
-  wire mapped     = hit_global | hit_gcfg | hit_icfg | hit_ctrl | hit_topo | hit_ucode;
+  // INST_CFG entries past the instance count and controller block words past
+  // STATUS are unmapped
+  wire ctrl_unused = |addr[CTRL_LO-1:WORD_LO+CREG_W];
+  wire hit_global  = (addr[ADDR_W-1:GLOBAL_SPAN] == GLOBAL_BASE[ADDR_W-1:GLOBAL_SPAN]);
+  wire hit_gcfg    = (addr[ADDR_W-1:GLOBAL_SPAN] == GCFG_BASE[ADDR_W-1:GLOBAL_SPAN]);
+  wire hit_icfg    = (addr >= ICFG_FIRST) & (addr <= ICFG_LAST);
+  wire hit_ctrl    = (addr[ADDR_W-1:CTRL_SPAN] == CTRL_BASE[ADDR_W-1:CTRL_SPAN]) & ~ctrl_unused;
+  wire hit_topo    = (addr[ADDR_W-1:TOPO_SPAN] == TOPO_BASE[ADDR_W-1:TOPO_SPAN]);
+  wire hit_ucode   = (addr[ADDR_W-1:UCODE_SPAN] == UCODE_BASE[ADDR_W-1:UCODE_SPAN]);
+  wire mapped      = hit_global | hit_gcfg | hit_icfg | hit_ctrl | hit_topo | hit_ucode;
 
   wire [NUM_GROUPS-1:0] g_onehot = {{(NUM_GROUPS - 1) {1'b0}}, 1'b1} << g_idx;
-  wire [NUM_CTRL-1:0]   c_onehot = {{(NUM_CTRL - 1) {1'b0}}, 1'b1} << c_idx;
+  wire [  NUM_CTRL-1:0] c_onehot = {{(NUM_CTRL - 1) {1'b0}}, 1'b1} << c_idx;
   wire [NUM_SHAPES-1:0] s_onehot = {{(NUM_SHAPES - 1) {1'b0}}, 1'b1} << s_idx;
-  wire [NI-1:0]         i_onehot = {{(NI - 1) {1'b0}}, 1'b1} << i_idx;
+  wire [        NI-1:0] i_onehot = {{(NI - 1) {1'b0}}, 1'b1} << i_idx;
 
   // ==========================================================================
   // Access checks
@@ -184,13 +247,16 @@ module smb_csr #(
 
   // Range checks look only at strobed bytes. Every checked field sits in one
   // byte and the stored value is always legal, so an unstrobed field passes.
-  wire [31:0] wdata = s_cmd_wdata;
-  wire [3:0]  strb  = s_cmd_wstrb;
+  wire [WORD_W-1:0] wdata = s_cmd_wdata;
+  wire [STRB_W-1:0] strb  = s_cmd_wstrb;
 
-  wire bad_prog = hit_gcfg & strb[0] & (wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] == 2'd3);
+  wire [BG_COUNT_W-1:0] bg_count_new = wdata[BG_COUNT_W-1:0];
+
+  wire bad_prog = hit_gcfg & strb[0] &
+                  (wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] == PROG_RESERVED);
 
   wire bad_bg_count = hit_ctrl & (c_reg == C_BG_COUNT) & strb[0] &
-                      ((wdata[3:0] == 4'd0) | (wdata[3:0] > BG_COUNT_MAX));
+                      ((bg_count_new == {BG_COUNT_W{1'b0}}) | (bg_count_new > BG_COUNT_MAX));
 
   reg bad_bg_list;
 
@@ -198,20 +264,22 @@ module smb_csr #(
     integer k;
     bad_bg_list = 1'b0;
     for (k = 0; k < `SMB_MAX_BG; k = k + 1) begin
-      if (strb[k/2] && (wdata[4*k+:3] > BG_KIND_MAX)) begin
+      if (strb[(k*BG_SLOT_W)/8] && (wdata[k*BG_SLOT_W+:`SMB_BG_KIND_W] > BG_KIND_MAX)) begin
         bad_bg_list = 1'b1;
       end
     end
     bad_bg_list = bad_bg_list & hit_ctrl & (c_reg == C_BG_LIST);
   end
 
-  wire [3:0] row_bits_max = ROW_BITS_MAX[s_idx*4+:4];
-  wire [3:0] col_bits     = TOPO_RESET[s_idx*TOPO_W+`SMB_TOPO_COL_BITS_LO+:4];
+  wire [ROW_BITS_W-1:0] row_bits_max = ROW_BITS_MAX[s_idx*ROW_BITS_W+:ROW_BITS_W];
+  wire [COL_BITS_W-1:0] col_bits     = TOPO_RESET[s_idx*TOPO_W+`SMB_TOPO_COL_BITS_LO+:COL_BITS_W];
+  wire [ROW_BITS_W-1:0] row_bits_new = wdata[`SMB_TOPO_ROW_BITS_HI:`SMB_TOPO_ROW_BITS_LO];
+  wire [COL_BITS_W-1:0] col_bits_new = wdata[`SMB_TOPO_COL_BITS_HI:`SMB_TOPO_COL_BITS_LO];
 
   wire bad_topo = hit_topo & strb[0] &
-                  ((wdata[`SMB_TOPO_ROW_BITS_HI:`SMB_TOPO_ROW_BITS_LO] == 4'd0) |
-                   (wdata[`SMB_TOPO_ROW_BITS_HI:`SMB_TOPO_ROW_BITS_LO] > row_bits_max) |
-                   (wdata[`SMB_TOPO_COL_BITS_HI:`SMB_TOPO_COL_BITS_LO] != col_bits));
+                  ((row_bits_new == {ROW_BITS_W{1'b0}}) |
+                   (row_bits_new > row_bits_max) |
+                   (col_bits_new != col_bits));
 
   // CMD fields in unstrobed bytes are taken as zero
   wire is_cmd      = hit_global & (g_idx == G_CMD);
@@ -236,16 +304,21 @@ module smb_csr #(
   wire wr_ok = accepted & s_cmd_write & ~write_err;
   wire rd_ok = accepted & ~s_cmd_write & ~read_err;
 
-  wire [31:0] wmask = byte_mask(strb);
+  // Inside the microcode window both error terms reduce to the lock, so the
+  // store request is decoded from the lock alone. This keeps the range
+  // checks of the other registers off the read enable of the stores.
+  wire ucode_ok = accepted & hit_ucode & ~lock_now;
+
+  wire [WORD_W-1:0] wmask = byte_mask(strb);
 
   // ==========================================================================
   // Global registers
   // ==========================================================================
   reg [`SMB_BUDGET_W-1:0] budget_reg;
-  reg [NUM_GROUPS-1:0]    group_enable_reg;
-  reg [NUM_CTRL-1:0]      hold_reg;
+  reg [   NUM_GROUPS-1:0] group_enable_reg;
+  reg [     NUM_CTRL-1:0] hold_reg;
   reg                     abort_pulse_reg;
-  reg [NUM_CTRL-1:0]      release_pulse_reg;
+  reg [     NUM_CTRL-1:0] release_pulse_reg;
 
   wire wr_global = wr_ok & hit_global;
 
@@ -259,13 +332,15 @@ module smb_csr #(
       release_pulse_reg <= {NUM_CTRL{1'b0}};
     end else begin
       if (wr_global & (g_idx == G_BUDGET)) begin
-        budget_reg <= (budget_reg & ~wmask[15:0]) | (wdata[15:0] & wmask[15:0]);
+        budget_reg <= (budget_reg & ~wmask[`SMB_BUDGET_W-1:0]) |
+                      (wdata[`SMB_BUDGET_W-1:0] & wmask[`SMB_BUDGET_W-1:0]);
       end
       if (wr_global & (g_idx == G_GROUP_ENABLE)) begin
-        group_enable_reg <= (group_enable_reg & ~wmask[15:0]) | (wdata[15:0] & wmask[15:0]);
+        group_enable_reg <= (group_enable_reg & ~wmask[NUM_GROUPS-1:0]) |
+                            (wdata[NUM_GROUPS-1:0] & wmask[NUM_GROUPS-1:0]);
       end
       if (wr_global & (g_idx == G_HOLD)) begin
-        hold_reg <= (hold_reg & ~wmask[3:0]) | (wdata[3:0] & wmask[3:0]);
+        hold_reg <= (hold_reg & ~wmask[NUM_CTRL-1:0]) | (wdata[NUM_CTRL-1:0] & wmask[NUM_CTRL-1:0]);
       end
       // Abort is passed on only while a run holds the lock, so an idle abort
       // leaves no trace.
@@ -343,28 +418,29 @@ module smb_csr #(
   // ==========================================================================
   // Controller blocks
   // ==========================================================================
-  reg [          NUM_CTRL*4-1:0] bg_count_reg;
-  reg [         NUM_CTRL*32-1:0] bg_list_reg;
-  reg [NUM_CTRL*`SMB_LFSR_W-1:0] lfsr_seed_reg;
+  reg [NUM_CTRL*BG_COUNT_W-1:0] bg_count_reg;
+  reg [ NUM_CTRL*BG_LIST_W-1:0] bg_list_reg;
+  reg [    NUM_CTRL*LFSR_W-1:0] lfsr_seed_reg;
 
   always @(posedge clk) begin : ctrl_write
     integer c;
     if (!rst_n) begin
       bg_count_reg  <= {NUM_CTRL{BG_COUNT_RESET}};
-      bg_list_reg   <= {(NUM_CTRL * 32) {1'b0}};
+      bg_list_reg   <= {(NUM_CTRL * BG_LIST_W) {1'b0}};
       lfsr_seed_reg <= {NUM_CTRL{`SMB_LFSR_ZERO_SEED}};
     end else begin
       for (c = 0; c < NUM_CTRL; c = c + 1) begin
         if (wr_ok & hit_ctrl & c_onehot[c]) begin
           if ((c_reg == C_BG_COUNT) & strb[0]) begin
-            bg_count_reg[c*4+:4] <= wdata[3:0];
+            bg_count_reg[c*BG_COUNT_W+:BG_COUNT_W] <= bg_count_new;
           end
           if (c_reg == C_LFSR_SEED) begin
-            lfsr_seed_reg[c*32+:32] <= (lfsr_seed_reg[c*32+:32] & ~wmask) | (wdata & wmask);
+            lfsr_seed_reg[c*LFSR_W+:LFSR_W] <= (lfsr_seed_reg[c*LFSR_W+:LFSR_W] & ~wmask) |
+                                               (wdata & wmask);
           end
           if (c_reg == C_BG_LIST) begin
-            bg_list_reg[c*32 +: 32] <= (bg_list_reg[c*32 +: 32] & ~wmask) |
-                                       (wdata & wmask & BG_LIST_MASK);
+            bg_list_reg[c*BG_LIST_W+:BG_LIST_W] <= (bg_list_reg[c*BG_LIST_W+:BG_LIST_W] & ~wmask) |
+                                                   (wdata & wmask & BG_LIST_MASK);
           end
         end
       end
@@ -406,10 +482,10 @@ module smb_csr #(
   smb_csr_ucode u_ucode (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req_read     (rd_ok & hit_ucode),
-      .req_write    (wr_ok & hit_ucode),
-      .req_ctrl     (addr[9:8]),
-      .req_word     (addr[7:2]),
+      .req_read     (ucode_ok & ~s_cmd_write),
+      .req_write    (ucode_ok & s_cmd_write),
+      .req_ctrl     (uc_ctrl),
+      .req_word     (uc_word),
       .req_wdata    (wdata),
       .req_wstrb    (strb),
       .busy         (ucode_busy),
@@ -436,11 +512,14 @@ module smb_csr #(
   localparam SEL_TOPO   = 4;
   localparam SEL_UCODE  = 5;
 
-  reg             rsp_valid_reg;
-  reg             rsp_err_reg;
-  reg [SEL_W-1:0] rsp_sel_reg;
-  reg [      7:2] rsp_addr_reg;
-  reg [   NI-1:0] rsp_inst_reg;
+  reg                       rsp_valid_reg;
+  reg                       rsp_err_reg;
+  reg [          SEL_W-1:0] rsp_sel_reg;
+  reg [CTRL_SPAN-1:WORD_LO] rsp_addr_reg;
+  reg [             NI-1:0] rsp_inst_reg;
+
+  wire [SEL_W-1:0] rsp_sel_next = {SEL_W{rd_ok}} &
+                                  {hit_ucode, hit_topo, hit_ctrl, hit_icfg, hit_gcfg, hit_global};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -450,21 +529,25 @@ module smb_csr #(
     end else begin
       rsp_valid_reg <= accepted;
       rsp_err_reg   <= accepted & req_err;
-      rsp_sel_reg   <= {SEL_W{rd_ok}} & {hit_ucode, hit_topo, hit_ctrl, hit_icfg, hit_gcfg,
-                                         hit_global};
+      rsp_sel_reg   <= rsp_sel_next;
     end
   end
 
   always @(posedge clk) begin
     if (accepted) begin
-      rsp_addr_reg <= addr[7:2];
+      rsp_addr_reg <= addr[CTRL_SPAN-1:WORD_LO];
       rsp_inst_reg <= i_onehot;
     end
   end
 
-  wire [NUM_GROUPS-1:0] rsp_g_onehot = {{(NUM_GROUPS - 1) {1'b0}}, 1'b1} << rsp_addr_reg[5:2];
-  wire [  NUM_CTRL-1:0] rsp_c_onehot = {{(NUM_CTRL - 1) {1'b0}}, 1'b1} << rsp_addr_reg[7:6];
-  wire [NUM_SHAPES-1:0] rsp_s_onehot = {{(NUM_SHAPES - 1) {1'b0}}, 1'b1} << rsp_addr_reg[3:2];
+  wire [G_IDX_W-1:0] rsp_g_idx = rsp_addr_reg[WORD_LO+:G_IDX_W];
+  wire [ CTRL_W-1:0] rsp_c_idx = rsp_addr_reg[CTRL_LO+:CTRL_W];
+  wire [ CREG_W-1:0] rsp_c_reg = rsp_addr_reg[WORD_LO+:CREG_W];
+  wire [SHAPE_W-1:0] rsp_s_idx = rsp_addr_reg[WORD_LO+:SHAPE_W];
+
+  wire [NUM_GROUPS-1:0] rsp_g_onehot = {{(NUM_GROUPS - 1) {1'b0}}, 1'b1} << rsp_g_idx;
+  wire [  NUM_CTRL-1:0] rsp_c_onehot = {{(NUM_CTRL - 1) {1'b0}}, 1'b1} << rsp_c_idx;
+  wire [NUM_SHAPES-1:0] rsp_s_onehot = {{(NUM_SHAPES - 1) {1'b0}}, 1'b1} << rsp_s_idx;
 
   // ==========================================================================
   // Read mux
@@ -472,7 +555,7 @@ module smb_csr #(
   wire [FAIL_W-1:0] inst_fail_word  = {{(FAIL_W - NI) {1'b0}}, st_inst_fail};
   wire [FAIL_W-1:0] spare_fail_word = {{(FAIL_W - NI) {1'b0}}, st_inst_spare_fail};
 
-  reg  [31:0]       status_word;
+  reg [WORD_W-1:0] status_word;
 
   always @(*) begin
     status_word                                            = 32'd0;
@@ -489,10 +572,10 @@ module smb_csr #(
     status_word[`SMB_ST_CTRL_BUSY_HI:`SMB_ST_CTRL_BUSY_LO] = st_ctrl_busy;
   end
 
-  reg [31:0] global_word;
+  reg [WORD_W-1:0] global_word;
 
   always @(*) begin
-    case (rsp_addr_reg[5:2])
+    case (rsp_g_idx)
       G_ID:            global_word = `SMB_ID_VALUE;
       G_HOLD:          global_word = {28'd0, hold_reg};
       G_STATUS:        global_word = status_word;
@@ -512,11 +595,11 @@ module smb_csr #(
     endcase
   end
 
-  reg [31:0] gcfg_word;
+  reg [WORD_W-1:0] gcfg_word;
 
   always @(*) begin : group_cfg_read
     integer g;
-    gcfg_word = 32'd0;
+    gcfg_word = {WORD_W{1'b0}};
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
       if (rsp_g_onehot[g]) begin
         gcfg_word[`SMB_GCFG_CTRL_HI:`SMB_GCFG_CTRL_LO] = group_ctrl_reg[g*`SMB_CTRL_W+:`SMB_CTRL_W];
@@ -525,11 +608,11 @@ module smb_csr #(
     end
   end
 
-  reg [31:0] icfg_word;
+  reg [WORD_W-1:0] icfg_word;
 
   always @(*) begin : inst_cfg_read
     integer i;
-    icfg_word = 32'd0;
+    icfg_word = {WORD_W{1'b0}};
     for (i = 0; i < NI; i = i + 1) begin
       if (rsp_inst_reg[i]) begin
         icfg_word[`SMB_ICFG_EN] = inst_en_reg[i];
@@ -541,28 +624,28 @@ module smb_csr #(
     end
   end
 
-  reg [31:0] ctrl_word;
+  reg [WORD_W-1:0] ctrl_word;
 
   always @(*) begin : ctrl_read
     integer c;
-    ctrl_word = 32'd0;
+    ctrl_word = {WORD_W{1'b0}};
     for (c = 0; c < NUM_CTRL; c = c + 1) begin
       if (rsp_c_onehot[c]) begin
-        case (rsp_addr_reg[3:2])
-          C_BG_COUNT:  ctrl_word = {28'd0, bg_count_reg[c*4+:4]};
-          C_LFSR_SEED: ctrl_word = lfsr_seed_reg[c*32+:32];
-          C_BG_LIST:   ctrl_word = bg_list_reg[c*32+:32];
-          default:     ctrl_word = {16'd0, st_ctrl_status[c*16+:16]};
+        case (rsp_c_reg)
+          C_BG_COUNT:  ctrl_word[BG_COUNT_W-1:0] = bg_count_reg[c*BG_COUNT_W+:BG_COUNT_W];
+          C_LFSR_SEED: ctrl_word[LFSR_W-1:0]     = lfsr_seed_reg[c*LFSR_W+:LFSR_W];
+          C_BG_LIST:   ctrl_word[BG_LIST_W-1:0]  = bg_list_reg[c*BG_LIST_W+:BG_LIST_W];
+          default:     ctrl_word[CST_W-1:0]      = st_ctrl_status[c*CST_W+:CST_W];
         endcase
       end
     end
   end
 
-  reg [31:0] topo_word;
+  reg [WORD_W-1:0] topo_word;
 
   always @(*) begin : topo_read
     integer s;
-    topo_word = 32'd0;
+    topo_word = {WORD_W{1'b0}};
     for (s = 0; s < NUM_SHAPES; s = s + 1) begin
       if (rsp_s_onehot[s]) begin
         topo_word[TOPO_W-1:0] = topo_reg[s*TOPO_W+:TOPO_W];
@@ -570,25 +653,25 @@ module smb_csr #(
     end
   end
 
-  wire [31:0] read_word = ({32{rsp_sel_reg[SEL_GLOBAL]}} & global_word) |
-                          ({32{rsp_sel_reg[SEL_GCFG]}}   & gcfg_word)   |
-                          ({32{rsp_sel_reg[SEL_ICFG]}}   & icfg_word)   |
-                          ({32{rsp_sel_reg[SEL_CTRL]}}   & ctrl_word)   |
-                          ({32{rsp_sel_reg[SEL_TOPO]}}   & topo_word)   |
-                          ({32{rsp_sel_reg[SEL_UCODE]}}  & ucode_word);
+  wire [WORD_W-1:0] read_word = ({WORD_W{rsp_sel_reg[SEL_GLOBAL]}} & global_word) |
+                                ({WORD_W{rsp_sel_reg[SEL_GCFG]}}   & gcfg_word)   |
+                                ({WORD_W{rsp_sel_reg[SEL_ICFG]}}   & icfg_word)   |
+                                ({WORD_W{rsp_sel_reg[SEL_CTRL]}}   & ctrl_word)   |
+                                ({WORD_W{rsp_sel_reg[SEL_TOPO]}}   & topo_word)   |
+                                ({WORD_W{rsp_sel_reg[SEL_UCODE]}}  & ucode_word);
 
   // ==========================================================================
   // Response stage 2
   // ==========================================================================
-  reg        rvalid_reg;
-  reg        rerr_reg;
-  reg [31:0] rdata_reg;
+  reg              rvalid_reg;
+  reg              rerr_reg;
+  reg [WORD_W-1:0] rdata_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rvalid_reg <= 1'b0;
       rerr_reg   <= 1'b0;
-      rdata_reg  <= 32'd0;
+      rdata_reg  <= {WORD_W{1'b0}};
     end else begin
       rvalid_reg <= rsp_valid_reg;
       rerr_reg   <= rsp_err_reg;

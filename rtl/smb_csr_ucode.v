@@ -13,7 +13,7 @@ module smb_csr_ucode (
     input wire [   `SMB_CTRL_W-1:0] req_ctrl,
     input wire [`SMB_UC_ADDR_W-1:0] req_word,
     input wire [     `SMB_UC_W-1:0] req_wdata,
-    input wire [               3:0] req_wstrb,
+    input wire [   `SMB_UC_W/8-1:0] req_wstrb,
 
     // merge in progress, command port must stall
     output wire                 busy,
@@ -29,10 +29,18 @@ module smb_csr_ucode (
     input  wire [`SMB_NUM_CTRL*`SMB_UC_W-1:0] ucode_rd_data
 );
 
-  localparam NUM_CTRL = `SMB_NUM_CTRL;
-  localparam DEPTH    = `SMB_UC_DEPTH;
-  localparam WORD_W   = `SMB_UC_W;
-  localparam PTR_W    = `SMB_UC_ADDR_W + 1;
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam NUM_CTRL  = `SMB_NUM_CTRL;
+  localparam CTRL_W    = `SMB_CTRL_W;
+  localparam DEPTH     = `SMB_UC_DEPTH;
+  localparam UC_ADDR_W = `SMB_UC_ADDR_W;
+  localparam WORD_W    = `SMB_UC_W;
+  localparam STRB_W    = WORD_W / 8;
+  localparam PTR_W     = UC_ADDR_W + 1;
+
+  localparam [NUM_CTRL-1:0] CTRL_ONE = 1;
 
   // ==========================================================================
   // Reset clear
@@ -41,23 +49,23 @@ module smb_csr_ucode (
   // 64 cycles after reset to give the microcode its reset value. A word that
   // the command port writes before the clear reaches it is marked and then
   // skipped, and a read of a word not yet cleared returns zero.
-  reg [PTR_W-1:0]          clear_ptr_reg;
-  reg [PTR_W-1:0]          clear_ptr_next;
+  reg [         PTR_W-1:0] clear_ptr_reg;
+  reg [         PTR_W-1:0] clear_ptr_next;
   reg [NUM_CTRL*DEPTH-1:0] written_reg;
   reg [NUM_CTRL*DEPTH-1:0] written_next;
 
-  wire                      clearing   = ~clear_ptr_reg[PTR_W-1];
-  wire [`SMB_UC_ADDR_W-1:0] clear_word = clear_ptr_reg[PTR_W-2:0];
+  wire                 clearing   = ~clear_ptr_reg[PTR_W-1];
+  wire [UC_ADDR_W-1:0] clear_word = clear_ptr_reg[PTR_W-2:0];
 
   // ==========================================================================
   // Request stage
   // ==========================================================================
-  reg                      pend_write_reg;
-  reg                      pend_zero_reg;
-  reg [`SMB_CTRL_W-1:0]    pend_ctrl_reg;
-  reg [`SMB_UC_ADDR_W-1:0] pend_word_reg;
-  reg [WORD_W-1:0]         pend_wdata_reg;
-  reg [3:0]                pend_wstrb_reg;
+  reg                 pend_write_reg;
+  reg                 pend_zero_reg;
+  reg [   CTRL_W-1:0] pend_ctrl_reg;
+  reg [UC_ADDR_W-1:0] pend_word_reg;
+  reg [   WORD_W-1:0] pend_wdata_reg;
+  reg [   STRB_W-1:0] pend_wstrb_reg;
 
   wire req_any = req_read | req_write;
 
@@ -89,28 +97,24 @@ module smb_csr_ucode (
   // Read port
   // ==========================================================================
   // Writes read the old word too, because the store has no byte enables.
-  assign ucode_rd_en   = req_any ? (4'b0001 << req_ctrl) : {NUM_CTRL{1'b0}};
+  assign ucode_rd_en   = req_any ? (CTRL_ONE << req_ctrl) : {NUM_CTRL{1'b0}};
   assign ucode_rd_addr = req_word;
 
-  reg [WORD_W-1:0] store_word;
-
-  always @(*) begin
-    case (pend_ctrl_reg)
-      2'd0:    store_word = ucode_rd_data[0*WORD_W+:WORD_W];
-      2'd1:    store_word = ucode_rd_data[1*WORD_W+:WORD_W];
-      2'd2:    store_word = ucode_rd_data[2*WORD_W+:WORD_W];
-      default: store_word = ucode_rd_data[3*WORD_W+:WORD_W];
-    endcase
-  end
+  wire [WORD_W-1:0] store_word = ucode_rd_data[pend_ctrl_reg*WORD_W+:WORD_W];
 
   assign rd_word = pend_zero_reg ? {WORD_W{1'b0}} : store_word;
 
   // ==========================================================================
   // Byte merge
   // ==========================================================================
-  wire [WORD_W-1:0] byte_mask = {
-    {8{pend_wstrb_reg[3]}}, {8{pend_wstrb_reg[2]}}, {8{pend_wstrb_reg[1]}}, {8{pend_wstrb_reg[0]}}
-  };
+  reg [WORD_W-1:0] byte_mask;
+
+  always @(*) begin : strobe_expand
+    integer b;
+    for (b = 0; b < STRB_W; b = b + 1) begin
+      byte_mask[8*b+:8] = {8{pend_wstrb_reg[b]}};
+    end
+  end
 
   wire [WORD_W-1:0] merged_word = (rd_word & ~byte_mask) | (pend_wdata_reg & byte_mask);
 
@@ -122,7 +126,7 @@ module smb_csr_ucode (
   genvar g;
   generate
     for (g = 0; g < NUM_CTRL; g = g + 1) begin : g_skip
-      assign clear_skip[g] = written_reg[{g[`SMB_CTRL_W-1:0], clear_word}];
+      assign clear_skip[g] = written_reg[{g[CTRL_W-1:0], clear_word}];
     end
   endgenerate
 
@@ -133,7 +137,7 @@ module smb_csr_ucode (
     ucode_wr_addr = clear_word;
     ucode_wr_data = {WORD_W{1'b0}};
     if (pend_write_reg) begin
-      ucode_wr_en   = 4'b0001 << pend_ctrl_reg;
+      ucode_wr_en   = CTRL_ONE << pend_ctrl_reg;
       ucode_wr_addr = pend_word_reg;
       ucode_wr_data = merged_word;
     end else if (clearing) begin

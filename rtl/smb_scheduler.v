@@ -9,57 +9,60 @@ module smb_scheduler #(
     parameter NUM_C = `SMB_FULL_NUM_C,
     parameter NUM_D = `SMB_FULL_NUM_D
 ) (
-    input  wire                                                    clk,
-    input  wire                                                    rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // configuration, locked while run_busy is high
-    input  wire [                                `SMB_BUDGET_W-1:0] cfg_budget,
-    input  wire [                              `SMB_NUM_GROUPS-1:0] cfg_group_enable,
-    input  wire [                  `SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl,
-    input  wire [                  `SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog,
-    input  wire [                  NUM_A+NUM_B+NUM_C+NUM_D-1:0]     cfg_inst_en,
-    input  wire [    (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0]    cfg_inst_group,
-    input  wire [   (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0]    cfg_inst_weight,
+    input wire [                          `SMB_BUDGET_W-1:0] cfg_budget,
+    input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_enable,
+    input wire [            `SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl,
+    input wire [            `SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog,
+    input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
+    input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
+    input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
 
     // commands
-    input  wire                                                    cmd_invoke,
-    input  wire                                                    cmd_abort,
-    input  wire                                                    repair_ready,
+    input wire cmd_invoke,
+    input wire cmd_abort,
+    input wire repair_ready,
 
     // collar fail flags
-    input  wire [                  NUM_A+NUM_B+NUM_C+NUM_D-1:0]     inst_fail,
-    input  wire [                  NUM_A+NUM_B+NUM_C+NUM_D-1:0]     inst_spare_fail,
+    input wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_fail,
+    input wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_spare_fail,
 
     // controllers
-    output wire [                               `SMB_NUM_CTRL-1:0] ctl_start,
-    output wire [                  `SMB_NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
-    output wire [                   `SMB_NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
-    output wire [                `SMB_NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
-    output wire                                                    ctl_abort,
-    input  wire [                               `SMB_NUM_CTRL-1:0] ctl_busy,
-    input  wire [                               `SMB_NUM_CTRL-1:0] ctl_done,
+    output wire [                `SMB_NUM_CTRL-1:0] ctl_start,
+    output wire [   `SMB_NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
+    output wire [    `SMB_NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
+    output wire [`SMB_NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
+    output wire                                     ctl_abort,
+    input  wire [                `SMB_NUM_CTRL-1:0] ctl_busy,
+    input  wire [                `SMB_NUM_CTRL-1:0] ctl_done,
 
     // collars
-    output wire [                  NUM_A+NUM_B+NUM_C+NUM_D-1:0]     inst_test_sel,
-    output wire [     (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0]    inst_ctrl_sel,
-    output wire                                                    clear_fail,
+    output wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_test_sel,
+    output wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
+    output wire                                             clear_fail,
 
     // status
-    output wire                                                    run_busy,
-    output wire                                                    run_done,
-    output wire                                                    run_fail,
-    output wire                                                    run_aborted,
-    output wire                                                    run_error,
-    output wire                                                    invoke_pending,
-    output wire                                                    spare_fail_any,
-    output wire [                                `SMB_BUDGET_W-1:0] active_weight,
-    output wire [                              `SMB_NUM_GROUPS-1:0] group_done,
-    output wire [                              `SMB_NUM_GROUPS-1:0] group_fail,
-    output wire [                              `SMB_NUM_GROUPS-1:0] group_error,
-    output wire [                              `SMB_NUM_GROUPS-1:0] group_aborted,
-    output wire [                              `SMB_NUM_GROUPS-1:0] group_started
+    output wire                       run_busy,
+    output wire                       run_done,
+    output wire                       run_fail,
+    output wire                       run_aborted,
+    output wire                       run_error,
+    output wire                       invoke_pending,
+    output wire                       spare_fail_any,
+    output wire [  `SMB_BUDGET_W-1:0] active_weight,
+    output wire [`SMB_NUM_GROUPS-1:0] group_done,
+    output wire [`SMB_NUM_GROUPS-1:0] group_fail,
+    output wire [`SMB_NUM_GROUPS-1:0] group_error,
+    output wire [`SMB_NUM_GROUPS-1:0] group_aborted,
+    output wire [`SMB_NUM_GROUPS-1:0] group_started
 );
 
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
   localparam NI = NUM_A + NUM_B + NUM_C + NUM_D;
   localparam NG = `SMB_NUM_GROUPS;
   localparam NC = `SMB_NUM_CTRL;
@@ -71,32 +74,32 @@ module smb_scheduler #(
   localparam BW = `SMB_BUDGET_W;
   localparam IW = (NI > 1) ? $clog2(NI) : 1;
 
-  localparam integer       LAST_INST  = NI - 1;
-  localparam [     NS-1:0] SHAPE_ONE  = 1;
+  localparam integer  LAST_INST = NI - 1;
+  localparam [NS-1:0] SHAPE_ONE = 1;
 
   // Eight drain cycles cover the last test read at the pins (abort + 1), its
   // comparator stages and the fail OR register, with three cycles to spare.
   localparam               DRAIN_W    = 4;
   localparam [DRAIN_W-1:0] DRAIN_LAST = 4'd7;
 
-  localparam               STATE_W    = 3;
-  localparam [STATE_W-1:0] ST_IDLE    = 3'd0;
-  localparam [STATE_W-1:0] ST_HELD    = 3'd1;
-  localparam [STATE_W-1:0] ST_SCAN    = 3'd2;
-  localparam [STATE_W-1:0] ST_EVAL    = 3'd3;
-  localparam [STATE_W-1:0] ST_RUN     = 3'd4;
-  localparam [STATE_W-1:0] ST_DRAIN   = 3'd5;
+  localparam               STATE_W  = 3;
+  localparam [STATE_W-1:0] ST_IDLE  = 3'd0;
+  localparam [STATE_W-1:0] ST_HELD  = 3'd1;
+  localparam [STATE_W-1:0] ST_SCAN  = 3'd2;
+  localparam [STATE_W-1:0] ST_EVAL  = 3'd3;
+  localparam [STATE_W-1:0] ST_RUN   = 3'd4;
+  localparam [STATE_W-1:0] ST_DRAIN = 3'd5;
 
   // ==========================================================================
   // Configuration views
   // ==========================================================================
-  reg  [GW-1:0]     inst_group     [0:NI-1];
-  reg  [WW-1:0]     inst_weight    [0:NI-1];
-  reg  [NS-1:0]     inst_shape     [0:NI-1];
-  reg  [CW-1:0]     group_ctrl     [0:NG-1];
-  reg  [PW-1:0]     group_prog     [0:NG-1];
-  reg  [NI-1:0]     group_member   [0:NG-1];
-  reg  [NG-1:0]     ctrl_groups    [0:NC-1];
+  reg [GW-1:0] inst_group   [0:NI-1];
+  reg [WW-1:0] inst_weight  [0:NI-1];
+  reg [NS-1:0] inst_shape   [0:NI-1];
+  reg [CW-1:0] group_ctrl   [0:NG-1];
+  reg [PW-1:0] group_prog   [0:NG-1];
+  reg [NI-1:0] group_member [0:NG-1];
+  reg [NG-1:0] ctrl_groups  [0:NC-1];
 
   always @(*) begin : config_fields
     integer i;
@@ -141,108 +144,108 @@ module smb_scheduler #(
   // ==========================================================================
   // Registers
   // ==========================================================================
-  reg  [STATE_W-1:0] state_reg;
-  reg  [STATE_W-1:0] state_next;
-  reg  [DRAIN_W-1:0] drain_count_reg;
-  reg  [DRAIN_W-1:0] drain_count_next;
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+  reg [DRAIN_W-1:0] drain_count_reg;
+  reg [DRAIN_W-1:0] drain_count_next;
 
-  reg                run_busy_reg;
-  reg                run_busy_next;
-  reg                run_done_reg;
-  reg                run_done_next;
-  reg                run_fail_reg;
-  reg                run_fail_next;
-  reg                run_aborted_reg;
-  reg                run_aborted_next;
-  reg                run_error_reg;
-  reg                run_error_next;
-  reg                invoke_pending_reg;
-  reg                invoke_pending_next;
-  reg                clear_fail_reg;
-  reg                clear_fail_next;
-  reg                ctl_abort_reg;
-  reg                ctl_abort_next;
-  reg                spare_fail_any_reg;
-  reg                spare_fail_any_next;
+  reg run_busy_reg;
+  reg run_busy_next;
+  reg run_done_reg;
+  reg run_done_next;
+  reg run_fail_reg;
+  reg run_fail_next;
+  reg run_aborted_reg;
+  reg run_aborted_next;
+  reg run_error_reg;
+  reg run_error_next;
+  reg invoke_pending_reg;
+  reg invoke_pending_next;
+  reg clear_fail_reg;
+  reg clear_fail_next;
+  reg ctl_abort_reg;
+  reg ctl_abort_next;
+  reg spare_fail_any_reg;
+  reg spare_fail_any_next;
 
   // weight scan
-  reg  [IW-1:0]      scan_index_reg;
-  reg  [IW-1:0]      scan_index_next;
-  reg                scan_issue_reg;
-  reg                scan_issue_next;
-  reg                scan_valid_reg;
-  reg                scan_last_reg;
-  reg                scan_en_reg;
-  reg  [GW-1:0]      scan_group_reg;
-  reg  [WW-1:0]      scan_weight_reg;
-  reg  [NS-1:0]      scan_shape_reg;
+  reg [IW-1:0] scan_index_reg;
+  reg [IW-1:0] scan_index_next;
+  reg          scan_issue_reg;
+  reg          scan_issue_next;
+  reg          scan_valid_reg;
+  reg          scan_last_reg;
+  reg          scan_en_reg;
+  reg [GW-1:0] scan_group_reg;
+  reg [WW-1:0] scan_weight_reg;
+  reg [NS-1:0] scan_shape_reg;
 
-  reg  [NG*BW-1:0]   group_weight_reg;
-  reg  [NG*BW-1:0]   group_weight_next;
-  reg  [NG*NS-1:0]   group_lanes_reg;
-  reg  [NG*NS-1:0]   group_lanes_next;
+  reg [NG*BW-1:0] group_weight_reg;
+  reg [NG*BW-1:0] group_weight_next;
+  reg [NG*NS-1:0] group_lanes_reg;
+  reg [NG*NS-1:0] group_lanes_next;
 
   // group status
-  reg  [NG-1:0]      pending_reg;
-  reg  [NG-1:0]      pending_next;
-  reg  [NG-1:0]      group_done_reg;
-  reg  [NG-1:0]      group_done_next;
-  reg  [NG-1:0]      group_fail_reg;
-  reg  [NG-1:0]      group_fail_next;
-  reg  [NG-1:0]      group_fail_live_reg;
-  reg  [NG-1:0]      group_fail_live_next;
-  reg  [NG-1:0]      group_error_reg;
-  reg  [NG-1:0]      group_error_next;
-  reg  [NG-1:0]      group_aborted_reg;
-  reg  [NG-1:0]      group_aborted_next;
-  reg  [NG-1:0]      group_started_reg;
-  reg  [NG-1:0]      group_started_next;
+  reg [NG-1:0] pending_reg;
+  reg [NG-1:0] pending_next;
+  reg [NG-1:0] group_done_reg;
+  reg [NG-1:0] group_done_next;
+  reg [NG-1:0] group_fail_reg;
+  reg [NG-1:0] group_fail_next;
+  reg [NG-1:0] group_fail_live_reg;
+  reg [NG-1:0] group_fail_live_next;
+  reg [NG-1:0] group_error_reg;
+  reg [NG-1:0] group_error_next;
+  reg [NG-1:0] group_aborted_reg;
+  reg [NG-1:0] group_aborted_next;
+  reg [NG-1:0] group_started_reg;
+  reg [NG-1:0] group_started_next;
 
   // admission candidates, one per controller
-  reg  [NC-1:0]      cand_valid_reg;
-  reg  [NC-1:0]      cand_valid_next;
-  reg  [NC*NG-1:0]   cand_onehot_reg;
-  reg  [NC*NG-1:0]   cand_onehot_next;
-  reg  [NC*GW-1:0]   cand_group_reg;
-  reg  [NC*GW-1:0]   cand_group_next;
-  reg  [NC*BW-1:0]   cand_weight_reg;
-  reg  [NC*BW-1:0]   cand_weight_next;
-  reg  [NC*PW-1:0]   cand_prog_reg;
-  reg  [NC*PW-1:0]   cand_prog_next;
-  reg  [NC*NS-1:0]   cand_lanes_reg;
-  reg  [NC*NS-1:0]   cand_lanes_next;
-  reg  [NI-1:0]      cand_member_reg;
-  reg  [NI-1:0]      cand_member_next;
+  reg [   NC-1:0] cand_valid_reg;
+  reg [   NC-1:0] cand_valid_next;
+  reg [NC*NG-1:0] cand_onehot_reg;
+  reg [NC*NG-1:0] cand_onehot_next;
+  reg [NC*GW-1:0] cand_group_reg;
+  reg [NC*GW-1:0] cand_group_next;
+  reg [NC*BW-1:0] cand_weight_reg;
+  reg [NC*BW-1:0] cand_weight_next;
+  reg [NC*PW-1:0] cand_prog_reg;
+  reg [NC*PW-1:0] cand_prog_next;
+  reg [NC*NS-1:0] cand_lanes_reg;
+  reg [NC*NS-1:0] cand_lanes_next;
+  reg [   NI-1:0] cand_member_reg;
+  reg [   NI-1:0] cand_member_next;
 
   // budget
-  reg  [BW-1:0]      headroom_reg;
-  reg  [BW-1:0]      headroom_next;
-  reg  [BW-1:0]      active_weight_reg;
-  reg  [BW-1:0]      active_weight_next;
+  reg [BW-1:0] headroom_reg;
+  reg [BW-1:0] headroom_next;
+  reg [BW-1:0] active_weight_reg;
+  reg [BW-1:0] active_weight_next;
 
   // controller slots
-  reg  [NC-1:0]      start_reg;
-  reg  [NC-1:0]      start_next;
-  reg  [NC*GW-1:0]   ctl_group_reg;
-  reg  [NC*GW-1:0]   ctl_group_next;
-  reg  [NC*PW-1:0]   ctl_prog_reg;
-  reg  [NC*PW-1:0]   ctl_prog_next;
-  reg  [NC*NS-1:0]   ctl_lanes_reg;
-  reg  [NC*NS-1:0]   ctl_lanes_next;
-  reg  [NC*BW-1:0]   ctrl_weight_reg;
-  reg  [NC*BW-1:0]   ctrl_weight_next;
-  reg  [NC-1:0]      ctrl_run_reg;
-  reg  [NC-1:0]      ctrl_run_next;
-  reg  [NC-1:0]      ctrl_hold_reg;
-  reg  [NC-1:0]      ctrl_hold_next;
-  reg  [NC-1:0]      release_reg;
-  reg  [NC-1:0]      release_next;
+  reg [   NC-1:0] start_reg;
+  reg [   NC-1:0] start_next;
+  reg [NC*GW-1:0] ctl_group_reg;
+  reg [NC*GW-1:0] ctl_group_next;
+  reg [NC*PW-1:0] ctl_prog_reg;
+  reg [NC*PW-1:0] ctl_prog_next;
+  reg [NC*NS-1:0] ctl_lanes_reg;
+  reg [NC*NS-1:0] ctl_lanes_next;
+  reg [NC*BW-1:0] ctrl_weight_reg;
+  reg [NC*BW-1:0] ctrl_weight_next;
+  reg [   NC-1:0] ctrl_run_reg;
+  reg [   NC-1:0] ctrl_run_next;
+  reg [   NC-1:0] ctrl_hold_reg;
+  reg [   NC-1:0] ctrl_hold_next;
+  reg [   NC-1:0] release_reg;
+  reg [   NC-1:0] release_next;
 
   // collar selects
-  reg  [NI-1:0]      test_sel_reg;
-  reg  [NI-1:0]      test_sel_next;
-  reg  [NI*CW-1:0]   inst_ctrl_reg;
-  reg  [NI*CW-1:0]   inst_ctrl_next;
+  reg [   NI-1:0] test_sel_reg;
+  reg [   NI-1:0] test_sel_next;
+  reg [NI*CW-1:0] inst_ctrl_reg;
+  reg [NI*CW-1:0] inst_ctrl_next;
 
   // ==========================================================================
   // Commands and run state
@@ -258,11 +261,11 @@ module smb_scheduler #(
   wire abort_request = cmd_abort & (in_held | in_scan | in_eval | in_run);
   wire scan_begin    = (invoke_accept & repair_ready) | (in_held & repair_ready & ~cmd_abort);
 
-  reg  [NC-1:0]  done_valid;
-  reg  [NG-1:0]  done_set;
-  reg            run_complete;
-  reg            abort_act;
-  reg            run_end;
+  reg [NC-1:0] done_valid;
+  reg [NG-1:0] done_set;
+  reg          run_complete;
+  reg          abort_act;
+  reg          run_end;
 
   always @(*) begin : completion
     integer c;
@@ -359,7 +362,7 @@ module smb_scheduler #(
   // ==========================================================================
   // One instance per cycle. Stage 1 registers the instance fields, stage 2
   // adds the weight into the accumulator of its group through one adder.
-  reg  [BW-1:0] scan_sum;
+  reg [BW-1:0] scan_sum;
 
   always @(*) begin : scan_control
     scan_index_next = scan_index_reg;
@@ -382,14 +385,16 @@ module smb_scheduler #(
   always @(*) begin : scan_accumulate
     group_weight_next = group_weight_reg;
     group_lanes_next  = group_lanes_reg;
-    scan_sum          = group_weight_reg[scan_group_reg*BW+:BW] + {{(BW - WW) {1'b0}}, scan_weight_reg};
+    scan_sum          = group_weight_reg[scan_group_reg*BW+:BW] +
+                        {{(BW - WW) {1'b0}}, scan_weight_reg};
 
     if (invoke_accept) begin
       group_weight_next = {(NG * BW) {1'b0}};
       group_lanes_next  = {(NG * NS) {1'b0}};
     end else if (scan_valid_reg & scan_en_reg) begin
       group_weight_next[scan_group_reg*BW+:BW] = scan_sum;
-      group_lanes_next[scan_group_reg*NS+:NS]  = group_lanes_reg[scan_group_reg*NS+:NS] | scan_shape_reg;
+      group_lanes_next[scan_group_reg*NS+:NS]  = group_lanes_reg[scan_group_reg*NS+:NS] |
+                                                 scan_shape_reg;
     end
   end
 
@@ -398,9 +403,9 @@ module smb_scheduler #(
   // ==========================================================================
   // The candidate of a controller is its lowest-numbered pending group, which
   // gives banked invocation in ascending group order.
-  reg  [NG-1:0] cand_mask;
-  reg  [NG-1:0] cand_first;
-  reg  [NG-1:0] cand_all;
+  reg [NG-1:0] cand_mask;
+  reg [NG-1:0] cand_first;
+  reg [NG-1:0] cand_all;
 
   always @(*) begin : candidate
     integer i;
@@ -423,10 +428,14 @@ module smb_scheduler #(
       cand_onehot_next[c*NG+:NG] = cand_first;
       cand_all                   = cand_all | cand_first;
       for (g = 0; g < NG; g = g + 1) begin
-        cand_group_next[c*GW+:GW]  = cand_group_next[c*GW+:GW] | ({GW{cand_first[g]}} & g[GW-1:0]);
-        cand_weight_next[c*BW+:BW] = cand_weight_next[c*BW+:BW] | ({BW{cand_first[g]}} & group_weight_reg[g*BW+:BW]);
-        cand_prog_next[c*PW+:PW]   = cand_prog_next[c*PW+:PW] | ({PW{cand_first[g]}} & group_prog[g]);
-        cand_lanes_next[c*NS+:NS]  = cand_lanes_next[c*NS+:NS] | ({NS{cand_first[g]}} & group_lanes_reg[g*NS+:NS]);
+        cand_group_next[c*GW+:GW]  = cand_group_next[c*GW+:GW] |
+                                     ({GW{cand_first[g]}} & g[GW-1:0]);
+        cand_weight_next[c*BW+:BW] = cand_weight_next[c*BW+:BW] |
+                                     ({BW{cand_first[g]}} & group_weight_reg[g*BW+:BW]);
+        cand_prog_next[c*PW+:PW]   = cand_prog_next[c*PW+:PW] |
+                                     ({PW{cand_first[g]}} & group_prog[g]);
+        cand_lanes_next[c*NS+:NS]  = cand_lanes_next[c*NS+:NS] |
+                                     ({NS{cand_first[g]}} & group_lanes_reg[g*NS+:NS]);
       end
     end
 
@@ -440,13 +449,13 @@ module smb_scheduler #(
   // ==========================================================================
   // The headroom minus each candidate weight is formed in parallel. Its
   // borrow is the fit test and its value is the new headroom of a start.
-  reg  [BW:0]   fit_diff     [0:NC-1];
-  reg  [NC-1:0] eligible;
-  reg  [NC-1:0] win;
-  reg  [NG-1:0] start_set;
-  reg  [BW-1:0] start_headroom;
-  reg  [NC-1:0] release_first;
-  reg  [BW-1:0] release_weight;
+  reg [  BW:0] fit_diff       [0:NC-1];
+  reg [NC-1:0] eligible;
+  reg [NC-1:0] win;
+  reg [NG-1:0] start_set;
+  reg [BW-1:0] start_headroom;
+  reg [NC-1:0] release_first;
+  reg [BW-1:0] release_weight;
 
   always @(*) begin : admission
     integer c;
@@ -541,9 +550,9 @@ module smb_scheduler #(
   // ==========================================================================
   // Group status
   // ==========================================================================
-  reg  [NG-1:0] over_budget;
-  reg  [NG-1:0] empty_group;
-  reg  [NG-1:0] fail_track;
+  reg [NG-1:0] over_budget;
+  reg [NG-1:0] empty_group;
+  reg [NG-1:0] fail_track;
 
   always @(*) begin : group_status
     integer g;
@@ -717,15 +726,15 @@ module smb_scheduler #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign ctl_start      = start_reg;
-  assign ctl_group      = ctl_group_reg;
-  assign ctl_prog       = ctl_prog_reg;
-  assign ctl_lane_en    = ctl_lanes_reg;
-  assign ctl_abort      = ctl_abort_reg;
+  assign ctl_start   = start_reg;
+  assign ctl_group   = ctl_group_reg;
+  assign ctl_prog    = ctl_prog_reg;
+  assign ctl_lane_en = ctl_lanes_reg;
+  assign ctl_abort   = ctl_abort_reg;
 
-  assign inst_test_sel  = test_sel_reg;
-  assign inst_ctrl_sel  = inst_ctrl_reg;
-  assign clear_fail     = clear_fail_reg;
+  assign inst_test_sel = test_sel_reg;
+  assign inst_ctrl_sel = inst_ctrl_reg;
+  assign clear_fail    = clear_fail_reg;
 
   assign run_busy       = run_busy_reg;
   assign run_done       = run_done_reg;

@@ -152,6 +152,19 @@ module smb_top #(
   localparam BASE_D   = NUM_A + NUM_B + NUM_C;
   localparam NUM_CTRL = `SMB_NUM_CTRL;
   localparam LFSR_W   = `SMB_LFSR_W;
+  localparam UC_W     = `SMB_UC_W;
+
+  // controller fields of the register file
+  localparam BG_COUNT_W = 4;
+  localparam BG_SLOT_W  = 4;
+  localparam BG_LIST_W  = `SMB_MAX_BG * BG_SLOT_W;
+  localparam TOPO_W     = `SMB_TOPO_SCR_COL + 1;
+  localparam CST_W      = `SMB_CST_GROUP_HI + 1;
+
+  // lane tags
+  localparam BG_IDX_W = `SMB_BG_IDX_W;
+  localparam INSTR_W  = `SMB_UC_ADDR_W;
+  localparam OP_IDX_W = `SMB_OP_IDX_W;
 
   localparam AW_A = `SMB_A_ADDR_W;
   localparam AW_B = `SMB_B_ADDR_W;
@@ -195,8 +208,8 @@ module smb_top #(
     end
   end
 
-  assign repair_ready    = repair_ready_reg;
-  assign repair_error    = 1'b0;
+  assign repair_ready = repair_ready_reg;
+  assign repair_error = 1'b0;
 
   // ==========================================================================
   // Units not built in this release
@@ -303,45 +316,45 @@ module smb_top #(
   wire [                         NI-1:0] cfg_inst_en;
   wire [            NI*`SMB_GROUP_W-1:0] cfg_inst_group;
   wire [           NI*`SMB_WEIGHT_W-1:0] cfg_inst_weight;
-  wire [                 NUM_CTRL*4-1:0] cfg_bg_count;
-  wire [                NUM_CTRL*32-1:0] cfg_bg_list;
+  wire [        NUM_CTRL*BG_COUNT_W-1:0] cfg_bg_count;
+  wire [         NUM_CTRL*BG_LIST_W-1:0] cfg_bg_list;
   wire [            NUM_CTRL*LFSR_W-1:0] cfg_lfsr_seed;
-  wire [         `SMB_NUM_SHAPES*12-1:0] cfg_topo;
+  wire [     `SMB_NUM_SHAPES*TOPO_W-1:0] cfg_topo;
   wire [                   NUM_CTRL-1:0] cfg_sw_hold;
 
-  wire                                   cmd_invoke;
-  wire                                   cmd_abort;
-  wire [                   NUM_CTRL-1:0] cmd_release;
+  wire                cmd_invoke;
+  wire                cmd_abort;
+  wire [NUM_CTRL-1:0] cmd_release;
 
-  wire [                   NUM_CTRL-1:0] ucode_wr_en;
-  wire [             `SMB_UC_ADDR_W-1:0] ucode_wr_addr;
-  wire [                  `SMB_UC_W-1:0] ucode_wr_data;
-  wire [                   NUM_CTRL-1:0] ucode_rd_en;
-  wire [             `SMB_UC_ADDR_W-1:0] ucode_rd_addr;
-  wire [         NUM_CTRL*`SMB_UC_W-1:0] ucode_rd_data;
+  wire [      NUM_CTRL-1:0] ucode_wr_en;
+  wire [`SMB_UC_ADDR_W-1:0] ucode_wr_addr;
+  wire [          UC_W-1:0] ucode_wr_data;
+  wire [      NUM_CTRL-1:0] ucode_rd_en;
+  wire [`SMB_UC_ADDR_W-1:0] ucode_rd_addr;
+  wire [ NUM_CTRL*UC_W-1:0] ucode_rd_data;
 
-  wire                                   run_busy;
-  wire                                   run_done;
-  wire                                   run_fail;
-  wire                                   run_aborted;
-  wire                                   run_error;
-  wire                                   invoke_pending;
-  wire                                   spare_fail_any;
-  wire [              `SMB_BUDGET_W-1:0] active_weight;
-  wire [            `SMB_NUM_GROUPS-1:0] group_done;
-  wire [            `SMB_NUM_GROUPS-1:0] group_fail;
-  wire [            `SMB_NUM_GROUPS-1:0] group_error;
-  wire [            `SMB_NUM_GROUPS-1:0] group_aborted;
-  wire [            `SMB_NUM_GROUPS-1:0] group_started;
+  wire                       run_busy;
+  wire                       run_done;
+  wire                       run_fail;
+  wire                       run_aborted;
+  wire                       run_error;
+  wire                       invoke_pending;
+  wire                       spare_fail_any;
+  wire [  `SMB_BUDGET_W-1:0] active_weight;
+  wire [`SMB_NUM_GROUPS-1:0] group_done;
+  wire [`SMB_NUM_GROUPS-1:0] group_fail;
+  wire [`SMB_NUM_GROUPS-1:0] group_error;
+  wire [`SMB_NUM_GROUPS-1:0] group_aborted;
+  wire [`SMB_NUM_GROUPS-1:0] group_started;
 
-  wire [                   NUM_CTRL-1:0] ctrl_busy;
-  wire [                   NUM_CTRL-1:0] ctrl_done;
-  wire [                   NUM_CTRL-1:0] ctrl_paused;
-  wire [                NUM_CTRL*16-1:0] ctrl_status;
+  wire [      NUM_CTRL-1:0] ctrl_busy;
+  wire [      NUM_CTRL-1:0] ctrl_done;
+  wire [      NUM_CTRL-1:0] ctrl_paused;
+  wire [NUM_CTRL*CST_W-1:0] ctrl_status;
 
-  wire [                         NI-1:0] inst_fail;
-  wire [                         NI-1:0] inst_spare_fail;
-  wire [                         NI-1:0] inst_dyn_fail;
+  wire [NI-1:0] inst_fail;
+  wire [NI-1:0] inst_spare_fail;
+  wire [NI-1:0] inst_dyn_fail;
 
   smb_csr #(
       .NUM_A(NUM_A),
@@ -498,9 +511,9 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_c_x_odd;
   wire [NUM_CTRL*LFSR_W-1:0] lane_c_lfsr;
 
-  wire [       NUM_CTRL-1:0] lane_d_valid;
-  wire [       NUM_CTRL-1:0] lane_d_we;
-  wire [  NUM_CTRL*AW_D-1:0] lane_d_addr;
+  wire [     NUM_CTRL-1:0] lane_d_valid;
+  wire [     NUM_CTRL-1:0] lane_d_we;
+  wire [NUM_CTRL*AW_D-1:0] lane_d_addr;
 
   // The ROM collar reads only valid, we and addr. The diagnostic log that
   // takes the tags and frozen flags is not built in this release.
@@ -511,32 +524,32 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_d_x_odd;
   wire [NUM_CTRL*LFSR_W-1:0] lane_d_lfsr;
 
-  wire [       NUM_CTRL-1:0] ctrl_frozen;
+  wire [NUM_CTRL-1:0] ctrl_frozen;
 
-  wire [       NUM_CTRL-1:0] tag_a_valid;
-  wire [       NUM_CTRL-1:0] tag_a_pass;
-  wire [     NUM_CTRL*3-1:0] tag_a_bg;
-  wire [     NUM_CTRL*6-1:0] tag_a_instr;
-  wire [     NUM_CTRL*3-1:0] tag_a_op;
-  wire [  NUM_CTRL*AW_A-1:0] tag_a_addr;
-  wire [       NUM_CTRL-1:0] tag_b_valid;
-  wire [       NUM_CTRL-1:0] tag_b_pass;
-  wire [     NUM_CTRL*3-1:0] tag_b_bg;
-  wire [     NUM_CTRL*6-1:0] tag_b_instr;
-  wire [     NUM_CTRL*3-1:0] tag_b_op;
-  wire [  NUM_CTRL*AW_B-1:0] tag_b_addr;
-  wire [       NUM_CTRL-1:0] tag_c_valid;
-  wire [       NUM_CTRL-1:0] tag_c_pass;
-  wire [     NUM_CTRL*3-1:0] tag_c_bg;
-  wire [     NUM_CTRL*6-1:0] tag_c_instr;
-  wire [     NUM_CTRL*3-1:0] tag_c_op;
-  wire [  NUM_CTRL*AW_C-1:0] tag_c_addr;
-  wire [       NUM_CTRL-1:0] tag_d_valid;
-  wire [       NUM_CTRL-1:0] tag_d_pass;
-  wire [     NUM_CTRL*3-1:0] tag_d_bg;
-  wire [     NUM_CTRL*6-1:0] tag_d_instr;
-  wire [     NUM_CTRL*3-1:0] tag_d_op;
-  wire [  NUM_CTRL*AW_D-1:0] tag_d_addr;
+  wire [         NUM_CTRL-1:0] tag_a_valid;
+  wire [         NUM_CTRL-1:0] tag_a_pass;
+  wire [NUM_CTRL*BG_IDX_W-1:0] tag_a_bg;
+  wire [ NUM_CTRL*INSTR_W-1:0] tag_a_instr;
+  wire [NUM_CTRL*OP_IDX_W-1:0] tag_a_op;
+  wire [    NUM_CTRL*AW_A-1:0] tag_a_addr;
+  wire [         NUM_CTRL-1:0] tag_b_valid;
+  wire [         NUM_CTRL-1:0] tag_b_pass;
+  wire [NUM_CTRL*BG_IDX_W-1:0] tag_b_bg;
+  wire [ NUM_CTRL*INSTR_W-1:0] tag_b_instr;
+  wire [NUM_CTRL*OP_IDX_W-1:0] tag_b_op;
+  wire [    NUM_CTRL*AW_B-1:0] tag_b_addr;
+  wire [         NUM_CTRL-1:0] tag_c_valid;
+  wire [         NUM_CTRL-1:0] tag_c_pass;
+  wire [NUM_CTRL*BG_IDX_W-1:0] tag_c_bg;
+  wire [ NUM_CTRL*INSTR_W-1:0] tag_c_instr;
+  wire [NUM_CTRL*OP_IDX_W-1:0] tag_c_op;
+  wire [    NUM_CTRL*AW_C-1:0] tag_c_addr;
+  wire [         NUM_CTRL-1:0] tag_d_valid;
+  wire [         NUM_CTRL-1:0] tag_d_pass;
+  wire [NUM_CTRL*BG_IDX_W-1:0] tag_d_bg;
+  wire [ NUM_CTRL*INSTR_W-1:0] tag_d_instr;
+  wire [NUM_CTRL*OP_IDX_W-1:0] tag_d_op;
+  wire [    NUM_CTRL*AW_D-1:0] tag_d_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar c;
@@ -555,8 +568,8 @@ module smb_top #(
           .hold_pin         (mbist_hold[c]),
           .sw_hold          (cfg_sw_hold[c]),
           .cmd_release      (cmd_release[c]),
-          .cfg_bg_count     (cfg_bg_count[c*4+:4]),
-          .cfg_bg_list      (cfg_bg_list[c*32+:32]),
+          .cfg_bg_count     (cfg_bg_count[c*BG_COUNT_W+:BG_COUNT_W]),
+          .cfg_bg_list      (cfg_bg_list[c*BG_LIST_W+:BG_LIST_W]),
           .cfg_lfsr_seed    (cfg_lfsr_seed[c*LFSR_W+:LFSR_W]),
           .cfg_topo         (cfg_topo),
           .ucode_wr_en      (ucode_wr_en[c]),
@@ -564,12 +577,12 @@ module smb_top #(
           .ucode_wr_data    (ucode_wr_data),
           .ucode_rd_en      (ucode_rd_en[c]),
           .ucode_rd_addr    (ucode_rd_addr),
-          .ucode_rd_data    (ucode_rd_data[c*`SMB_UC_W+:`SMB_UC_W]),
+          .ucode_rd_data    (ucode_rd_data[c*UC_W+:UC_W]),
           .busy             (ctrl_busy[c]),
           .done             (ctrl_done[c]),
           .paused           (ctrl_paused[c]),
           .frozen           (ctrl_frozen[c]),
-          .status           (ctrl_status[c*16+:16]),
+          .status           (ctrl_status[c*CST_W+:CST_W]),
           .m_lane_a_valid   (lane_a_valid[c]),
           .m_lane_a_we      (lane_a_we[c]),
           .m_lane_a_spare   (lane_a_spare[c]),
@@ -604,27 +617,27 @@ module smb_top #(
           .m_lane_d_lfsr    (lane_d_lfsr[c*LFSR_W+:LFSR_W]),
           .m_tag_a_valid    (tag_a_valid[c]),
           .m_tag_a_pass     (tag_a_pass[c]),
-          .m_tag_a_bg       (tag_a_bg[c*3+:3]),
-          .m_tag_a_instr    (tag_a_instr[c*6+:6]),
-          .m_tag_a_op       (tag_a_op[c*3+:3]),
+          .m_tag_a_bg       (tag_a_bg[c*BG_IDX_W+:BG_IDX_W]),
+          .m_tag_a_instr    (tag_a_instr[c*INSTR_W+:INSTR_W]),
+          .m_tag_a_op       (tag_a_op[c*OP_IDX_W+:OP_IDX_W]),
           .m_tag_a_addr     (tag_a_addr[c*AW_A+:AW_A]),
           .m_tag_b_valid    (tag_b_valid[c]),
           .m_tag_b_pass     (tag_b_pass[c]),
-          .m_tag_b_bg       (tag_b_bg[c*3+:3]),
-          .m_tag_b_instr    (tag_b_instr[c*6+:6]),
-          .m_tag_b_op       (tag_b_op[c*3+:3]),
+          .m_tag_b_bg       (tag_b_bg[c*BG_IDX_W+:BG_IDX_W]),
+          .m_tag_b_instr    (tag_b_instr[c*INSTR_W+:INSTR_W]),
+          .m_tag_b_op       (tag_b_op[c*OP_IDX_W+:OP_IDX_W]),
           .m_tag_b_addr     (tag_b_addr[c*AW_B+:AW_B]),
           .m_tag_c_valid    (tag_c_valid[c]),
           .m_tag_c_pass     (tag_c_pass[c]),
-          .m_tag_c_bg       (tag_c_bg[c*3+:3]),
-          .m_tag_c_instr    (tag_c_instr[c*6+:6]),
-          .m_tag_c_op       (tag_c_op[c*3+:3]),
+          .m_tag_c_bg       (tag_c_bg[c*BG_IDX_W+:BG_IDX_W]),
+          .m_tag_c_instr    (tag_c_instr[c*INSTR_W+:INSTR_W]),
+          .m_tag_c_op       (tag_c_op[c*OP_IDX_W+:OP_IDX_W]),
           .m_tag_c_addr     (tag_c_addr[c*AW_C+:AW_C]),
           .m_tag_d_valid    (tag_d_valid[c]),
           .m_tag_d_pass     (tag_d_pass[c]),
-          .m_tag_d_bg       (tag_d_bg[c*3+:3]),
-          .m_tag_d_instr    (tag_d_instr[c*6+:6]),
-          .m_tag_d_op       (tag_d_op[c*3+:3]),
+          .m_tag_d_bg       (tag_d_bg[c*BG_IDX_W+:BG_IDX_W]),
+          .m_tag_d_instr    (tag_d_instr[c*INSTR_W+:INSTR_W]),
+          .m_tag_d_op       (tag_d_op[c*OP_IDX_W+:OP_IDX_W]),
           .m_tag_d_addr     (tag_d_addr[c*AW_D+:AW_D])
       );
     end

@@ -5,27 +5,32 @@
 `include "smb_regs.vh"
 
 module smb_csr_checker #(
-    parameter CFG_W = 1
+    parameter CFG_W      = 1,
+    parameter TOPO_W     = 12,
+    parameter BG_COUNT_W = 4
 ) (
-    input wire                         clk,
-    input wire                         rst_n,
-    input wire                         s_cmd_valid,
-    input wire                         s_cmd_ready,
-    input wire                         s_cmd_write,
-    input wire                         s_cmd_rvalid,
-    input wire [                 31:0] s_cmd_rdata,
-    input wire                         s_cmd_rerr,
-    input wire                         run_lock,
-    input wire                         cmd_invoke,
-    input wire                         cmd_abort,
-    input wire [    `SMB_NUM_CTRL-1:0] cmd_release,
-    input wire [    `SMB_NUM_CTRL-1:0] st_paused,
-    input wire [            CFG_W-1:0] locked_cfg,
-    input wire [`SMB_NUM_SHAPES*4-1:0] topo_col_bits,
-    input wire [  `SMB_NUM_CTRL*4-1:0] cfg_bg_count,
-    input wire [    `SMB_NUM_CTRL-1:0] ucode_rd_en,
-    input wire                         ucode_merge,
-    input wire                         ucode_write_accepted
+    input wire                                clk,
+    input wire                                rst_n,
+    input wire                                s_cmd_valid,
+    input wire                                s_cmd_ready,
+    input wire                                s_cmd_write,
+    input wire                                s_cmd_rvalid,
+    input wire [                        31:0] s_cmd_rdata,
+    input wire                                s_cmd_rerr,
+    input wire                                run_lock,
+    input wire                                cmd_invoke,
+    input wire                                cmd_abort,
+    input wire [           `SMB_NUM_CTRL-1:0] cmd_release,
+    input wire [           `SMB_NUM_CTRL-1:0] st_paused,
+    input wire [                   CFG_W-1:0] locked_cfg,
+    // only the COL_BITS fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [  `SMB_NUM_SHAPES*TOPO_W-1:0] cfg_topo,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`SMB_NUM_CTRL*BG_COUNT_W-1:0] cfg_bg_count,
+    input wire [           `SMB_NUM_CTRL-1:0] ucode_rd_en,
+    input wire                                ucode_merge,
+    input wire                                ucode_write_accepted
 );
 
   reg reset_seen;
@@ -104,21 +109,33 @@ module smb_csr_checker #(
   // ==========================================================================
   // Field ranges
   // ==========================================================================
+  localparam COL_BITS_W = `SMB_TOPO_COL_BITS_HI - `SMB_TOPO_COL_BITS_LO + 1;
+
+  localparam [COL_BITS_W-1:0] COL_A = `SMB_A_COL_BITS;
+  localparam [COL_BITS_W-1:0] COL_B = `SMB_B_COL_BITS;
+  localparam [COL_BITS_W-1:0] COL_C = `SMB_C_COL_BITS;
+  localparam [COL_BITS_W-1:0] COL_D = `SMB_D_COL_BITS;
+
+  localparam [`SMB_NUM_SHAPES*COL_BITS_W-1:0] COL_BITS = {COL_D, COL_C, COL_B, COL_A};
+
   genvar c;
   generate
     for (c = 0; c < `SMB_NUM_CTRL; c = c + 1) begin : g_bg_count
+      wire [BG_COUNT_W-1:0] bg_count = cfg_bg_count[c*BG_COUNT_W+:BG_COUNT_W];
+
       a_bg_count_range :
-      assert property (cfg_bg_count[c*4+:4] >= 4'd1 && cfg_bg_count[c*4+:4] <= 4'd8);
+      assert property (bg_count >= 1 && bg_count <= `SMB_MAX_BG);
     end
   endgenerate
 
-  localparam [3:0] COL_A = `SMB_A_COL_BITS;
-  localparam [3:0] COL_B = `SMB_B_COL_BITS;
-  localparam [3:0] COL_C = `SMB_C_COL_BITS;
-  localparam [3:0] COL_D = `SMB_D_COL_BITS;
-
-  a_col_bits_fixed :
-  assert property (topo_col_bits == {COL_D, COL_C, COL_B, COL_A});
+  genvar s;
+  generate
+    for (s = 0; s < `SMB_NUM_SHAPES; s = s + 1) begin : g_topo
+      a_col_bits_fixed :
+      assert property (cfg_topo[s*TOPO_W+`SMB_TOPO_COL_BITS_LO+:COL_BITS_W] ==
+                       COL_BITS[s*COL_BITS_W+:COL_BITS_W]);
+    end
+  endgenerate
 
 endmodule
 
@@ -126,9 +143,11 @@ endmodule
 // Binding
 // ============================================================================
 bind smb_csr smb_csr_checker #(
-    .CFG_W (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (1 + `SMB_CTRL_W + `SMB_PROG_W) +
-            NI * (1 + `SMB_GROUP_W + `SMB_WEIGHT_W) + `SMB_NUM_CTRL * (4 + 32 + 32) +
-            `SMB_NUM_SHAPES * 12)
+    .CFG_W     (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (1 + `SMB_CTRL_W + `SMB_PROG_W) +
+                NI * (1 + `SMB_GROUP_W + `SMB_WEIGHT_W) +
+                `SMB_NUM_CTRL * (BG_COUNT_W + BG_LIST_W + LFSR_W) + `SMB_NUM_SHAPES * TOPO_W),
+    .TOPO_W    (TOPO_W),
+    .BG_COUNT_W(BG_COUNT_W)
 ) u_csr_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -156,7 +175,7 @@ bind smb_csr smb_csr_checker #(
       cfg_lfsr_seed,
       cfg_topo
     }),
-    .topo_col_bits({cfg_topo[43:40], cfg_topo[31:28], cfg_topo[19:16], cfg_topo[7:4]}),
+    .cfg_topo(cfg_topo),
     .cfg_bg_count(cfg_bg_count),
     .ucode_rd_en(ucode_rd_en),
     .ucode_merge(u_ucode.pend_write_reg),

@@ -9,30 +9,30 @@ module smb_scheduler_checker #(
     parameter NUM_C = `SMB_FULL_NUM_C,
     parameter NUM_D = `SMB_FULL_NUM_D
 ) (
-    input wire                                                 clk,
-    input wire                                                 rst_n,
-    input wire [                            `SMB_BUDGET_W-1:0] cfg_budget,
-    input wire [                          `SMB_NUM_GROUPS-1:0] cfg_group_enable,
-    input wire [              `SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl,
-    input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0]   cfg_inst_en,
-    input wire [  (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0]  cfg_inst_group,
-    input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0]  cfg_inst_weight,
-    input wire                                                 cmd_abort,
-    input wire [                           `SMB_NUM_CTRL-1:0] ctl_start,
-    input wire [              `SMB_NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
-    input wire [            `SMB_NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
-    input wire                                                 ctl_abort,
-    input wire [                           `SMB_NUM_CTRL-1:0] ctl_busy,
-    input wire [                           `SMB_NUM_CTRL-1:0] ctl_done,
-    input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0]   inst_test_sel,
-    input wire                                                 clear_fail,
-    input wire                                                 run_busy,
-    input wire                                                 run_done,
-    input wire                                                 run_fail,
-    input wire                                                 invoke_pending,
-    input wire [                            `SMB_BUDGET_W-1:0] active_weight,
-    input wire [                          `SMB_NUM_GROUPS-1:0] group_done,
-    input wire [                          `SMB_NUM_GROUPS-1:0] group_error
+    input wire                                               clk,
+    input wire                                               rst_n,
+    input wire [                          `SMB_BUDGET_W-1:0] cfg_budget,
+    input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_enable,
+    input wire [            `SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl,
+    input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
+    input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
+    input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
+    input wire                                               cmd_abort,
+    input wire [                          `SMB_NUM_CTRL-1:0] ctl_start,
+    input wire [             `SMB_NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
+    input wire [          `SMB_NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
+    input wire                                               ctl_abort,
+    input wire [                          `SMB_NUM_CTRL-1:0] ctl_busy,
+    input wire [                          `SMB_NUM_CTRL-1:0] ctl_done,
+    input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_test_sel,
+    input wire                                               clear_fail,
+    input wire                                               run_busy,
+    input wire                                               run_done,
+    input wire                                               run_fail,
+    input wire                                               invoke_pending,
+    input wire [                          `SMB_BUDGET_W-1:0] active_weight,
+    input wire [                        `SMB_NUM_GROUPS-1:0] group_done,
+    input wire [                        `SMB_NUM_GROUPS-1:0] group_error
 );
 
   localparam NI = NUM_A + NUM_B + NUM_C + NUM_D;
@@ -48,14 +48,14 @@ module smb_scheduler_checker #(
   // ==========================================================================
   // Group weights are summed here straight from the instance table, and a
   // group holds its weight from its start until its controller reports done.
-  reg  [31:0]   group_weight [0:NG-1];
-  reg  [NI-1:0] group_member [0:NG-1];
-  reg  [31:0]   held_weight;
+  reg [  31:0] group_weight [0:NG-1];
+  reg [NI-1:0] group_member [0:NG-1];
+  reg [  31:0] held_weight;
 
-  reg  [NC-1:0] outstanding_reg;
-  reg  [GW-1:0] outstanding_group_reg [0:NC-1];
-  reg  [4:0]    abort_age_reg;
-  reg           abort_wait_reg;
+  reg [NC-1:0] outstanding_reg;
+  reg [GW-1:0] outstanding_group_reg [0:NC-1];
+  reg [   4:0] abort_age_reg;
+  reg          abort_wait_reg;
 
   always @(*) begin : reference_weights
     integer g;
@@ -137,7 +137,8 @@ module smb_scheduler_checker #(
   genvar gc;
   generate
     for (gc = 0; gc < NC; gc = gc + 1) begin : g_ctrl
-      wire [GW-1:0] start_group = ctl_group[gc*GW+:GW];
+      wire [GW-1:0] start_group   = ctl_group[gc*GW+:GW];
+      wire [NI-1:0] start_members = group_member[start_group];
 
       a_start_idle :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,7 +155,7 @@ module smb_scheduler_checker #(
 
       a_start_test_sel :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ctl_start[gc] |-> (inst_test_sel & group_member[start_group]) == group_member[start_group]);
+          ctl_start[gc] |-> (inst_test_sel & start_members) == start_members);
 
       a_done_reported :
       assert property (@(posedge clk) disable iff (!rst_n)
