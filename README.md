@@ -1,34 +1,47 @@
 # Smithers-MBIST
 
-Smithers-MBIST is a memory built-in self-test and repair subsystem for one
-compute tile of an inference accelerator. It tests 48 SRAM, register file and
+Smithers-MBIST is a memory built-in self-test subsystem for one compute tile
+of an inference accelerator. It tests the tile's 48 SRAM, register file and
 ROM instances with four concurrent March controllers at 533 MHz, under a
-power budget, through an APB4 slave. It is written in Verilog-2005 and
-verified with a C++ Verilator harness.
+programmable power budget, and is controlled through an APB4 slave. It is
+written in Verilog-2005 and verified with a C++ Verilator harness.
 
 ```
- APB --> apb_slave --> cmd_arbiter --> csr --> scheduler --> controller[0..3]
-                           ^                                    | lane buses
-          TAP (not built) -+                                    v
-                                 functional side --> collar[0..N-1] --> macros
-                                                         | comparator
-                                              sticky and dynamic fails
+            +-------------+    +-------------+    +---------+    +-----------+
+ APB ------>| apb_slave   |--->| cmd_arbiter |--->|   csr   |--->| scheduler |
+            +-------------+    +-------------+    +---------+    +-----------+
+                                      ^                |               |
+              TAP (not built) --------+                v               v
+                                               +--------------------------+
+                                               | controller 0..3          |
+                                               | lanes A, B, C, D         |
+                                               +--------------------------+
+                                                        | lane buses
+                                                        v
+       functional side ----------------------> +------------------+ --> macros
+                                               | collar 0..N-1    |
+                                               | comparator       | <-- read data
+                                               +------------------+
+                                                  | sticky and dynamic fails
+                                                  v
+                                      mbist_done, mbist_fail, mbist_dyn_fail
 ```
 
 ## Features
 
-| Feature | State in this release |
+| Feature | Release state |
 |---|---|
-| APB4 slave, command arbiter, register file with lock and PSLVERR rules | built |
-| Scheduler: 16 groups, banked invocation, power budget, abort | built |
-| Four controllers, one lane per shape, built-in March C+ and ROM read, 64-word user microcode | built |
-| Address orders up and down, column-fast, row-fast, address complement; topology tables | built |
-| Backgrounds solid, checkerboard, row and column stripe, LFSR, with bit scramble | built |
-| Hold, timed retention pause, wait for release | built |
-| Collars for SRAM, register file and ROM, two-stage comparator, sticky and dynamic fail | built |
+| APB4 slave with two wait states, command arbiter, register lock, PSLVERR rules | built |
+| Scheduler: 16 groups, banked invocation, power budget with registered headroom, abort | built |
+| Four controllers with one lane per shape, built-in March C+ and ROM read, 64-word user microcode | built |
+| Address orders column-fast, row-fast and address complement, up and down, per-shape topology tables | built |
+| Backgrounds solid, checkerboard, row and column stripe and LFSR on physical cells, with bit scramble | built |
+| Spare-row pass and spare I/O columns tested, spare-only fails reported apart | built |
+| Hold within two cycles, exact retention pause, wait for release across lanes | built |
+| Collars for SRAM, register file and ROM with a plain one-register functional path | built |
 | IEEE 1149.1 TAP and command crossing | not built |
 | Diagnostic log, stop and resume, bitmap stream | not built |
-| Redundancy analysis, repair chain, fuse controller | not built |
+| Redundancy analysis, repair chain and fuse controller | not built |
 | ROM MISR test | not built |
 | Scan isolation modes | not built |
 
@@ -36,26 +49,52 @@ verified with a C++ Verilator harness.
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL, include files, file lists (smb_tile.f full tile, smb_reduced.f reduced test build) |
+| rtl/ | RTL and include files; `smb_tile.f` is the full tile and `smb_reduced.f` the reduced test build |
 | rtl/sva/ | bound SystemVerilog checkers |
-| dv/ | Verilator harness, reference model, tests, unit benches, mutation table |
-| doc/ | interface specification, architecture, design review, verification plan |
-| syn/ | lint waivers and elaboration script |
+| dv/ | Verilator harness, reference model, top-level tests, unit benches and the mutant table |
+| doc/ | interface specification, architecture, design review and verification plan |
+| syn/ | lint waivers, elaboration script, ASAP7 synthesis set-up |
 | sw/ | C register header |
 
 ## Use
 
 `make test` builds and runs every test and ends with a line `N passed, M failed`.
-`make lint` and `make elab` run Verilator and slang lint and the Yosys
-elaboration checks. `.ci/run` installs what it needs and runs all three.
+`make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs
+the Yosys elaboration checks and `make mutants` runs the mutant table.
+`bash .ci/run` installs what is missing and runs all four. `make synth`
+synthesizes the full tile for ASAP7 and times it at both corners (set
+`SMB_CONFIG=reduced` for the reduced build); it needs `FLOW_HOME` and is not
+part of CI.
 
 ## Measured results
 
-Measured results are filled in from the make targets named beside them.
+The targets are the requirements' figures. Each result names the make target
+that measured it.
+
+| Target | Result | Measured by |
+|---|---|---|
+| One operation per clock inside an element, read-write-read on one address in consecutive cycles | met on every shape | `make test` (`v2_cycle_count_*`, `v2_read_write_read_pins`) |
+| Built-in March C+ exactly 14 operations per word | met on every shape, alone and in mixed groups | `make test` (`v2_cycle_count_*`) |
+| No more than 4 cycles between elements | 0 idle cycles between elements, 1 across a background loop, 2 from the spare to the main pass | `make test` (`v2_cycle_count_*`) |
+| Group cycle count equal to the specification's formula | exact for every built-in run, e.g. shape A at full depth: lane cost 114,916 cycles | `make test` (`v2_cycle_count_full_depth_a`, `tb_controller`) |
+| Retention pause of exactly the programmed count | exact for 1, 2 and 100 cycles on every shape | `make test` (`v2_retention_pause`) |
+| External hold stops memory operations within 2 cycles | no operation from the second edge after the hold is sampled | `make test` (`v2_hold_*`, checker `a_hold_pins_idle`) |
+| Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `v3_budget_contention_seeds`) |
+| Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `v3_*`) |
+| Redundancy analysis 98% of repairable maps | not measured, unit not built | |
+| Log loses and duplicates no entry | not measured, unit not built | |
+| 533 MHz at the slow corner | RESULT_SYNTH | `make synth` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| TAP, diagnostic log, redundancy analysis, repair and fuse controller, ROM MISR, scan isolation | not built in this release |
-| repair_ready rises right after reset with no repair applied | the fuse controller is not built |
+| TAP, diagnostic log, redundancy analysis, repair chain and fuse controller, ROM MISR, scan isolation | not built in this release; their registers answer as unmapped and their outputs are held inactive |
+| `repair_ready` rises in the first cycle after reset with no repair applied | the fuse controller is not built |
+| ROM instances are read but not checked | the MISR is not built, so a ROM fault is never reported |
+| `scan_mode` and `scan_iso_mode` have no effect | scan isolation is not built |
+| The repair register of an SRAM collar can only be loaded by the repair chain | the chain is not built, so spare-column masking is tested in the collar bench only |
+| Coverage and formal targets are not run | they join CI once every unit runs at the top level |
+| `make pnr` has not been run | layout is a release step and the release is not complete |
+| Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
+| A user program whose consecutive instruction pairs last under 8 cycles can stall | the lanes share one microcode read port; the bound of the specification covers it |
