@@ -8,6 +8,7 @@
 #include <type_traits>
 
 #include "Vsmb_top.h"
+#include "coverage_dump.h"
 #include "verilated.h"
 #if VM_TRACE_FST
 #include "verilated_fst_c.h"
@@ -165,6 +166,7 @@ Tb::~Tb() {
     if (trace_) trace_->close();
 #endif
     if (top_) top_->final();
+    smb_write_coverage(context_.get());
 }
 
 // ============================================================================

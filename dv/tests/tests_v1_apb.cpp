@@ -143,6 +143,18 @@ SMB_TEST(apb_ucode_read_during_clear, CFG_REDUCED) {
         }
 }
 
+// Each INST_CFG byte lane holds its own fields, so a strobe keeps the others.
+SMB_TEST(apb_pstrb_inst_cfg, CFG_BOTH) {
+    const uint16_t cfg = reg::inst_cfg(1);
+    tb.apb_write(cfg, 0x0000A531u);
+    ctx.check(read_ok(tb, ctx, cfg) == 0x0000A531u, "full write reads 0x%08x", tb.apb_last_rdata());
+    tb.apb_write(cfg, 0x00005C70u, nullptr, 0x2);
+    ctx.check(read_ok(tb, ctx, cfg) == 0x00005C31u, "weight lane alone reads 0x%08x", tb.apb_last_rdata());
+    tb.apb_write(cfg, 0x0000FF20u, nullptr, 0x1);
+    ctx.check(read_ok(tb, ctx, cfg) == 0x00005C20u, "enable and group lane alone reads 0x%08x",
+              tb.apb_last_rdata());
+}
+
 SMB_TEST(apb_pstrb_merge, CFG_BOTH) {
     const uint16_t seed = reg::lfsr_seed(1);
     tb.apb_write(seed, 0x11223344u);

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vtb_collar_top.h"
+#include "coverage_dump.h"
 #include "collar_tests.h"
 
 #if !defined(KIND_SRAM) && !defined(KIND_RF) && !defined(KIND_ROM)
@@ -336,7 +337,10 @@ class Bench {
 #endif
   }
 
-  ~Bench() { dut->final(); }
+  ~Bench() {
+    dut->final();
+    smb_write_coverage(ctx.get());
+  }
 
   std::mt19937_64 rng;
   Macro macro;

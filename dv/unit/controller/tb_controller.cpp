@@ -18,6 +18,7 @@
 #include <vector>
 
 #include "Vsmb_controller.h"
+#include "coverage_dump.h"
 #include "verilated.h"
 
 namespace {
@@ -401,7 +402,10 @@ class Bench {
     done_cycles.clear();
   }
 
-  ~Bench() { dut->final(); }
+  ~Bench() {
+    dut->final();
+    smb_write_coverage(ctx_.get());
+  }
 
   // Verilator renames the abort port because abort is a C library symbol.
   CData& abort_pin() { return dut->__SYM__abort; }

@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "Vsmb_scheduler.h"
+#include "coverage_dump.h"
 #include "sched_model.h"
 #include "verilated.h"
 
@@ -151,6 +152,11 @@ class Harness {
   std::vector<int> fail_offset, spare_offset;
   FakeController ctrl[kCtrls];
   std::vector<std::string> messages;
+
+  void finish() {
+    top->final();
+    smb_write_coverage(context.get());
+  }
 
  private:
   void drive() {
@@ -647,6 +653,7 @@ int main(int argc, char** argv) {
       close(pipe_fd[0]);
       Harness h(seed * 1000 + index);
       test.body(h);
+      h.finish();
       const std::string msg = h.passed() ? "" : h.first_message();
       if (!msg.empty() && write(pipe_fd[1], msg.data(), msg.size()) < 0) _exit(3);
       close(pipe_fd[1]);
