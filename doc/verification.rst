@@ -96,6 +96,11 @@ a new test or, at most twice, a written waiver.
 
 The TAP, the diagnostic log, redundancy analysis, the repair chain and fuse
 controller, the ROM MISR and scan isolation are not built, so their cases in
-section 2 of the design review wait for them. Coverage and formal targets
-are not run yet. The repair register can be loaded only by the repair chain,
-so repair masking of spare columns is covered by the collar bench alone.
+section 2 of the design review wait for them. The repair register can be
+loaded only by the repair chain, so repair masking of spare columns is
+covered by the collar bench alone.
+
+``make coverage`` measures Verilator line and branch coverage over every
+test binary, with the exclusions of ``dv/coverage_waivers.txt``, but it is
+not part of CI yet. Verilator counts one point per code block, which is
+coarser than a statement count. No formal proof is run yet.
