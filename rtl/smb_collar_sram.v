@@ -70,33 +70,30 @@ module smb_collar_sram #(
   // ==========================================================================
   // Lane select
   // ==========================================================================
-  wire                   lane_valid;
-  wire                   lane_we;
-  wire                   lane_spare;
-  wire [     ADDR_W-1:0] lane_addr;
-  wire                   lane_lfsr_sel;
-  wire                   lane_x_even;
-  wire                   lane_x_odd;
-  wire [`SMB_LFSR_W-1:0] lane_lfsr;
-  wire [    MACRO_W-1:0] lane_data;
+  wire               lane_valid;
+  wire               lane_we;
+  wire               lane_spare;
+  wire [ ADDR_W-1:0] lane_addr;
+  wire [MACRO_W-1:0] lane_data;
 
-  assign lane_valid    = s_lane_valid[ctrl_sel];
-  assign lane_we       = s_lane_we[ctrl_sel];
-  assign lane_spare    = s_lane_spare[ctrl_sel];
-  assign lane_addr     = s_lane_addr[ctrl_sel*ADDR_W+:ADDR_W];
-  assign lane_lfsr_sel = s_lane_lfsr_sel[ctrl_sel];
-  assign lane_x_even   = s_lane_x_even[ctrl_sel];
-  assign lane_x_odd    = s_lane_x_odd[ctrl_sel];
-  assign lane_lfsr     = s_lane_lfsr[ctrl_sel*`SMB_LFSR_W+:`SMB_LFSR_W];
-
-  smb_data_expand #(
-      .WIDTH(MACRO_W)
-  ) u_expand (
-      .lfsr_sel(lane_lfsr_sel),
-      .x_even  (lane_x_even),
-      .x_odd   (lane_x_odd),
-      .lfsr    (lane_lfsr),
-      .data    (lane_data)
+  smb_lane_select #(
+      .ADDR_W(ADDR_W),
+      .WIDTH (MACRO_W)
+  ) u_lane_select (
+      .ctrl_sel       (ctrl_sel),
+      .s_lane_valid   (s_lane_valid),
+      .s_lane_we      (s_lane_we),
+      .s_lane_spare   (s_lane_spare),
+      .s_lane_addr    (s_lane_addr),
+      .s_lane_lfsr_sel(s_lane_lfsr_sel),
+      .s_lane_x_even  (s_lane_x_even),
+      .s_lane_x_odd   (s_lane_x_odd),
+      .s_lane_lfsr    (s_lane_lfsr),
+      .lane_valid     (lane_valid),
+      .lane_we        (lane_we),
+      .lane_spare     (lane_spare),
+      .lane_addr      (lane_addr),
+      .lane_data      (lane_data)
   );
 
   // ==========================================================================

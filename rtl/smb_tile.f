@@ -11,6 +11,7 @@ rtl/smb_csr.v
 rtl/smb_csr_ucode.v
 rtl/smb_ctrl_lane.v
 rtl/smb_data_expand.v
+rtl/smb_lane_select.v
 rtl/smb_data_gen.v
 rtl/smb_march_rom.v
 rtl/smb_ram_1r1w.v

@@ -6,6 +6,7 @@ UNIT_VFLAGS := rtl/smb_collar_sram.v \
                rtl/smb_collar_rf.v \
                rtl/smb_collar_rom.v \
                rtl/smb_data_expand.v \
+               rtl/smb_lane_select.v \
                rtl/smb_comparator.v \
                rtl/sva/smb_collar_checker.sv \
                dv/unit/collar/tb_collar_top.sv
