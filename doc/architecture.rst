@@ -41,8 +41,8 @@ Controller               smb_controller, smb_sequencer,       4        built
                          smb_addr_lane, smb_data_gen,
                          smb_march_rom
 Collar and comparator    smb_collar_sram, smb_collar_rf,      N        built
-                         smb_collar_rom, smb_data_expand,
-                         smb_comparator
+                         smb_collar_rom, smb_lane_select,
+                         smb_data_expand, smb_comparator
 Wrappers                 smb_sync, smb_reset_sync,            --       built
                          smb_ram_1r1w
 TAP and crossing         smb_tap, smb_tap_cdc                 1        not built
