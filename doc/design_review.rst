@@ -27,7 +27,7 @@ No.   Failing case                                 Severity  Fix                
                                                              log credits.
 2     Budget lowered while a group is queued       Serious   Every register a run reads is locked from       ``v3_lock_refusals``,
       hangs the queue or overshoots the budget.              invoke to done. Registered headroom, one        ``v3_budget_contention_seeds``,
-                                                             admission every two cycles.                     scheduler checker ``a_budget``
+                                                             admission every two cycles.                     scheduler checker ``a_active_in_budget``
 3     Admission loop of about 3.4 ns, and naive    Serious   Registered headroom and one admission every     ``v3_budget_contention_seeds``,
       pipelining starts two groups on a stale                two cycles.                                     scheduler unit bench, ``make synth``
       weight.
