@@ -83,7 +83,9 @@ that measured it.
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `v3_*`) |
 | Redundancy analysis 98% of repairable maps | not measured, unit not built | |
 | Log loses and duplicates no entry | not measured, unit not built | |
-| 533 MHz at the slow corner | RESULT_SYNTH | `make synth` |
+| 533 MHz (1.876 ns) at the slow corner | full tile 184,857 cells, worst setup slack +634.8 ps at WC with no failing endpoint, worst hold slack +36.7 ps at BC, unplaced with ideal clocks | `make synth` |
+| RTL line and branch coverage of 90% | 227 of 227 line points and 282 of 282 branch points (Verilator block coverage, two exclusions for the tied-off TAP port) | `make coverage` |
+| Mutants caught | 30 of 30 one-line mutants killed by their named tests | `make mutants` |
 
 ## Known issues
 
@@ -94,7 +96,7 @@ that measured it.
 | ROM instances are read but not checked | the MISR is not built, so a ROM fault is never reported |
 | `scan_mode` and `scan_iso_mode` have no effect | scan isolation is not built |
 | The repair register of an SRAM collar can only be loaded by the repair chain | the chain is not built, so spare-column masking is tested in the collar bench only |
-| Coverage and formal targets are not run | they join CI once every unit runs at the top level |
+| Coverage is not part of CI and no formal proof is run | both join CI once every unit runs at the top level |
 | `make pnr` has not been run | layout is a release step and the release is not complete |
 | Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
 | A user program whose consecutive instruction pairs last under 8 cycles can stall | the lanes share one microcode read port; the bound of the specification covers it |
