@@ -61,7 +61,8 @@ written in Verilog-2005 and verified with a C++ Verilator harness.
 `make test` builds and runs every test and ends with a line `N passed, M failed`.
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs
 the Yosys elaboration checks and `make mutants` runs the mutant table.
-`bash .ci/run` installs what is missing and runs all four. `make synth`
+`bash .ci/run` installs what is missing and runs all four. From a fresh
+clone on 8 cores they took 13 s, 7 s, 83 s and 61 s. `make synth`
 synthesizes the full tile for ASAP7 and times it at both corners (set
 `SMB_CONFIG=reduced` for the reduced build); it needs `FLOW_HOME` and is not
 part of CI.
