@@ -62,8 +62,10 @@ Tests                            Cases
                                  pass, fail class and dyn_fail cycles against
                                  the model
 ``v2_hold_*``, ``v2_pause_*``,   hold at element boundaries and mid-element,
-``v2_retention_pause``           pauses of 1, 2 and 100 cycles, a fail on the
-                                 cycle a pause begins
+``v2_retention_*``               pauses of 1, 2 and 100 cycles, a fail on the
+                                 cycle a pause begins, a retention fault under
+                                 a checkerboard missed by a short pause and
+                                 caught by a long one
 ``v3_*``                         banked and concurrent groups, budget
                                  contention against the model's start order,
                                  budget limits, lock and CMD refusals, wait
