@@ -4,6 +4,7 @@
 #include <string>
 #include <vector>
 
+#include "apb_checked.h"
 #include "runner.h"
 #include "tb.h"
 
@@ -51,25 +52,18 @@ std::vector<Expected> reset_values() {
     return list;
 }
 
-// read that must succeed, returns the value
-uint32_t read_ok(Tb& tb, TestCtx& ctx, uint16_t addr) {
-    bool err = false;
-    uint32_t v = tb.apb_read(addr, &err);
-    ctx.check(!err, "read of 0x%03x refused", addr);
-    return v;
-}
 
 // write that must be refused and leave the register as it was
 void write_refused(Tb& tb, TestCtx& ctx, uint16_t addr, uint32_t data, const char* why, bool readable = true,
                    uint8_t strb = 0xF) {
-    uint32_t before = readable ? read_ok(tb, ctx, addr) : 0;
+    uint32_t before = readable ? apb_read_ok(tb, ctx, addr) : 0;
     bool err = false;
     tb.apb_write(addr, data, &err, strb);
     ctx.check(err, "write 0x%08x to 0x%03x (%s) not refused", data, addr, why);
     ctx.check(tb.apb_last_rdata() == 0, "refused write at 0x%03x returned PRDATA 0x%08x", addr,
               tb.apb_last_rdata());
     if (readable) {
-        uint32_t after = read_ok(tb, ctx, addr);
+        uint32_t after = apb_read_ok(tb, ctx, addr);
         ctx.check(after == before, "refused write (%s) changed 0x%03x from 0x%08x to 0x%08x", why, addr, before,
                   after);
     }
@@ -88,11 +82,11 @@ void unmapped(Tb& tb, TestCtx& ctx, uint16_t addr, const char* why) {
 // Tests
 // ============================================================================
 SMB_TEST(apb_id_register, CFG_BOTH) {
-    ctx.check(read_ok(tb, ctx, reg::ID) == reg::ID_VALUE, "ID reads 0x%08x", tb.apb_last_rdata());
+    ctx.check(apb_read_ok(tb, ctx, reg::ID) == reg::ID_VALUE, "ID reads 0x%08x", tb.apb_last_rdata());
 
     // address bits 1:0 are ignored
     for (uint16_t low = 1; low < 4; ++low)
-        ctx.check(read_ok(tb, ctx, uint16_t(reg::ID | low)) == reg::ID_VALUE, "ID at byte offset %u reads 0x%08x",
+        ctx.check(apb_read_ok(tb, ctx, uint16_t(reg::ID | low)) == reg::ID_VALUE, "ID at byte offset %u reads 0x%08x",
                   low, tb.apb_last_rdata());
 
     // back-to-back reads without idle cycles
@@ -107,7 +101,7 @@ SMB_TEST(apb_id_register, CFG_BOTH) {
 
 SMB_TEST(apb_reset_values, CFG_BOTH) {
     for (const Expected& e : reset_values()) {
-        uint32_t v = read_ok(tb, ctx, e.addr);
+        uint32_t v = apb_read_ok(tb, ctx, e.addr);
         ctx.check(v == e.value, "%s (0x%03x) resets to 0x%08x, expected 0x%08x", e.name.c_str(), e.addr, v, e.value);
     }
 }
@@ -116,7 +110,7 @@ SMB_TEST(apb_ucode_reset_value, CFG_REDUCED) {
     int wrong = 0;
     for (int c = 0; c < NUM_CTRL; ++c)
         for (int k = 0; k < 64; ++k) {
-            uint32_t v = read_ok(tb, ctx, reg::ucode(c, k));
+            uint32_t v = apb_read_ok(tb, ctx, reg::ucode(c, k));
             if (v != 0 && wrong++ < 4) ctx.fail("UCODE[%d][%d] resets to 0x%08x", c, k, v);
         }
 }
@@ -126,19 +120,19 @@ SMB_TEST(apb_ucode_reset_value, CFG_REDUCED) {
 SMB_TEST(apb_ucode_read_during_clear, CFG_REDUCED) {
     for (int c = 0; c < NUM_CTRL; ++c)
         for (int k = 40; k < 64; ++k) tb.apb_write(reg::ucode(c, k), 0xA5A50000u | (c << 8) | k);
-    ctx.check(read_ok(tb, ctx, reg::ucode(2, 63)) == 0xA5A5023Fu, "written word reads back");
+    ctx.check(apb_read_ok(tb, ctx, reg::ucode(2, 63)) == 0xA5A5023Fu, "written word reads back");
 
     tb.reset();
     int wrong = 0;
     for (int c = NUM_CTRL - 1; c >= 0; --c)
         for (int k = 63; k >= 60; --k) {
-            uint32_t v = read_ok(tb, ctx, reg::ucode(c, k));
+            uint32_t v = apb_read_ok(tb, ctx, reg::ucode(c, k));
             if (v != 0 && wrong++ < 4) ctx.fail("UCODE[%d][%d] reads 0x%08x during the clear", c, k, v);
         }
     tb.tick(80);
     for (int c = 0; c < NUM_CTRL; ++c)
         for (int k = 40; k < 64; ++k) {
-            uint32_t v = read_ok(tb, ctx, reg::ucode(c, k));
+            uint32_t v = apb_read_ok(tb, ctx, reg::ucode(c, k));
             if (v != 0 && wrong++ < 8) ctx.fail("UCODE[%d][%d] reads 0x%08x after the clear", c, k, v);
         }
 }
@@ -147,18 +141,18 @@ SMB_TEST(apb_ucode_read_during_clear, CFG_REDUCED) {
 SMB_TEST(apb_pstrb_inst_cfg, CFG_BOTH) {
     const uint16_t cfg = reg::inst_cfg(1);
     tb.apb_write(cfg, 0x0000A531u);
-    ctx.check(read_ok(tb, ctx, cfg) == 0x0000A531u, "full write reads 0x%08x", tb.apb_last_rdata());
+    ctx.check(apb_read_ok(tb, ctx, cfg) == 0x0000A531u, "full write reads 0x%08x", tb.apb_last_rdata());
     tb.apb_write(cfg, 0x00005C70u, nullptr, 0x2);
-    ctx.check(read_ok(tb, ctx, cfg) == 0x00005C31u, "weight lane alone reads 0x%08x", tb.apb_last_rdata());
+    ctx.check(apb_read_ok(tb, ctx, cfg) == 0x00005C31u, "weight lane alone reads 0x%08x", tb.apb_last_rdata());
     tb.apb_write(cfg, 0x0000FF20u, nullptr, 0x1);
-    ctx.check(read_ok(tb, ctx, cfg) == 0x00005C20u, "enable and group lane alone reads 0x%08x",
+    ctx.check(apb_read_ok(tb, ctx, cfg) == 0x00005C20u, "enable and group lane alone reads 0x%08x",
               tb.apb_last_rdata());
 }
 
 SMB_TEST(apb_pstrb_merge, CFG_BOTH) {
     const uint16_t seed = reg::lfsr_seed(1);
     tb.apb_write(seed, 0x11223344u);
-    ctx.check(read_ok(tb, ctx, seed) == 0x11223344u, "full write reads 0x%08x", tb.apb_last_rdata());
+    ctx.check(apb_read_ok(tb, ctx, seed) == 0x11223344u, "full write reads 0x%08x", tb.apb_last_rdata());
 
     const struct {
         uint8_t strb;
@@ -171,11 +165,11 @@ SMB_TEST(apb_pstrb_merge, CFG_BOTH) {
     };
     for (const auto& s : steps) {
         tb.apb_write(seed, 0xAABBCCDDu, nullptr, s.strb);
-        uint32_t v = read_ok(tb, ctx, seed);
+        uint32_t v = apb_read_ok(tb, ctx, seed);
         ctx.check(v == s.expect, "PSTRB 0x%x gives 0x%08x, expected 0x%08x", s.strb, v, s.expect);
     }
     tb.apb_write(seed, 0x00000000u, nullptr, 0x3);
-    ctx.check(read_ok(tb, ctx, seed) == 0xAABB0000u, "lower lanes cleared");
+    ctx.check(apb_read_ok(tb, ctx, seed) == 0xAABB0000u, "lower lanes cleared");
 
     // range checks apply to the merged value: BG_COUNT is 1 after reset
     const uint16_t count = reg::bg_count(2);
@@ -183,16 +177,16 @@ SMB_TEST(apb_pstrb_merge, CFG_BOTH) {
     tb.apb_write(count, 0x00000000u, &err, 0x0);
     ctx.check(!err, "BG_COUNT write with no lane refused although the merged value is 1");
     tb.apb_write(count, 0x00000500u, &err, 0x2);
-    ctx.check(!err && read_ok(tb, ctx, count) == 1, "BG_COUNT upper lane write");
+    ctx.check(!err && apb_read_ok(tb, ctx, count) == 1, "BG_COUNT upper lane write");
     tb.apb_write(count, 0x00000100u, &err, 0x1);
     ctx.check(err, "BG_COUNT merged to 0 not refused");
-    ctx.check(read_ok(tb, ctx, count) == 1, "refused BG_COUNT write took effect");
+    ctx.check(apb_read_ok(tb, ctx, count) == 1, "refused BG_COUNT write took effect");
     tb.apb_write(count, 0x00000008u, &err, 0x1);
-    ctx.check(!err && read_ok(tb, ctx, count) == 8, "BG_COUNT 8 accepted");
+    ctx.check(!err && apb_read_ok(tb, ctx, count) == 8, "BG_COUNT 8 accepted");
 
     // reserved bits read as zero
     tb.apb_write(reg::BUDGET, 0xFFFF1234u);
-    ctx.check(read_ok(tb, ctx, reg::BUDGET) == 0x1234u, "BUDGET reserved bits read 0x%08x", tb.apb_last_rdata());
+    ctx.check(apb_read_ok(tb, ctx, reg::BUDGET) == 0x1234u, "BUDGET reserved bits read 0x%08x", tb.apb_last_rdata());
 }
 
 SMB_TEST(apb_refused_unmapped, CFG_BOTH) {
@@ -236,7 +230,7 @@ SMB_TEST(apb_refused_out_of_range, CFG_BOTH) {
         bool err = true;
         tb.apb_write(reg::topo(s), reg::topo_value(t), &err);
         ctx.check(!err, "TOPO[%d] ROW_BITS 1 refused", s);
-        ctx.check((read_ok(tb, ctx, reg::topo(s)) & 0xF) == 1, "TOPO[%d] ROW_BITS not written", s);
+        ctx.check((apb_read_ok(tb, ctx, reg::topo(s)) & 0xF) == 1, "TOPO[%d] ROW_BITS not written", s);
     }
 
     // CMD refusals: RESUME while the log is not built, INVOKE with ABORT,
@@ -244,13 +238,13 @@ SMB_TEST(apb_refused_out_of_range, CFG_BOTH) {
     write_refused(tb, ctx, reg::CMD, reg::cmd_resume(0), "CMD RESUME", false);
     write_refused(tb, ctx, reg::CMD, reg::CMD_INVOKE | reg::CMD_ABORT, "CMD INVOKE with ABORT", false);
     write_refused(tb, ctx, reg::CMD, reg::cmd_release(2), "CMD RELEASE without pause", false);
-    ctx.check((read_ok(tb, ctx, reg::STATUS) & (reg::ST_BUSY | reg::ST_DONE)) == 0, "a refused CMD started a run");
+    ctx.check((apb_read_ok(tb, ctx, reg::STATUS) & (reg::ST_BUSY | reg::ST_DONE)) == 0, "a refused CMD started a run");
 
     // ABORT alone is not refused when idle, it has no effect
     bool err = true;
     tb.apb_write(reg::CMD, reg::CMD_ABORT, &err);
     ctx.check(!err, "CMD ABORT while idle refused");
-    ctx.check(read_ok(tb, ctx, reg::STATUS) == reg::ST_REPAIR_READY, "CMD ABORT while idle changed STATUS to 0x%08x",
+    ctx.check(apb_read_ok(tb, ctx, reg::STATUS) == reg::ST_REPAIR_READY, "CMD ABORT while idle changed STATUS to 0x%08x",
               tb.apb_last_rdata());
 }
 

@@ -60,7 +60,7 @@ SMB_TEST(v2_retention_fault_pause, CFG_REDUCED) {
     v2_check(tb, ctx, run, checks);
 
     const bool failed = run.result.at(first).inst_fail() || run.result.at(second).inst_fail();
-    const uint32_t seen = v2_read(tb, ctx, reg::INST_FAIL_LO);
+    const uint32_t seen = apb_read_ok(tb, ctx, reg::INST_FAIL_LO);
     const uint32_t faulty = (1u << first) | (1u << second);
     if (k == 0) {
       ctx.check(!failed && (seen & faulty) == 0, "PAUSE %u: retention fault reported, INST_FAIL 0x%x",

@@ -70,44 +70,31 @@ LaneCfg v2_lane_cfg(const V2Group& plan, Shape shape) {
 }
 
 // ============================================================================
-// Register access
+// Programming
 // ============================================================================
-uint32_t v2_read(Tb& tb, TestCtx& ctx, uint16_t addr) {
-  bool err = false;
-  const uint32_t value = tb.apb_read(addr, &err);
-  ctx.check(!err, "read of 0x%03x refused", addr);
-  return value;
-}
-
-void v2_write(Tb& tb, TestCtx& ctx, uint16_t addr, uint32_t data) {
-  bool err = false;
-  tb.apb_write(addr, data, &err);
-  ctx.check(!err, "write of 0x%08x to 0x%03x refused", data, addr);
-}
-
 void v2_program(Tb& tb, TestCtx& ctx, const V2Group& plan) {
   for (Shape shape : kShapes)
-    v2_write(tb, ctx, reg::topo(static_cast<int>(shape)),
+    apb_write_ok(tb, ctx, reg::topo(static_cast<int>(shape)),
              reg::topo_value(plan.topo[static_cast<int>(shape)]));
 
   std::set<int> members(plan.members.begin(), plan.members.end());
   for (int inst = 0; inst < tb.num_inst(); ++inst)
-    v2_write(tb, ctx, reg::inst_cfg(inst),
+    apb_write_ok(tb, ctx, reg::inst_cfg(inst),
              members.count(inst) ? reg::inst_cfg_value(true, plan.group, 1) : 0u);
 
-  v2_write(tb, ctx, reg::group_cfg(plan.group), reg::group_cfg_value(plan.ctrl, plan.prog));
-  v2_write(tb, ctx, reg::GROUP_ENABLE, 1u << plan.group);
+  apb_write_ok(tb, ctx, reg::group_cfg(plan.group), reg::group_cfg_value(plan.ctrl, plan.prog));
+  apb_write_ok(tb, ctx, reg::GROUP_ENABLE, 1u << plan.group);
 
   uint32_t bg_list = 0;
   for (int k = 0; k < kMaxBg; ++k) bg_list |= static_cast<uint32_t>(plan.bg_kind[k] & 7) << (4 * k);
-  v2_write(tb, ctx, reg::bg_count(plan.ctrl), static_cast<uint32_t>(plan.bg_count));
-  v2_write(tb, ctx, reg::lfsr_seed(plan.ctrl), plan.seed);
-  v2_write(tb, ctx, reg::bg_list(plan.ctrl), bg_list);
+  apb_write_ok(tb, ctx, reg::bg_count(plan.ctrl), static_cast<uint32_t>(plan.bg_count));
+  apb_write_ok(tb, ctx, reg::lfsr_seed(plan.ctrl), plan.seed);
+  apb_write_ok(tb, ctx, reg::bg_list(plan.ctrl), bg_list);
 
   if (plan.prog == reg::PROG_USER) {
     std::vector<uint32_t> words = plan.ucode;
     words.resize(kUcodeDepth, 0u);
-    for (int k = 0; k < kUcodeDepth; ++k) v2_write(tb, ctx, reg::ucode(plan.ctrl, k), words[k]);
+    for (int k = 0; k < kUcodeDepth; ++k) apb_write_ok(tb, ctx, reg::ucode(plan.ctrl, k), words[k]);
   }
 }
 
@@ -135,7 +122,7 @@ void v2_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
 
   tb.clear_monitors();
   run.invoke_cycle = tb.cycle();
-  v2_write(tb, ctx, reg::CMD, reg::CMD_INVOKE);
+  apb_write_ok(tb, ctx, reg::CMD, reg::CMD_INVOKE);
 }
 
 uint64_t v2_watchdog(const V2Run& run) { return run.cmax + run.frozen.size() + 4000; }
@@ -351,17 +338,17 @@ void v2_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
     }
   }
 
-  const uint64_t seen_inst = v2_read(tb, ctx, reg::INST_FAIL_LO) |
-                             (static_cast<uint64_t>(v2_read(tb, ctx, reg::INST_FAIL_HI)) << 32);
-  const uint64_t seen_spare = v2_read(tb, ctx, reg::SPARE_FAIL_LO) |
-                              (static_cast<uint64_t>(v2_read(tb, ctx, reg::SPARE_FAIL_HI)) << 32);
+  const uint64_t seen_inst = apb_read_ok(tb, ctx, reg::INST_FAIL_LO) |
+                             (static_cast<uint64_t>(apb_read_ok(tb, ctx, reg::INST_FAIL_HI)) << 32);
+  const uint64_t seen_spare = apb_read_ok(tb, ctx, reg::SPARE_FAIL_LO) |
+                              (static_cast<uint64_t>(apb_read_ok(tb, ctx, reg::SPARE_FAIL_HI)) << 32);
   ctx.check(seen_inst == inst_fail, "INST_FAIL 0x%llx, model 0x%llx",
             static_cast<unsigned long long>(seen_inst), static_cast<unsigned long long>(inst_fail));
   ctx.check(seen_spare == spare_fail, "SPARE_FAIL 0x%llx, model 0x%llx",
             static_cast<unsigned long long>(seen_spare),
             static_cast<unsigned long long>(spare_fail));
 
-  const uint32_t status = v2_read(tb, ctx, reg::STATUS);
+  const uint32_t status = apb_read_ok(tb, ctx, reg::STATUS);
   ctx.check(((status & reg::ST_FAIL) != 0) == (inst_fail != 0), "STATUS 0x%08x, FAIL expected %d",
             status, inst_fail != 0);
   ctx.check(((status & reg::ST_SPARE_FAIL) != 0) == (spare_fail != 0),
@@ -370,8 +357,8 @@ void v2_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
             "STATUS 0x%08x after the run", status);
   ctx.check(tb.fail() == (inst_fail != 0), "mbist_fail %d, model %d", tb.fail(), inst_fail != 0);
 
-  const uint32_t group_fail = v2_read(tb, ctx, reg::GROUP_FAIL);
-  const uint32_t group_done = v2_read(tb, ctx, reg::GROUP_DONE);
+  const uint32_t group_fail = apb_read_ok(tb, ctx, reg::GROUP_FAIL);
+  const uint32_t group_done = apb_read_ok(tb, ctx, reg::GROUP_DONE);
   const uint32_t group_bit = 1u << run.plan.group;
   ctx.check(group_fail == (inst_fail ? group_bit : 0u), "GROUP_FAIL 0x%04x", group_fail);
   ctx.check(group_done == group_bit, "GROUP_DONE 0x%04x", group_done);

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "../model/march_model.h"
+#include "apb_checked.h"
 #include "runner.h"
 #include "tb.h"
 
@@ -90,8 +91,6 @@ void v2_check_done(Tb& tb, TestCtx& ctx, const V2Run& run);
 // test ops of an instance at the pins, functional ones left out
 std::vector<PinOp> v2_test_ops(const Tb& tb, int inst);
 
-uint32_t v2_read(Tb& tb, TestCtx& ctx, uint16_t addr);
-void v2_write(Tb& tb, TestCtx& ctx, uint16_t addr, uint32_t data);
 
 std::string v2_cycles_text(const std::vector<uint64_t>& cycles, size_t limit = 12);
 

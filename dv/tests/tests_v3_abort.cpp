@@ -31,17 +31,17 @@ void check_abort_timing(Tb& tb, TestCtx& ctx, uint64_t edge) {
 }
 
 void check_abort_status(Tb& tb, TestCtx& ctx, uint32_t aborted, uint32_t done, uint32_t started) {
-  const uint32_t status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
   ctx.check((status & SMB_ST_DONE) && (status & SMB_ST_ABORTED) &&
                 !(status & (SMB_ST_BUSY | SMB_ST_FAIL)) && !tb.busy() && !tb.fail(),
             "STATUS 0x%08x after the abort, expected DONE and ABORTED", status);
-  const uint32_t group_aborted = read_ok(tb, ctx, SMB_GROUP_ABORTED, "GROUP_ABORTED");
+  const uint32_t group_aborted = apb_read_ok(tb, ctx, SMB_GROUP_ABORTED, "GROUP_ABORTED");
   ctx.check(group_aborted == aborted, "GROUP_ABORTED %s, expected %s",
             mask_text(group_aborted).c_str(), mask_text(aborted).c_str());
-  const uint32_t group_done = read_ok(tb, ctx, SMB_GROUP_DONE, "GROUP_DONE");
+  const uint32_t group_done = apb_read_ok(tb, ctx, SMB_GROUP_DONE, "GROUP_DONE");
   ctx.check((group_done & done) == done, "GROUP_DONE %s misses %s", mask_text(group_done).c_str(),
             mask_text(done).c_str());
-  const uint32_t group_started = read_ok(tb, ctx, SMB_GROUP_STARTED, "GROUP_STARTED");
+  const uint32_t group_started = apb_read_ok(tb, ctx, SMB_GROUP_STARTED, "GROUP_STARTED");
   ctx.check(group_started == started, "GROUP_STARTED %s, expected %s",
             mask_text(group_started).c_str(), mask_text(started).c_str());
 }
@@ -190,7 +190,7 @@ SMB_TEST(v3_abort_while_held, CFG_REDUCED) {
 
   // the discarded operations never come back
   tb.set_hold(0, false);
-  write_ok(tb, ctx, SMB_HOLD, 0x0, "HOLD");
+  apb_write_ok(tb, ctx, SMB_HOLD, 0x0, "HOLD");
   tb.tick(100);
   for (int inst : {a, b, c}) {
     const uint64_t late = first_test_op(tb, inst, edge + kAbortQuiet);
@@ -238,7 +238,7 @@ SMB_TEST(v3_invoke_at_reset_release, CFG_REDUCED) {
   const uint64_t edge = cmd_write(tb, SMB_CMD_ABORT, &abort_err);
   ctx.check(!abort_err, "ABORT refused");
   while (!tb.done() && tb.cycle() < edge + 4 * kAbortMax) tb.tick();
-  const uint32_t status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
   ctx.check(!(status & SMB_ST_INVOKE_PENDING), "INVOKE_PENDING set with repair_ready high: 0x%08x",
             status);
   ctx.check((status & SMB_ST_DONE) && (status & SMB_ST_REPAIR_READY) && !(status & SMB_ST_BUSY),

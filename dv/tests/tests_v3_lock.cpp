@@ -23,7 +23,7 @@ RunConfig long_run(const Tb& tb) {
 }
 
 bool status_busy(Tb& tb, TestCtx& ctx) {
-  return (read_ok(tb, ctx, SMB_STATUS, "STATUS") & SMB_ST_BUSY) != 0;
+  return (apb_read_ok(tb, ctx, SMB_STATUS, "STATUS") & SMB_ST_BUSY) != 0;
 }
 
 }  // namespace
@@ -35,7 +35,7 @@ SMB_TEST(v3_lock_refusals, CFG_REDUCED) {
   const RunConfig config = long_run(tb);
   program_run(tb, ctx, config);
 
-  const uint32_t topo_b = read_ok(tb, ctx, SMB_TOPO(SMB_SHAPE_B), "TOPO[B]");
+  const uint32_t topo_b = apb_read_ok(tb, ctx, SMB_TOPO(SMB_SHAPE_B), "TOPO[B]");
   const std::vector<Probe> probes = {
       {SMB_BUDGET,                0x1234,                              "BUDGET",       true},
       {SMB_GROUP_ENABLE,          0x00F0,                              "GROUP_ENABLE", true},
@@ -52,12 +52,12 @@ SMB_TEST(v3_lock_refusals, CFG_REDUCED) {
   std::vector<uint32_t> before(probes.size());
   for (size_t k = 0; k < probes.size(); ++k) {
     const Probe& probe = probes[k];
-    before[k] = read_ok(tb, ctx, probe.addr, probe.name);
-    write_ok(tb, ctx, probe.addr, probe.value, probe.name);
-    const uint32_t back = read_ok(tb, ctx, probe.addr, probe.name);
+    before[k] = apb_read_ok(tb, ctx, probe.addr, probe.name);
+    apb_write_ok(tb, ctx, probe.addr, probe.value, probe.name);
+    const uint32_t back = apb_read_ok(tb, ctx, probe.addr, probe.name);
     ctx.check(back == probe.value, "%s reads 0x%08x after writing 0x%08x while idle", probe.name,
               back, probe.value);
-    write_ok(tb, ctx, probe.addr, before[k], probe.name);
+    apb_write_ok(tb, ctx, probe.addr, before[k], probe.name);
   }
 
   // invoke, then a locked write as the very next transfer
@@ -75,7 +75,7 @@ SMB_TEST(v3_lock_refusals, CFG_REDUCED) {
     tb.apb_write(probe.addr, probe.value, &err);
     ctx.check(err, "write of locked %s during the run accepted", probe.name);
     if (probe.readable_in_run) {
-      const uint32_t value = read_ok(tb, ctx, probe.addr, probe.name);
+      const uint32_t value = apb_read_ok(tb, ctx, probe.addr, probe.name);
       ctx.check(value == before[k], "%s reads 0x%08x during the run, programmed 0x%08x",
                 probe.name, value, before[k]);
     }
@@ -89,10 +89,10 @@ SMB_TEST(v3_lock_refusals, CFG_REDUCED) {
   ctx.check(err, "microcode read of the running controller accepted");
 
   // HOLD and CMD stay writable
-  write_ok(tb, ctx, SMB_HOLD, 0x8, "HOLD");
-  ctx.check(read_ok(tb, ctx, SMB_HOLD, "HOLD") == 0x8, "HOLD did not take 0x8 during the run");
-  write_ok(tb, ctx, SMB_HOLD, 0x0, "HOLD");
-  write_ok(tb, ctx, SMB_CMD, 0x0, "CMD");
+  apb_write_ok(tb, ctx, SMB_HOLD, 0x8, "HOLD");
+  ctx.check(apb_read_ok(tb, ctx, SMB_HOLD, "HOLD") == 0x8, "HOLD did not take 0x8 during the run");
+  apb_write_ok(tb, ctx, SMB_HOLD, 0x0, "HOLD");
+  apb_write_ok(tb, ctx, SMB_CMD, 0x0, "CMD");
 
   // second invoke
   tb.apb_write(SMB_CMD, SMB_CMD_INVOKE, &err);
@@ -107,20 +107,20 @@ SMB_TEST(v3_lock_refusals, CFG_REDUCED) {
   RunExpect expect;
   expect.invoke_edge = invoke;
   check_built_in_run(tb, ctx, config, monitor, expect);
-  ctx.check(read_ok(tb, ctx, SMB_GROUP_DONE, "GROUP_DONE") == 0x1, "GROUP_DONE is not group 0");
+  ctx.check(apb_read_ok(tb, ctx, SMB_GROUP_DONE, "GROUP_DONE") == 0x1, "GROUP_DONE is not group 0");
 
   // nothing changed
   for (size_t k = 0; k < probes.size(); ++k) {
-    const uint32_t value = read_ok(tb, ctx, probes[k].addr, probes[k].name);
+    const uint32_t value = apb_read_ok(tb, ctx, probes[k].addr, probes[k].name);
     ctx.check(value == before[k], "%s reads 0x%08x after the run, programmed 0x%08x",
               probes[k].name, value, before[k]);
   }
-  ctx.check(read_ok(tb, ctx, SMB_BUDGET, "BUDGET") == config.budget,
+  ctx.check(apb_read_ok(tb, ctx, SMB_BUDGET, "BUDGET") == config.budget,
             "BUDGET changed by the write after the invoke");
 
   // the lock drops with done
-  write_ok(tb, ctx, SMB_BUDGET, 0x4321, "BUDGET after done");
-  write_ok(tb, ctx, SMB_BUDGET, config.budget, "BUDGET after done");
+  apb_write_ok(tb, ctx, SMB_BUDGET, 0x4321, "BUDGET after done");
+  apb_write_ok(tb, ctx, SMB_BUDGET, config.budget, "BUDGET after done");
 }
 
 // ============================================================================
@@ -147,10 +147,10 @@ SMB_TEST(v3_cmd_refusals, CFG_REDUCED) {
   }
   tb.apb_write(SMB_CMD, SMB_CMD_ABORT, &err);
   ctx.check(!err, "ABORT while idle refused, it has no effect instead");
-  const uint32_t idle_status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  const uint32_t idle_status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
   ctx.check(!(idle_status & (SMB_ST_BUSY | SMB_ST_DONE | SMB_ST_ABORTED)),
             "ABORT while idle changed STATUS to 0x%08x", idle_status);
-  ctx.check(read_ok(tb, ctx, SMB_CMD, "CMD") == 0, "CMD does not read 0");
+  ctx.check(apb_read_ok(tb, ctx, SMB_CMD, "CMD") == 0, "CMD does not read 0");
 
   // running
   tb.clear_monitors();
@@ -177,10 +177,10 @@ SMB_TEST(v3_cmd_refusals, CFG_REDUCED) {
   RunExpect expect;
   expect.invoke_edge = invoke;
   check_built_in_run(tb, ctx, config, monitor, expect);
-  const uint32_t status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
   ctx.check((status & SMB_ST_DONE) && !(status & SMB_ST_ABORTED),
             "refused ABORT combinations aborted the run: STATUS 0x%08x", status);
-  ctx.check(read_ok(tb, ctx, SMB_GROUP_ABORTED, "GROUP_ABORTED") == 0, "GROUP_ABORTED set");
+  ctx.check(apb_read_ok(tb, ctx, SMB_GROUP_ABORTED, "GROUP_ABORTED") == 0, "GROUP_ABORTED set");
   const uint64_t ops = count_test_ops(tb, inst, 0, kSchedNever);
   const uint64_t cost = march_cp_lane_cost(SMB_SHAPE_A, config.row_bits[0], 1);
   const uint64_t expected_ops = 14 * (main_pass_words(SMB_SHAPE_A, config.row_bits[0]) +
@@ -192,7 +192,7 @@ SMB_TEST(v3_cmd_refusals, CFG_REDUCED) {
   // ABORT after done leaves DONE as it is
   tb.apb_write(SMB_CMD, SMB_CMD_ABORT, &err);
   ctx.check(!err, "ABORT after done refused");
-  const uint32_t after = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  const uint32_t after = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
   ctx.check((after & SMB_ST_DONE) && !(after & SMB_ST_ABORTED),
             "ABORT after done changed STATUS to 0x%08x", after);
 }

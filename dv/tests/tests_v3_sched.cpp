@@ -14,12 +14,7 @@ namespace {
 std::vector<int> pin_start_order(const Tb& tb, TestCtx& ctx, const RunConfig& config,
                                  std::vector<GroupObs>* seen_out = nullptr) {
   const std::vector<GroupObs> seen = observe_groups(tb, ctx, config);
-  std::vector<int> order;
-  for (int g = 0; g < kSchedGroups; ++g) {
-    if (seen[g].start != kSchedNever) order.push_back(g);
-  }
-  std::sort(order.begin(), order.end(),
-            [&](int a, int b) { return seen[a].start < seen[b].start; });
+  const std::vector<int> order = start_order(seen);
   if (seen_out != nullptr) *seen_out = seen;
   return order;
 }
@@ -291,10 +286,10 @@ SMB_TEST(v3_budget_equal_and_over, CFG_REDUCED) {
     ctx.check(first_test_op(tb, a + 1) == kSchedNever,
               "instance %d of the over-budget group saw a test op", a + 1);
     check_never_started(ctx, monitor, 1u << 5);
-    const uint32_t status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+    const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
     ctx.check((status & SMB_ST_ERROR) && (status & SMB_ST_DONE) && !(status & SMB_ST_FAIL),
               "STATUS 0x%08x, expected DONE and ERROR without FAIL", status);
-    ctx.check(read_ok(tb, ctx, SMB_GROUP_ERROR, "GROUP_ERROR") == (1u << 5),
+    ctx.check(apb_read_ok(tb, ctx, SMB_GROUP_ERROR, "GROUP_ERROR") == (1u << 5),
               "GROUP_ERROR is not group 5 alone");
   }
 
@@ -320,7 +315,7 @@ SMB_TEST(v3_budget_equal_and_over, CFG_REDUCED) {
     check_never_started(ctx, monitor, 1u << 1);
     ctx.check(monitor.max_active_weight() == 800, "ACTIVE_WEIGHT peaked at %u, expected 800",
               monitor.max_active_weight());
-    ctx.check(read_ok(tb, ctx, SMB_GROUP_ERROR, "GROUP_ERROR") == (1u << 1),
+    ctx.check(apb_read_ok(tb, ctx, SMB_GROUP_ERROR, "GROUP_ERROR") == (1u << 1),
               "GROUP_ERROR is not group 1 alone");
   }
 
@@ -332,7 +327,7 @@ SMB_TEST(v3_budget_equal_and_over, CFG_REDUCED) {
     config.add_member(c + 1, 3, 10);
     RunMonitor monitor(tb, ctx, config.budget);
     run_built_in(tb, ctx, config, monitor);
-    const uint32_t status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+    const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
     ctx.check(!(status & SMB_ST_ERROR), "STATUS.ERROR kept after a clean invoke: 0x%08x", status);
   }
 }

@@ -62,14 +62,14 @@ SMB_TEST(v3_spare_faults_no_fail, CFG_REDUCED) {
     RunMonitor monitor(tb, ctx, config.budget);
     run_built_in(tb, ctx, config, monitor);
 
-    const uint32_t status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+    const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
     ctx.check((status & SMB_ST_SPARE_FAIL) && !(status & SMB_ST_FAIL),
               "STATUS 0x%08x, expected SPARE_FAIL without FAIL", status);
-    const uint32_t spare_lo = read_ok(tb, ctx, SMB_SPARE_FAIL_LO, "SPARE_FAIL_LO");
+    const uint32_t spare_lo = apb_read_ok(tb, ctx, SMB_SPARE_FAIL_LO, "SPARE_FAIL_LO");
     ctx.check(spare_lo == spare_mask, "SPARE_FAIL_LO 0x%08x, expected 0x%08x", spare_lo,
               spare_mask);
-    const uint32_t inst_lo = read_ok(tb, ctx, SMB_INST_FAIL_LO, "INST_FAIL_LO");
-    const uint32_t inst_hi = read_ok(tb, ctx, SMB_INST_FAIL_HI, "INST_FAIL_HI");
+    const uint32_t inst_lo = apb_read_ok(tb, ctx, SMB_INST_FAIL_LO, "INST_FAIL_LO");
+    const uint32_t inst_hi = apb_read_ok(tb, ctx, SMB_INST_FAIL_HI, "INST_FAIL_HI");
     ctx.check(inst_lo == 0 && inst_hi == 0, "INST_FAIL 0x%08x_%08x for spare faults", inst_hi,
               inst_lo);
     ctx.check(monitor.fail_pin_cycles() == 0, "mbist_fail high in %llu cycles",
@@ -94,14 +94,14 @@ SMB_TEST(v3_spare_faults_no_fail, CFG_REDUCED) {
     RunMonitor monitor(tb, ctx, control.budget);
     run_built_in(tb, ctx, control, monitor, true);
 
-    const uint32_t status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+    const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
     ctx.check((status & SMB_ST_FAIL) && !(status & SMB_ST_SPARE_FAIL) && tb.fail(),
               "main-array fault: STATUS 0x%08x mbist_fail %d", status, tb.fail());
-    ctx.check(read_ok(tb, ctx, SMB_INST_FAIL_LO, "INST_FAIL_LO") == (1u << (a + 3)),
+    ctx.check(apb_read_ok(tb, ctx, SMB_INST_FAIL_LO, "INST_FAIL_LO") == (1u << (a + 3)),
               "INST_FAIL_LO is not instance %d alone", a + 3);
-    ctx.check(read_ok(tb, ctx, SMB_SPARE_FAIL_LO, "SPARE_FAIL_LO") == 0,
+    ctx.check(apb_read_ok(tb, ctx, SMB_SPARE_FAIL_LO, "SPARE_FAIL_LO") == 0,
               "SPARE_FAIL_LO not cleared by the invoke");
-    ctx.check(read_ok(tb, ctx, SMB_GROUP_FAIL, "GROUP_FAIL") == (1u << 6),
+    ctx.check(apb_read_ok(tb, ctx, SMB_GROUP_FAIL, "GROUP_FAIL") == (1u << 6),
               "GROUP_FAIL is not group 6 alone");
   }
 }

@@ -74,51 +74,38 @@ std::vector<SchedGroup> sched_groups(const Tb& tb, const RunConfig& config) {
 }
 
 // ============================================================================
-// Register access
+// Programming
 // ============================================================================
-void write_ok(Tb& tb, TestCtx& ctx, uint16_t addr, uint32_t data, const char* what) {
-  bool err = false;
-  tb.apb_write(addr, data, &err);
-  ctx.check(!err, "write of %s (0x%04x = 0x%08x) refused", what, addr, data);
-}
-
-uint32_t read_ok(Tb& tb, TestCtx& ctx, uint16_t addr, const char* what) {
-  bool err = false;
-  const uint32_t value = tb.apb_read(addr, &err);
-  ctx.check(!err, "read of %s (0x%04x) refused", what, addr);
-  return value;
-}
-
 void program_run(Tb& tb, TestCtx& ctx, const RunConfig& config) {
   // topology: only ROW_BITS changes, COL_BITS is kept as read
   for (int shape = 0; shape < 4; ++shape) {
-    const uint32_t topo = read_ok(tb, ctx, SMB_TOPO(shape), "TOPO");
-    write_ok(tb, ctx, SMB_TOPO(shape), (topo & ~0xFu) | static_cast<uint32_t>(config.row_bits[shape]),
+    const uint32_t topo = apb_read_ok(tb, ctx, SMB_TOPO(shape), "TOPO");
+    apb_write_ok(tb, ctx, SMB_TOPO(shape), (topo & ~0xFu) | static_cast<uint32_t>(config.row_bits[shape]),
              "TOPO");
   }
 
   // controllers
   for (int c = 0; c < kSchedCtrls; ++c) {
-    write_ok(tb, ctx, SMB_BG_COUNT(c), static_cast<uint32_t>(config.bg_count[c]), "BG_COUNT");
-    write_ok(tb, ctx, SMB_BG_LIST(c), config.bg_list[c], "BG_LIST");
-    write_ok(tb, ctx, SMB_LFSR_SEED(c), config.lfsr_seed[c], "LFSR_SEED");
+    apb_write_ok(tb, ctx, SMB_BG_COUNT(c), static_cast<uint32_t>(config.bg_count[c]), "BG_COUNT");
+    apb_write_ok(tb, ctx, SMB_BG_LIST(c), config.bg_list[c], "BG_LIST");
+    apb_write_ok(tb, ctx, SMB_LFSR_SEED(c), config.lfsr_seed[c], "LFSR_SEED");
   }
 
   // groups and instances
   uint32_t enable = 0;
   for (int g = 0; g < kSchedGroups; ++g) {
-    write_ok(tb, ctx, SMB_GROUP_CFG(g), SMB_GCFG(config.group_ctrl[g], config.group_prog[g]),
+    apb_write_ok(tb, ctx, SMB_GROUP_CFG(g), SMB_GCFG(config.group_ctrl[g], config.group_prog[g]),
              "GROUP_CFG");
     if (config.group_enabled[g]) enable |= 1u << g;
   }
-  write_ok(tb, ctx, SMB_GROUP_ENABLE, enable, "GROUP_ENABLE");
+  apb_write_ok(tb, ctx, SMB_GROUP_ENABLE, enable, "GROUP_ENABLE");
   for (int i = 0; i < tb.num_inst(); ++i) {
     const uint32_t value = config.inst_group[i] == kNoGroup
                                ? 0u
                                : SMB_ICFG(config.inst_group[i], config.inst_weight[i]);
-    write_ok(tb, ctx, SMB_INST_CFG(i), value, "INST_CFG");
+    apb_write_ok(tb, ctx, SMB_INST_CFG(i), value, "INST_CFG");
   }
-  write_ok(tb, ctx, SMB_BUDGET, config.budget, "BUDGET");
+  apb_write_ok(tb, ctx, SMB_BUDGET, config.budget, "BUDGET");
 }
 
 uint64_t write_edge(Tb& tb, uint16_t addr, uint32_t value, bool* err) {
@@ -237,6 +224,16 @@ uint64_t count_func_ops(const Tb& tb, int inst, uint64_t from) {
   return count;
 }
 
+std::vector<int> start_order(const std::vector<GroupObs>& seen) {
+  std::vector<int> order;
+  for (int g = 0; g < kSchedGroups; ++g) {
+    if (seen[g].start != kSchedNever) order.push_back(g);
+  }
+  std::sort(order.begin(), order.end(),
+            [&](int a, int b) { return seen[a].start < seen[b].start; });
+  return order;
+}
+
 std::vector<GroupObs> observe_groups(const Tb& tb, TestCtx& ctx, const RunConfig& config) {
   std::vector<GroupObs> groups(kSchedGroups);
   std::vector<uint64_t> first(config.inst_group.size(), kSchedNever);
@@ -339,12 +336,7 @@ void check_built_in_run(Tb& tb, TestCtx& ctx, const RunConfig& config, const Run
   const std::vector<GroupObs> seen = observe_groups(tb, ctx, config);
 
   // start order
-  std::vector<int> order;
-  for (int g = 0; g < kSchedGroups; ++g) {
-    if (seen[g].start != kSchedNever) order.push_back(g);
-  }
-  std::sort(order.begin(), order.end(),
-            [&](int a, int b) { return seen[a].start < seen[b].start; });
+  const std::vector<int> order = start_order(seen);
   std::string seen_text, model_text;
   for (int g : order) seen_text += " " + std::to_string(g);
   for (int g : model.early.order) model_text += " " + std::to_string(g);
@@ -414,11 +406,11 @@ void check_built_in_run(Tb& tb, TestCtx& ctx, const RunConfig& config, const Run
   check_pin_budget(tb, ctx, config, kSchedDoneDelay);
 
   // final status
-  const uint32_t status  = read_ok(tb, ctx, SMB_STATUS, "STATUS");
-  const uint32_t started = read_ok(tb, ctx, SMB_GROUP_STARTED, "GROUP_STARTED");
-  const uint32_t done    = read_ok(tb, ctx, SMB_GROUP_DONE, "GROUP_DONE");
-  const uint32_t error   = read_ok(tb, ctx, SMB_GROUP_ERROR, "GROUP_ERROR");
-  const uint32_t aborted = read_ok(tb, ctx, SMB_GROUP_ABORTED, "GROUP_ABORTED");
+  const uint32_t status  = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  const uint32_t started = apb_read_ok(tb, ctx, SMB_GROUP_STARTED, "GROUP_STARTED");
+  const uint32_t done    = apb_read_ok(tb, ctx, SMB_GROUP_DONE, "GROUP_DONE");
+  const uint32_t error   = apb_read_ok(tb, ctx, SMB_GROUP_ERROR, "GROUP_ERROR");
+  const uint32_t aborted = apb_read_ok(tb, ctx, SMB_GROUP_ABORTED, "GROUP_ABORTED");
   uint32_t model_started = 0;
   for (int g : model.early.order) model_started |= 1u << g;
   ctx.check(started == model_started, "GROUP_STARTED %s, model %s", mask_text(started).c_str(),
@@ -435,8 +427,8 @@ void check_built_in_run(Tb& tb, TestCtx& ctx, const RunConfig& config, const Run
             mask_text(model.early.error_mask).c_str());
   ctx.check(!tb.busy(), "mbist_busy high after done");
   if (!expect.faults_expected) {
-    const uint32_t group_fail = read_ok(tb, ctx, SMB_GROUP_FAIL, "GROUP_FAIL");
-    const uint32_t inst_fail  = read_ok(tb, ctx, SMB_INST_FAIL_LO, "INST_FAIL_LO");
+    const uint32_t group_fail = apb_read_ok(tb, ctx, SMB_GROUP_FAIL, "GROUP_FAIL");
+    const uint32_t inst_fail  = apb_read_ok(tb, ctx, SMB_INST_FAIL_LO, "INST_FAIL_LO");
     ctx.check(!(status & SMB_ST_FAIL) && group_fail == 0 && inst_fail == 0 &&
                   monitor.fail_pin_cycles() == 0,
               "run failed: STATUS 0x%08x GROUP_FAIL %s INST_FAIL 0x%08x", status,

@@ -10,6 +10,7 @@
 
 #include "../../sw/smb_regs.h"
 #include "../model/sched_model.h"
+#include "apb_checked.h"
 #include "runner.h"
 #include "tb.h"
 
@@ -47,9 +48,6 @@ std::vector<SchedGroup> sched_groups(const Tb& tb, const RunConfig& config);
 // ----------------------------------------------------------------------------
 // Register access
 // ----------------------------------------------------------------------------
-// Blocking write that records a refusal as a failure of the test.
-void write_ok(Tb& tb, TestCtx& ctx, uint16_t addr, uint32_t data, const char* what);
-uint32_t read_ok(Tb& tb, TestCtx& ctx, uint16_t addr, const char* what);
 
 // Programs every register of the run, including the unused entries.
 void program_run(Tb& tb, TestCtx& ctx, const RunConfig& config);
@@ -122,6 +120,9 @@ uint64_t count_func_ops(const Tb& tb, int inst, uint64_t from);
 // Start of every group from the pins. Lanes of one group start together, so
 // a member whose first op is not at s plus its shape's offset is reported.
 std::vector<GroupObs> observe_groups(const Tb& tb, TestCtx& ctx, const RunConfig& config);
+
+// groups that started, earliest first
+std::vector<int> start_order(const std::vector<GroupObs>& seen);
 
 // ----------------------------------------------------------------------------
 // Checks

@@ -70,7 +70,7 @@ SMB_TEST(v3_wait_release_lanes, CFG_REDUCED) {
       SMB_UC_ELEMENT(SMB_ORDER_COL_FAST, SMB_DIR_UP, 1, SMB_OP_R0),
       SMB_UC_END_INSTR,
   };
-  for (int k = 0; k < 4; ++k) write_ok(tb, ctx, SMB_UCODE(kCtrl, k), program[k], "UCODE");
+  for (int k = 0; k < 4; ++k) apb_write_ok(tb, ctx, SMB_UCODE(kCtrl, k), program[k], "UCODE");
 
   const uint64_t spare_a = spare_pass_words(SMB_SHAPE_A);
   const uint64_t spare_b = spare_pass_words(SMB_SHAPE_B);
@@ -99,9 +99,9 @@ SMB_TEST(v3_wait_release_lanes, CFG_REDUCED) {
   ctx.check(start == first_test_op(tb, inst_b), "lanes A and B start in different cycles");
 
   // paused shows in both status registers
-  const uint32_t status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
   ctx.check(status & SMB_ST_PAUSED(kCtrl), "STATUS.PAUSED clear while paused: 0x%08x", status);
-  const uint32_t ctrl_status = read_ok(tb, ctx, SMB_CTRL_STATUS(kCtrl), "controller STATUS");
+  const uint32_t ctrl_status = apb_read_ok(tb, ctx, SMB_CTRL_STATUS(kCtrl), "controller STATUS");
   ctx.check((ctrl_status & SMB_CST_PAUSED) && SMB_CST_GROUP(ctrl_status) == kGroup,
             "controller STATUS 0x%08x while paused in group %d", ctrl_status, kGroup);
   for (int k = 0; k < 8; ++k) track.tick();
@@ -193,13 +193,13 @@ SMB_TEST(v3_wait_release_lanes, CFG_REDUCED) {
             static_cast<unsigned long long>(first_busy == kSchedNever ? 0 : count_test_ops(tb, inst_b, 0, first_busy)));
 
   // clean finish
-  const uint32_t final_status = read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  const uint32_t final_status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
   ctx.check((final_status & SMB_ST_DONE) &&
                 !(final_status & (SMB_ST_FAIL | SMB_ST_ABORTED | SMB_ST_BUSY)) && !tb.fail(),
             "STATUS 0x%08x after the run", final_status);
   ctx.check(tb.dyn_fail_cycles(inst_a).empty() && tb.dyn_fail_cycles(inst_b).empty(),
             "dynamic fails in a fault-free run");
-  ctx.check((read_ok(tb, ctx, SMB_GROUP_DONE, "GROUP_DONE") >> kGroup) & 1u,
+  ctx.check((apb_read_ok(tb, ctx, SMB_GROUP_DONE, "GROUP_DONE") >> kGroup) & 1u,
             "GROUP_DONE[%d] clear", kGroup);
 
   // bound: Cmax + 8 + 8F + W, the wait itself costs nothing in Cmax

@@ -128,7 +128,7 @@ SMB_TEST(v4_back_to_back_runs, CFG_REDUCED) {
     // the previous result stays until the invoke
     tb.tick(static_cast<int>(random() % 40));
     if (previous) {
-      const uint32_t status = v4_read(tb, ctx, reg::STATUS);
+      const uint32_t status = apb_read_ok(tb, ctx, reg::STATUS);
       ctx.check((status & reg::ST_DONE) && ((status & reg::ST_FAIL) != 0) == previous_fail &&
                     tb.done() && tb.fail() == previous_fail,
                 "trial %d: STATUS 0x%08x (pins done %d fail %d) before the invoke, previous "
@@ -143,15 +143,15 @@ SMB_TEST(v4_back_to_back_runs, CFG_REDUCED) {
     ctx.check(!tb.done() && !tb.fail() && tb.busy(),
               "trial %d: pins done %d fail %d busy %d in the cycle after the invoke", trial,
               tb.done(), tb.fail(), tb.busy());
-    const uint32_t status = v4_read(tb, ctx, reg::STATUS);
+    const uint32_t status = apb_read_ok(tb, ctx, reg::STATUS);
     const uint32_t cleared = reg::ST_DONE | reg::ST_FAIL | reg::ST_ABORTED | reg::ST_ERROR |
                              reg::ST_SPARE_FAIL;
     ctx.check((status & cleared) == 0 && (status & reg::ST_BUSY),
               "trial %d: STATUS 0x%08x right after the invoke", trial, status);
-    const uint64_t inst_fail = v4_read(tb, ctx, reg::INST_FAIL_LO) |
-                               (static_cast<uint64_t>(v4_read(tb, ctx, reg::INST_FAIL_HI)) << 32);
-    const uint64_t spare_fail = v4_read(tb, ctx, reg::SPARE_FAIL_LO) |
-                                (static_cast<uint64_t>(v4_read(tb, ctx, reg::SPARE_FAIL_HI)) << 32);
+    const uint64_t inst_fail = apb_read_ok(tb, ctx, reg::INST_FAIL_LO) |
+                               (static_cast<uint64_t>(apb_read_ok(tb, ctx, reg::INST_FAIL_HI)) << 32);
+    const uint64_t spare_fail = apb_read_ok(tb, ctx, reg::SPARE_FAIL_LO) |
+                                (static_cast<uint64_t>(apb_read_ok(tb, ctx, reg::SPARE_FAIL_HI)) << 32);
     ctx.check(((inst_fail | spare_fail) & ~member_mask) == 0,
               "trial %d: INST_FAIL 0x%llx SPARE_FAIL 0x%llx outside the members 0x%llx after "
               "the invoke", trial, ull(inst_fail), ull(spare_fail), ull(member_mask));
@@ -200,13 +200,13 @@ void check_reset_values(Tb& tb, TestCtx& ctx, const std::vector<int>& ctrls,
     list.push_back({reg::ctrl_status(c), 0});
   }
   for (const Expected& item : list) {
-    const uint32_t value = v4_read(tb, ctx, item.addr);
+    const uint32_t value = apb_read_ok(tb, ctx, item.addr);
     ctx.check(value == item.value, "register 0x%04x is 0x%08x after reset, expected 0x%08x",
               item.addr, value, item.value);
   }
   for (int c : ctrls)
     for (int k = 0; k < kUcodeDepth; ++k) {
-      const uint32_t word = v4_read(tb, ctx, reg::ucode(c, k));
+      const uint32_t word = apb_read_ok(tb, ctx, reg::ucode(c, k));
       if (!ctx.check(word == 0, "UCODE[%d][%d] is 0x%08x after reset", c, k, word)) break;
     }
 }
@@ -233,7 +233,7 @@ void reset_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, int shortest,
     while (tb.cycle() < run.invoke_edge + 400 && !run.state[0].started && !early) run.step();
     const uint64_t at = early ? target : tb.cycle() + random() % std::max<uint64_t>(cmax * 3 / 4, 1);
     while (tb.cycle() < at && !tb.done()) run.step();
-    if (random() & 1) v4_write(tb, ctx, reg::HOLD, 1u << config.groups[0].ctrl);
+    if (random() & 1) apb_write_ok(tb, ctx, reg::HOLD, 1u << config.groups[0].ctrl);
     const bool was_busy = tb.busy();
 
     const uint64_t low = tb.cycle();

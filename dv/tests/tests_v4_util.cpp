@@ -444,26 +444,13 @@ void v4_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config,
 }
 
 // ============================================================================
-// Register access
+// Programming
 // ============================================================================
-uint32_t v4_read(Tb& tb, TestCtx& ctx, uint16_t addr) {
-  bool err = false;
-  const uint32_t value = tb.apb_read(addr, &err);
-  ctx.check(!err, "read of 0x%04x refused", addr);
-  return value;
-}
-
-void v4_write(Tb& tb, TestCtx& ctx, uint16_t addr, uint32_t data) {
-  bool err = false;
-  tb.apb_write(addr, data, &err);
-  ctx.check(!err, "write of 0x%08x to 0x%04x refused", data, addr);
-}
-
 void v4_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
   for (Shape shape : kShapes) {
     const Topo& topo = config.topo[static_cast<int>(shape)];
     if (!sparse || reg::topo_value(topo) != reg::topo_value(default_topo(shape)))
-      v4_write(tb, ctx, reg::topo(static_cast<int>(shape)), reg::topo_value(topo));
+      apb_write_ok(tb, ctx, reg::topo(static_cast<int>(shape)), reg::topo_value(topo));
   }
 
   std::vector<uint32_t> inst_cfg(static_cast<size_t>(tb.num_inst()), 0u);
@@ -472,26 +459,26 @@ void v4_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
     for (size_t k = 0; k < group.members.size(); ++k)
       inst_cfg[group.members[k]] = reg::inst_cfg_value(true, group.group, group.weights[k]);
     enable |= 1u << group.group;
-    v4_write(tb, ctx, reg::group_cfg(group.group), reg::group_cfg_value(group.ctrl, group.prog));
+    apb_write_ok(tb, ctx, reg::group_cfg(group.group), reg::group_cfg_value(group.ctrl, group.prog));
   }
   for (int group : config.empty_groups) enable |= 1u << group;
   for (int inst = 0; inst < tb.num_inst(); ++inst)
-    if (!sparse || inst_cfg[inst] != 0) v4_write(tb, ctx, reg::inst_cfg(inst), inst_cfg[inst]);
-  if (!sparse || enable != 0) v4_write(tb, ctx, reg::GROUP_ENABLE, enable);
-  if (!sparse || config.budget != 0xFFFF) v4_write(tb, ctx, reg::BUDGET, config.budget);
+    if (!sparse || inst_cfg[inst] != 0) apb_write_ok(tb, ctx, reg::inst_cfg(inst), inst_cfg[inst]);
+  if (!sparse || enable != 0) apb_write_ok(tb, ctx, reg::GROUP_ENABLE, enable);
+  if (!sparse || config.budget != 0xFFFF) apb_write_ok(tb, ctx, reg::BUDGET, config.budget);
 
   for (const V4Group& group : config.groups) {
     uint32_t bg_list = 0;
     for (int k = 0; k < kMaxBg; ++k) bg_list |= static_cast<uint32_t>(group.bg_kind[k] & 7) << (4 * k);
     if (!sparse || group.bg_count != 1)
-      v4_write(tb, ctx, reg::bg_count(group.ctrl), static_cast<uint32_t>(group.bg_count));
-    if (!sparse || group.seed != 1) v4_write(tb, ctx, reg::lfsr_seed(group.ctrl), group.seed);
-    if (!sparse || bg_list != 0) v4_write(tb, ctx, reg::bg_list(group.ctrl), bg_list);
+      apb_write_ok(tb, ctx, reg::bg_count(group.ctrl), static_cast<uint32_t>(group.bg_count));
+    if (!sparse || group.seed != 1) apb_write_ok(tb, ctx, reg::lfsr_seed(group.ctrl), group.seed);
+    if (!sparse || bg_list != 0) apb_write_ok(tb, ctx, reg::bg_list(group.ctrl), bg_list);
     if (group.prog != reg::PROG_USER) continue;
     std::vector<uint32_t> words = group.ucode;
     words.resize(kUcodeDepth, 0u);
     for (int k = 0; k < kUcodeDepth; ++k)
-      if (!sparse || words[k] != 0) v4_write(tb, ctx, reg::ucode(group.ctrl, k), words[k]);
+      if (!sparse || words[k] != 0) apb_write_ok(tb, ctx, reg::ucode(group.ctrl, k), words[k]);
   }
 }
 
@@ -963,19 +950,19 @@ void V4Run::check() {
   }
   for (int group : config.empty_groups) enabled |= 1u << group;
 
-  const uint64_t seen_inst = v4_read(tb, ctx, reg::INST_FAIL_LO) |
-                             (static_cast<uint64_t>(v4_read(tb, ctx, reg::INST_FAIL_HI)) << 32);
-  const uint64_t seen_spare = v4_read(tb, ctx, reg::SPARE_FAIL_LO) |
-                              (static_cast<uint64_t>(v4_read(tb, ctx, reg::SPARE_FAIL_HI)) << 32);
+  const uint64_t seen_inst = apb_read_ok(tb, ctx, reg::INST_FAIL_LO) |
+                             (static_cast<uint64_t>(apb_read_ok(tb, ctx, reg::INST_FAIL_HI)) << 32);
+  const uint64_t seen_spare = apb_read_ok(tb, ctx, reg::SPARE_FAIL_LO) |
+                              (static_cast<uint64_t>(apb_read_ok(tb, ctx, reg::SPARE_FAIL_HI)) << 32);
   ctx.check(seen_inst == inst_fail_, "INST_FAIL 0x%llx, model 0x%llx", ull(seen_inst),
             ull(inst_fail_));
   ctx.check(seen_spare == spare_fail_, "SPARE_FAIL 0x%llx, model 0x%llx", ull(seen_spare),
             ull(spare_fail_));
-  const uint32_t group_fail = v4_read(tb, ctx, reg::GROUP_FAIL);
-  const uint32_t group_done = v4_read(tb, ctx, reg::GROUP_DONE);
-  const uint32_t group_started = v4_read(tb, ctx, reg::GROUP_STARTED);
-  const uint32_t group_error = v4_read(tb, ctx, reg::GROUP_ERROR);
-  const uint32_t group_aborted = v4_read(tb, ctx, reg::GROUP_ABORTED);
+  const uint32_t group_fail = apb_read_ok(tb, ctx, reg::GROUP_FAIL);
+  const uint32_t group_done = apb_read_ok(tb, ctx, reg::GROUP_DONE);
+  const uint32_t group_started = apb_read_ok(tb, ctx, reg::GROUP_STARTED);
+  const uint32_t group_error = apb_read_ok(tb, ctx, reg::GROUP_ERROR);
+  const uint32_t group_aborted = apb_read_ok(tb, ctx, reg::GROUP_ABORTED);
   ctx.check(group_fail == group_fail_, "GROUP_FAIL 0x%04x, model 0x%04x", group_fail, group_fail_);
   ctx.check(group_done == enabled, "GROUP_DONE 0x%04x, enabled 0x%04x", group_done, enabled);
   ctx.check((group_started & ~enabled) == 0 && (group_started & started) == started,
@@ -983,7 +970,7 @@ void V4Run::check() {
   ctx.check(group_error == 0 && group_aborted == 0, "GROUP_ERROR 0x%04x GROUP_ABORTED 0x%04x",
             group_error, group_aborted);
 
-  const uint32_t status = v4_read(tb, ctx, reg::STATUS);
+  const uint32_t status = apb_read_ok(tb, ctx, reg::STATUS);
   const uint32_t want = reg::ST_DONE | reg::ST_REPAIR_READY | (inst_fail_ ? reg::ST_FAIL : 0u) |
                         (spare_fail_ ? reg::ST_SPARE_FAIL : 0u);
   ctx.check(status == want, "STATUS 0x%08x after the run, expected 0x%08x", status, want);

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "../model/march_model.h"
+#include "apb_checked.h"
 #include "runner.h"
 #include "tb.h"
 
@@ -92,12 +93,6 @@ std::string v4_program_text(const std::vector<uint32_t>& words);
 std::string v4_config_text(const Tb& tb, const V4Config& config);
 void v4_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config,
                const std::vector<std::string>& faults);
-
-// ----------------------------------------------------------------------------
-// Register access
-// ----------------------------------------------------------------------------
-uint32_t v4_read(Tb& tb, TestCtx& ctx, uint16_t addr);
-void v4_write(Tb& tb, TestCtx& ctx, uint16_t addr, uint32_t data);
 
 // Full programming writes every register a run reads. Sparse programming
 // writes only values that differ from the reset values, so the run relies on
