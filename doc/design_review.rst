@@ -25,13 +25,13 @@ No.   Failing case                                 Severity  Fix                
       mislabel entries when many instances fail              per cycle, every other fail counted. Stop and
       in one cycle, and cost about 58,000 flops.             stream modes log one diagnosis instance with
                                                              log credits.
-2     Budget lowered while a group is queued       Serious   Every register a run reads is locked from       ``v3_lock_refusals``,
-      hangs the queue or overshoots the budget.              invoke to done. Registered headroom, one        ``v3_budget_contention_seeds``,
+2     Budget lowered while a group is queued       Serious   Every register a run reads is locked from       ``lock_refusals``,
+      hangs the queue or overshoots the budget.              invoke to done. Registered headroom, one        ``sched_budget_contention_seeds``,
                                                              admission every two cycles.                     scheduler checker ``a_active_in_budget``
-3     Admission loop of about 3.4 ns, and naive    Serious   Registered headroom and one admission every     ``v3_budget_contention_seeds``,
+3     Admission loop of about 3.4 ns, and naive    Serious   Registered headroom and one admission every     ``sched_budget_contention_seeds``,
       pipelining starts two groups on a stale                two cycles.                                     scheduler unit bench, ``make synth``
       weight.
-4     Done before RA allocation and MISR compare   Serious   Done waits for every consumer of the run. Fail  ``v2_cycle_count_*`` (fail final at done);
+4     Done before RA allocation and MISR compare   Serious   Done waits for every consumer of the run. Fail  ``cycle_count_*`` (fail final at done);
       lets software burn an incomplete image or              final before done. Chain capture refused        RA and MISR parts not built
       read done with fail not yet set.                       while a slice allocates.
 5     TAP status bits synchronized one by one:     Serious   MBIST_STATUS reads STATUS through the           TAP test (unit not built)
@@ -39,15 +39,15 @@ No.   Failing case                                 Severity  Fix                
 6     A short rst_n pulse re-executes a TAP        Serious   Unreset request fields loaded only when idle,   TAP reset tests (unit not built)
       request, and trst_n corrupts a capture.                request seen low after reset, reset flag ends
                                                              the access as refused.
-7     Writes to shared configuration during a run  Serious   The lock of row 2.                              ``v3_lock_refusals``
+7     Writes to shared configuration during a run  Serious   The lock of row 2.                              ``lock_refusals``
       change expected data or break the stream.
 8     Functional writes land in unrepaired rows    Serious   Functional requests dropped until               ``reset_mid_traffic_and_run``,
       during the fuse load.                                  ``repair_ready``.                               collar checker ``a_idle_before_ready``
-9     Abort does not cancel an invoke held for     Serious   Abort cancels a held invoke and reports         ``v3_invoke_at_reset_release``
+9     Abort does not cancel an invoke held for     Serious   Abort cancels a held invoke and reports         ``sched_invoke_at_reset_release``
       the fuse load.                                         aborted.                                        (scheduler unit bench for the held case)
-10    A zero-count pause had no bound, and a       Serious   Separate WAIT instruction. Timed pause of at    ``v2_retention_pause``,
-      short pause after a fetch was not exact.               least one cycle, exact at the pins.             ``v2_pause_fail_edge``,
-                                                             Lane prefetch.                                  ``v2_pause_with_hold``
+10    A zero-count pause had no bound, and a       Serious   Separate WAIT instruction. Timed pause of at    ``retention_pause``,
+      short pause after a fetch was not exact.               least one cycle, exact at the pins.             ``retention_pause_fail_edge``,
+                                                             Lane prefetch.                                  ``retention_pause_with_hold``
 11    One-cycle RA table update of about 2.6 ns.   Serious   Two-stage RA pipeline with forwarding.          RA unit bench (unit not built)
 12    RA repairs the physical row while the        Serious   RA takes the logical row from the collar        Repair test under a row twist (not built)
       macro repairs the logical one.                         pipeline.
@@ -55,27 +55,27 @@ No.   Failing case                                 Severity  Fix                
       fault runs exceed the CI time.                         reduced build, full tile for cycle counts.
 14    A 32-bit bitmap stream cannot keep up with   Minor     64-bit stream, backpressure holds issue.        Stream test (unit not built)
       one column fault.
-15    A hold shifts the tag line against its       Serious   Tag line split at the macro input register.     ``v2_hold_boundary_and_mid_element``,
-      operations.                                                                                            ``v2_hold_random_windows``,
+15    A hold shifts the tag line against its       Serious   Tag line split at the macro input register.     ``hold_boundary_and_mid_element``,
+      operations.                                                                                            ``hold_random_windows``,
                                                                                                              controller checker (tag alignment)
 16    At 100 MHz TCK a new request overwrites an   Serious   Valid bit, response held until captured,        TAP test (unit not built)
       unreturned response.                                   Run-Test/Idle count stated.
 17    After a fuse repair, RA counts used spares   Serious   Spares used by the repair register are          RA test (unit not built)
       as free.                                               unavailable.
-18    Loop back and the main-pass restart wait     Minor     Program and loop-start instructions kept in     ``v2_cycle_count_mixed``,
-      for the shared port, so the element gap                registers per lane.                             ``v2_user_program_orders``
+18    Loop back and the main-pass restart wait     Minor     Program and loop-start instructions kept in     ``cycle_count_mixed``,
+      for the shared port, so the element gap                registers per lane.                             ``cycle_user_program_orders``
       grows.
 19    The ROM signature fail has no valid tag.     Minor     The MISR slice presents its own fixed tag.      ROM MISR test (unit not built)
-20    Abort waits for operations frozen before     Minor     Abort discards operations before the macro      ``v3_abort_while_held``
+20    Abort waits for operations frozen before     Minor     Abort discards operations before the macro      ``abort_while_held``
       the macro, so a held controller never                  input register.
       finishes.
 21    A clk reset that TCK does not see leaves     Serious   The clk side keeps its reset flag asserted      TAP test with a short rst_n pulse and TCK
       both sides of the TAP crossing waiting.                until it samples the request low.               stopped (unit not built)
-22    One release meets lanes at different         Serious   Paused only when every unfinished lane waits    ``v3_wait_release_lanes``
+22    One release meets lanes at different         Serious   Paused only when every unfinished lane waits    ``wait_release_lanes``
       points, so a lane hangs or skips its                   and no operation is left in flight. An early
       retention wait.                                        release is refused.
-23    A faulty unused spare fails a good or        Serious   Spare-only fails set SPARE_FAIL, outside the    ``v3_spare_faults_no_fail``,
-      repaired instance at every test.                       instance, group and global fail.                ``v2_fault_catalog_shape_a``
+23    A faulty unused spare fails a good or        Serious   Spare-only fails set SPARE_FAIL, outside the    ``fault_spare_no_fail``,
+      repaired instance at every test.                       instance, group and global fail.                ``fault_catalog_shape_a``
 24    One stuck I/O marks every spare row bad,     Serious   Failing I/Os of each spare row recorded. The    RA test (unit not built)
       so row-plus-column repairs are refused.                row is usable when good spare columns replace
                                                              them.

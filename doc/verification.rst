@@ -44,38 +44,39 @@ masking).
 
 The top-level tests are grouped in the following table.
 
-===============================  ============================================
-Tests                            Cases
-===============================  ============================================
-``apb_*``                        reset values of every register, PSTRB
-                                 merge, every PSLVERR case, microcode clear
-``func_path_*``                  functional path equal to a plain register
-                                 stage with test off and beside a running
-                                 group
-``reset_*``, ``v3_invoke_at_*``  rst_n in mid-traffic and mid-run, APB and
-                                 functional access in the first cycle after
-``v2_cycle_count_*``             exact group cycle count on every shape,
-                                 mixed groups, 1 and 3 backgrounds, full depth
-``v2_read_write_read_pins``      back-to-back operations on one address
-``v2_fault_*``                   every fault type at word 0, the last word and
-                                 random places, under several topologies,
-                                 pass, fail class and dyn_fail cycles against
-                                 the model
-``v2_hold_*``, ``v2_pause_*``,   hold at element boundaries and mid-element,
-``v2_retention_*``               pauses of 1, 2 and 100 cycles, a fail on the
-                                 cycle a pause begins, a retention fault under
-                                 a checkerboard missed by a short pause and
-                                 caught by a long one
-``v3_*``                         banked and concurrent groups, budget
-                                 contention against the model's start order,
-                                 budget limits, lock and CMD refusals, wait
-                                 and release with lanes apart, abort during
-                                 concurrent groups and while held, faulty
-                                 unused spares
-``v4_*``                         constrained-random user programs, faults,
-                                 concurrent groups with holds, waits, runs
-                                 back to back, resets at random cycles
-===============================  ============================================
+================================================  ============================================
+Tests                                             Cases
+================================================  ============================================
+``apb_*``                                         reset values of every register, PSTRB merge,
+                                                  every PSLVERR case, microcode clear
+``func_path_*``                                   functional path equal to a plain register
+                                                  stage with test off and beside a running
+                                                  group
+``reset_*``, ``sched_invoke_at_*``                rst_n in mid-traffic and mid-run, APB and
+                                                  functional access in the first cycle after
+                                                  reset ends
+``cycle_*``                                       exact group cycle count on every shape,
+                                                  mixed groups, 1 and 3 backgrounds, full
+                                                  depth, back-to-back operations on one
+                                                  address
+``fault_*``                                       every fault type at word 0, the last word
+                                                  and random places, under several topologies,
+                                                  pass, fail class and dyn_fail cycles against
+                                                  the model, faulty unused spares
+``hold_*``, ``retention_*``                       hold at element boundaries and mid-element,
+                                                  pauses of 1, 2 and 100 cycles, a fail on the
+                                                  cycle a pause begins, a retention fault
+                                                  under a checkerboard missed by a short pause
+                                                  and caught by a long one
+``sched_*``, ``lock_*``, ``wait_*``, ``abort_*``  banked and concurrent groups, budget
+                                                  contention against the model's start order,
+                                                  budget limits, lock and CMD refusals, wait
+                                                  and release with lanes apart, abort during
+                                                  concurrent groups and while held
+``random_*``                                      constrained-random user programs, faults,
+                                                  concurrent groups with holds, waits, runs
+                                                  back to back, resets at random cycles
+================================================  ============================================
 
 The bound checkers run in every test. They cover the APB protocol and the
 command response latency, register lock, the budget, one admission every two

@@ -1,7 +1,7 @@
 // ============================================================================
-// tests_v2_retention.cpp : retention faults exposed by a timed pause
+// tests_retention.cpp : retention faults exposed by a timed pause
 // ============================================================================
-#include "tests_v2_util.h"
+#include "march_util.h"
 
 namespace {
 
@@ -33,8 +33,8 @@ Fault retention_cell(int prow, int pcol, uint64_t hold) {
 // after N + 50 idle cycles passes a pause of 10 and fails a pause of 100. Two
 // neighbouring rows carry the fault so that one of them holds a physical one
 // under the checkerboard.
-SMB_TEST(v2_retention_fault_pause, CFG_REDUCED) {
-  const std::vector<int> members = v2_members_of(tb, Shape::A);
+SMB_TEST(retention_fault_pause, CFG_REDUCED) {
+  const std::vector<int> members = march_members_of(tb, Shape::A);
   const int first = members.at(0);
   const int second = members.at(1);
   const int words = 1 << (kRowBits + 3);
@@ -46,18 +46,18 @@ SMB_TEST(v2_retention_fault_pause, CFG_REDUCED) {
     tb.mem(first).add_fault(retention_cell(1, 0, hold));
     tb.mem(second).add_fault(retention_cell(2, 0, hold));
 
-    V2Group plan = v2_group(k, 3 + k, members, kRowBits);
+    V2Group plan = march_group(k, 3 + k, members, kRowBits);
     plan.prog = reg::PROG_USER;
     plan.ucode = retention_program(pauses[k]);
     plan.bg_kind[0] = kChecker;
 
     V2Run run;
     run.plan = plan;
-    if (!v2_run(tb, ctx, run)) return;
+    if (!march_run(tb, ctx, run)) return;
     V2Checks checks;
     checks.gaps = false;
     checks.march = false;
-    v2_check(tb, ctx, run, checks);
+    march_check(tb, ctx, run, checks);
 
     const bool failed = run.result.at(first).inst_fail() || run.result.at(second).inst_fail();
     const uint32_t seen = apb_read_ok(tb, ctx, reg::INST_FAIL_LO);

@@ -1,12 +1,12 @@
 // ============================================================================
-// tests_v2_faults.cpp : fault-by-fault agreement with the March model
+// tests_fault.cpp : fault-by-fault agreement with the March model
 // ============================================================================
 #include <algorithm>
 #include <random>
 #include <string>
 #include <vector>
 
-#include "tests_v2_util.h"
+#include "march_util.h"
 
 namespace {
 
@@ -238,7 +238,7 @@ void apply_variant(Tb& tb, V2Group& plan, Shape shape, int variant, uint64_t see
 // ============================================================================
 void run_catalog(Tb& tb, TestCtx& ctx, Shape shape, int row_bits) {
   std::mt19937_64 random(ctx.seed * 7919 + static_cast<uint64_t>(shape));
-  const std::vector<int> members = v2_members_of(tb, shape);
+  const std::vector<int> members = march_members_of(tb, shape);
   const int per_run = static_cast<int>(members.size());
 
   int run_index = 0;
@@ -246,7 +246,7 @@ void run_catalog(Tb& tb, TestCtx& ctx, Shape shape, int row_bits) {
   int total = 0;
   int mixed_reads = 0;
   for (int variant = 0; variant < 4; ++variant) {
-    V2Group plan = v2_group(run_index % 4, (run_index * 5 + 3) % 16, members, row_bits);
+    V2Group plan = march_group(run_index % 4, (run_index * 5 + 3) % 16, members, row_bits);
     apply_variant(tb, plan, shape, variant, ctx.seed * 1000 + static_cast<uint64_t>(run_index));
     const Topo programmed = plan.topo[static_cast<int>(shape)];
 
@@ -273,8 +273,8 @@ void run_catalog(Tb& tb, TestCtx& ctx, Shape shape, int row_bits) {
       V2Run run;
       run.plan = plan;
       const int failures_before = ctx.failures();
-      if (!v2_run(tb, ctx, run)) return;
-      v2_check(tb, ctx, run);
+      if (!march_run(tb, ctx, run)) return;
+      march_check(tb, ctx, run);
 
       for (size_t k = 0; k < members.size(); ++k) {
         if (!placed[k]) continue;
@@ -328,8 +328,8 @@ uint32_t word_at_prow(const MacroModel& mem, uint32_t words, int prow, int col) 
 void run_row_boundary(Tb& tb, TestCtx& ctx, Shape shape, const bool macro_flags[4],
                       int row_bits, int run_index) {
   std::mt19937_64 random(ctx.seed * 104729 + static_cast<uint64_t>(run_index));
-  const std::vector<int> members = v2_members_of(tb, shape);
-  V2Group plan = v2_group(run_index % 4, run_index % 16, members, row_bits);
+  const std::vector<int> members = march_members_of(tb, shape);
+  V2Group plan = march_group(run_index % 4, run_index % 16, members, row_bits);
   Topo& programmed = plan.topo[static_cast<int>(shape)];
   programmed = with_flags(programmed, macro_flags);
   plan.bg_count = 2;
@@ -369,8 +369,8 @@ void run_row_boundary(Tb& tb, TestCtx& ctx, Shape shape, const bool macro_flags[
 
   V2Run run;
   run.plan = plan;
-  if (!v2_run(tb, ctx, run)) return;
-  v2_check(tb, ctx, run);
+  if (!march_run(tb, ctx, run)) return;
+  march_check(tb, ctx, run);
   for (int inst : members)
     ctx.check(run.result.at(inst).inst_fail(), "model misses the row boundary coupling on inst %d",
               inst);
@@ -381,13 +381,13 @@ void run_row_boundary(Tb& tb, TestCtx& ctx, Shape shape, const bool macro_flags[
 // ============================================================================
 // Tests
 // ============================================================================
-SMB_TEST(v2_fault_catalog_shape_a, CFG_REDUCED) { run_catalog(tb, ctx, Shape::A, 3); }
+SMB_TEST(fault_catalog_shape_a, CFG_REDUCED) { run_catalog(tb, ctx, Shape::A, 3); }
 
-SMB_TEST(v2_fault_catalog_shape_b, CFG_REDUCED) { run_catalog(tb, ctx, Shape::B, 3); }
+SMB_TEST(fault_catalog_shape_b, CFG_REDUCED) { run_catalog(tb, ctx, Shape::B, 3); }
 
-SMB_TEST(v2_fault_catalog_shape_c, CFG_REDUCED) { run_catalog(tb, ctx, Shape::C, 3); }
+SMB_TEST(fault_catalog_shape_c, CFG_REDUCED) { run_catalog(tb, ctx, Shape::C, 3); }
 
-SMB_TEST(v2_fault_row_boundary_scrambled, CFG_REDUCED) {
+SMB_TEST(fault_row_boundary_scrambled, CFG_REDUCED) {
   const bool row_scramble[4] = {false, true, true, false};
   const bool both_scrambles[4] = {true, true, true, true};
   run_row_boundary(tb, ctx, Shape::A, row_scramble, 3, 0);

@@ -1,7 +1,7 @@
 // ============================================================================
-// tests_v3_lock.cpp : register lock and CMD refusal rules
+// tests_lock.cpp : register lock and CMD refusal rules
 // ============================================================================
-#include "tests_v3_util.h"
+#include "sched_util.h"
 
 namespace {
 
@@ -31,7 +31,7 @@ bool status_busy(Tb& tb, TestCtx& ctx) {
 // ============================================================================
 // Locked registers during a run
 // ============================================================================
-SMB_TEST(v3_lock_refusals, CFG_REDUCED) {
+SMB_TEST(lock_refusals, CFG_REDUCED) {
   const RunConfig config = long_run(tb);
   program_run(tb, ctx, config);
 
@@ -126,7 +126,7 @@ SMB_TEST(v3_lock_refusals, CFG_REDUCED) {
 // ============================================================================
 // CMD refusal rules
 // ============================================================================
-SMB_TEST(v3_cmd_refusals, CFG_REDUCED) {
+SMB_TEST(lock_cmd_refusals, CFG_REDUCED) {
   const RunConfig config = long_run(tb);
   program_run(tb, ctx, config);
   tb.clear_monitors();

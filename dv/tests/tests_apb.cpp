@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_v1_apb.cpp : APB register access, reset values and refusals
+// tests_apb.cpp : APB register access, reset values and refusals
 // ============================================================================
 #include <string>
 #include <vector>

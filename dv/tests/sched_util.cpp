@@ -1,7 +1,7 @@
 // ============================================================================
-// tests_v3_util.cpp : run setup and checks for scheduler tests
+// sched_util.cpp : run setup and checks for scheduler tests
 // ============================================================================
-#include "tests_v3_util.h"
+#include "sched_util.h"
 
 #include <algorithm>
 #include <cstdio>

@@ -1,10 +1,10 @@
 // ============================================================================
-// tests_v3_sched.cpp : banked, concurrent and power-limited scheduling
+// tests_sched.cpp : banked, concurrent and power-limited scheduling
 // ============================================================================
 #include <algorithm>
 #include <random>
 
-#include "tests_v3_util.h"
+#include "sched_util.h"
 
 namespace {
 
@@ -40,7 +40,7 @@ void check_never_started(TestCtx& ctx, const RunMonitor& monitor, uint32_t never
 // ============================================================================
 // Banked groups on one controller
 // ============================================================================
-SMB_TEST(v3_banked_one_controller, CFG_REDUCED) {
+SMB_TEST(sched_banked_one_controller, CFG_REDUCED) {
   const int a = tb.first_of(Shape::A);
   const int b = tb.first_of(Shape::B);
   const int c = tb.first_of(Shape::C);
@@ -89,7 +89,7 @@ SMB_TEST(v3_banked_one_controller, CFG_REDUCED) {
 // ============================================================================
 // Concurrent groups on four controllers
 // ============================================================================
-SMB_TEST(v3_concurrent_controllers, CFG_REDUCED) {
+SMB_TEST(sched_concurrent_controllers, CFG_REDUCED) {
   const int a = tb.first_of(Shape::A);
   const int b = tb.first_of(Shape::B);
   const int c = tb.first_of(Shape::C);
@@ -219,7 +219,7 @@ bool draw_contention_mix(const Tb& tb, std::mt19937_64& rng, RunConfig* config_o
 
 }  // namespace
 
-SMB_TEST(v3_budget_contention_seeds, CFG_REDUCED) {
+SMB_TEST(sched_budget_contention_seeds, CFG_REDUCED) {
   const uint64_t seeds[] = {11, 23, 37, 41, 59, 73, 89, 97, 101, 131, 157, 173};
 
   for (uint64_t seed : seeds) {
@@ -259,7 +259,7 @@ SMB_TEST(v3_budget_contention_seeds, CFG_REDUCED) {
 // ============================================================================
 // Weight equal to and above the budget
 // ============================================================================
-SMB_TEST(v3_budget_equal_and_over, CFG_REDUCED) {
+SMB_TEST(sched_budget_equal_and_over, CFG_REDUCED) {
   const int a = tb.first_of(Shape::A);
   const int b = tb.first_of(Shape::B);
   const int c = tb.first_of(Shape::C);
@@ -335,7 +335,7 @@ SMB_TEST(v3_budget_equal_and_over, CFG_REDUCED) {
 // ============================================================================
 // Start latency of groups that can start at invoke
 // ============================================================================
-SMB_TEST(v3_start_latency_at_invoke, CFG_REDUCED) {
+SMB_TEST(sched_start_latency_at_invoke, CFG_REDUCED) {
   const int a = tb.first_of(Shape::A);
 
   RunConfig config(tb.num_inst());

@@ -1,9 +1,9 @@
 // ============================================================================
-// tests_v3_abort.cpp : abort of running, queued and held groups
+// tests_abort.cpp : abort of running, queued and held groups
 // ============================================================================
 #include <algorithm>
 
-#include "tests_v3_util.h"
+#include "sched_util.h"
 
 namespace {
 
@@ -78,7 +78,7 @@ void check_next_run(Tb& tb, TestCtx& ctx) {
 // ============================================================================
 // Abort with two controllers running and groups queued
 // ============================================================================
-SMB_TEST(v3_abort_concurrent, CFG_REDUCED) {
+SMB_TEST(abort_concurrent, CFG_REDUCED) {
   const int a = tb.first_of(Shape::A);
   const int b = tb.first_of(Shape::B);
   const int c = tb.first_of(Shape::C);
@@ -139,7 +139,7 @@ SMB_TEST(v3_abort_concurrent, CFG_REDUCED) {
 // ============================================================================
 // Abort with controllers held by pin and by HOLD
 // ============================================================================
-SMB_TEST(v3_abort_while_held, CFG_REDUCED) {
+SMB_TEST(abort_while_held, CFG_REDUCED) {
   const int a = tb.first_of(Shape::A);
   const int b = tb.first_of(Shape::B);
   const int c = tb.first_of(Shape::C);
@@ -208,7 +208,7 @@ SMB_TEST(v3_abort_while_held, CFG_REDUCED) {
 // The fuse controller is not built, so repair_ready rises in the first cycle
 // after reset and INVOKE_PENDING cannot be reached. The test pins down that
 // premise and that an invoke at the first cycle after reset acts at once.
-SMB_TEST(v3_invoke_at_reset_release, CFG_REDUCED) {
+SMB_TEST(sched_invoke_at_reset_release, CFG_REDUCED) {
   tb.set_rst_n(false);
   tb.tick(4);
   tb.set_apb_expect_waits(-1);

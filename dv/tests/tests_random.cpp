@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_v4_random.cpp : random programs, faults and concurrent groups
+// tests_random.cpp : random programs, faults and concurrent groups
 // ============================================================================
 #include <algorithm>
 #include <numeric>
@@ -7,34 +7,34 @@
 #include <string>
 #include <vector>
 
-#include "tests_v4_util.h"
+#include "random_util.h"
 
 namespace {
 
 // one group with a random user program, optionally with one fault per member
 void single_group_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, bool faults) {
   for (int trial = 0; trial < trials; ++trial) {
-    std::mt19937_64 random = v4_trial_random(ctx, salt, trial);
+    std::mt19937_64 random = random_trial_random(ctx, salt, trial);
     V4Config config;
-    v4_random_layout(tb, random, config, 4);
+    random_layout(tb, random, config, 4);
     const int group = static_cast<int>(random() % 16);
     const int ctrl = static_cast<int>(random() % NUM_CTRL);
-    V4Group plan = v4_random_group(tb, random, group, ctrl, v4_every_instance(tb), 4);
+    V4Group plan = random_group(tb, random, group, ctrl, random_every_instance(tb), 4);
     V4ProgramRules rules;
     rules.want_exact = trial % 2 == 0;
     config.groups.push_back(plan);
-    v4_pick_program(tb, random, config, config.groups[0], rules);
+    random_pick_program(tb, random, config, config.groups[0], rules);
 
     std::vector<std::string> placed;
-    if (faults) placed = v4_add_faults(tb, random, config, 1.0);
+    if (faults) placed = random_add_faults(tb, random, config, 1.0);
 
     const int before = ctx.failures();
-    v4_program(tb, ctx, config);
+    trial_program(tb, ctx, config);
     V4Run run(tb, ctx, config);
     run.invoke();
     if (run.run_until_done(run.watchdog())) run.check();
     if (ctx.failures() != before) {
-      v4_report(tb, ctx, trial, config, placed);
+      random_report(tb, ctx, trial, config, placed);
       return;
     }
   }
@@ -77,26 +77,26 @@ void plan_windows(std::mt19937_64& random, std::vector<HoldWindow>& windows, int
 // ============================================================================
 // Random user programs
 // ============================================================================
-SMB_TEST(v4_random_user_programs, CFG_REDUCED) { single_group_trials(tb, ctx, 0x5201, 80, false); }
+SMB_TEST(random_user_programs, CFG_REDUCED) { single_group_trials(tb, ctx, 0x5201, 80, false); }
 
 // ============================================================================
 // Random faults under random programs
 // ============================================================================
-SMB_TEST(v4_random_faults_random_programs, CFG_REDUCED) {
+SMB_TEST(random_faults_programs, CFG_REDUCED) {
   single_group_trials(tb, ctx, 0x5202, 80, true);
 }
 
 // ============================================================================
 // Concurrent groups with hold windows
 // ============================================================================
-SMB_TEST(v4_concurrent_random_groups, CFG_REDUCED) {
+SMB_TEST(random_concurrent_groups, CFG_REDUCED) {
   for (int trial = 0; trial < 40; ++trial) {
-    std::mt19937_64 random = v4_trial_random(ctx, 0x5203, trial);
-    const V4Config config = v4_random_config(tb, random, 2, 4, 2);
-    const std::vector<std::string> placed = v4_add_faults(tb, random, config, 0.5);
+    std::mt19937_64 random = random_trial_random(ctx, 0x5203, trial);
+    const V4Config config = random_config(tb, random, 2, 4, 2);
+    const std::vector<std::string> placed = random_add_faults(tb, random, config, 0.5);
 
     const int before = ctx.failures();
-    v4_program(tb, ctx, config);
+    trial_program(tb, ctx, config);
     V4Run run(tb, ctx, config);
     run.invoke();
 
@@ -153,7 +153,7 @@ SMB_TEST(v4_concurrent_random_groups, CFG_REDUCED) {
         holds += " [ctrl " + std::to_string(window.ctrl) + (window.soft ? " HOLD " : " pin ") +
                  std::to_string(window.from) + ".." + std::to_string(window.until) + "]";
       ctx.note("holds:%s", holds.c_str());
-      v4_report(tb, ctx, trial, config, placed);
+      random_report(tb, ctx, trial, config, placed);
       return;
     }
   }

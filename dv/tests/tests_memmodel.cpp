@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_v1_memmodel.cpp : macro model placement, repair and faults
+// tests_memmodel.cpp : macro model placement, repair and faults
 // ============================================================================
 #include "mem_model.h"
 #include "runner.h"

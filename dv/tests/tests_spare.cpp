@@ -1,7 +1,7 @@
 // ============================================================================
-// tests_v3_spare.cpp : faulty unused spares set SPARE_FAIL only
+// tests_spare.cpp : faulty unused spares set SPARE_FAIL only
 // ============================================================================
-#include "tests_v3_util.h"
+#include "sched_util.h"
 
 namespace {
 
@@ -34,7 +34,7 @@ void check_fail_follows_read(const Tb& tb, TestCtx& ctx, int inst) {
 // ============================================================================
 // Spare I/O column and spare row cells stuck
 // ============================================================================
-SMB_TEST(v3_spare_faults_no_fail, CFG_REDUCED) {
+SMB_TEST(fault_spare_no_fail, CFG_REDUCED) {
   const int a = tb.first_of(Shape::A);
   const int b = tb.first_of(Shape::B);
   const int c = tb.first_of(Shape::C);

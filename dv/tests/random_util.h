@@ -1,8 +1,8 @@
 // ============================================================================
-// tests_v4_util.h : constrained-random runs checked against the models
+// random_util.h : constrained-random runs checked against the models
 // ============================================================================
-#ifndef TESTS_V4_UTIL_H
-#define TESTS_V4_UTIL_H
+#ifndef RANDOM_UTIL_H
+#define RANDOM_UTIL_H
 
 #include <cstdint>
 #include <map>
@@ -47,57 +47,57 @@ struct V4ProgramRules {
   uint64_t max_cost    = 24000;           // largest lane cost accepted
 };
 
-Topo v4_random_topo(std::mt19937_64& random, Shape shape, int max_row_bits);
-uint32_t v4_random_element(std::mt19937_64& random, bool mark, bool read_first);
-std::vector<uint32_t> v4_random_program(std::mt19937_64& random, const V4ProgramRules& rules);
-void v4_random_backgrounds(std::mt19937_64& random, V4Group& group);
-std::vector<int> v4_random_members(const Tb& tb, std::mt19937_64& random,
+Topo random_topo(std::mt19937_64& random, Shape shape, int max_row_bits);
+uint32_t random_element(std::mt19937_64& random, bool mark, bool read_first);
+std::vector<uint32_t> random_program(std::mt19937_64& random, const V4ProgramRules& rules);
+void random_backgrounds(std::mt19937_64& random, V4Group& group);
+std::vector<int> random_members(const Tb& tb, std::mt19937_64& random,
                                    const std::vector<int>& free_insts, int max_shapes);
 
-LaneCfg v4_lane_cfg(const V4Config& config, const V4Group& group, Shape shape);
-std::vector<Shape> v4_group_shapes(const Tb& tb, const V4Group& group);
-bool v4_group_exact(const Tb& tb, const V4Config& config, const V4Group& group);
-uint64_t v4_group_cmax(const Tb& tb, const V4Config& config, const V4Group& group);
+LaneCfg random_lane_cfg(const V4Config& config, const V4Group& group, Shape shape);
+std::vector<Shape> random_group_shapes(const Tb& tb, const V4Group& group);
+bool random_group_exact(const Tb& tb, const V4Config& config, const V4Group& group);
+uint64_t random_group_cmax(const Tb& tb, const V4Config& config, const V4Group& group);
 
 // fills `group.ucode` for a user program that fits the rules on every lane
-void v4_pick_program(const Tb& tb, std::mt19937_64& random, const V4Config& config,
+void random_pick_program(const Tb& tb, std::mt19937_64& random, const V4Config& config,
                      V4Group& group, V4ProgramRules rules);
 
 // one random fault on a tested cell of the instance, described in `text`
-Fault v4_random_fault(std::mt19937_64& random, const MacroModel& mem, const Topo& programmed,
+Fault random_fault(std::mt19937_64& random, const MacroModel& mem, const Topo& programmed,
                       std::string* text);
 
 // ----------------------------------------------------------------------------
 // Trials
 // ----------------------------------------------------------------------------
-std::mt19937_64 v4_trial_random(const TestCtx& ctx, uint64_t salt, int trial);
-std::vector<int> v4_every_instance(const Tb& tb);
+std::mt19937_64 random_trial_random(const TestCtx& ctx, uint64_t salt, int trial);
+std::vector<int> random_every_instance(const Tb& tb);
 
 // random TOPO for every shape, faults cleared; half the time the macros are
 // rebuilt with the programmed layout flags
-void v4_random_layout(Tb& tb, std::mt19937_64& random, V4Config& config, int max_row_bits);
-V4Group v4_random_group(const Tb& tb, std::mt19937_64& random, int group, int ctrl,
+void random_layout(Tb& tb, std::mt19937_64& random, V4Config& config, int max_row_bits);
+V4Group random_group(const Tb& tb, std::mt19937_64& random, int group, int ctrl,
                         const std::vector<int>& pool, int max_shapes);
 // March C+, ROM read or a user program
-void v4_random_program_kind(const Tb& tb, std::mt19937_64& random, const V4Config& config,
+void random_program_kind(const Tb& tb, std::mt19937_64& random, const V4Config& config,
                             V4Group& group);
 // groups on different controllers with disjoint members, now and then an
 // enabled group without members
-V4Config v4_random_config(Tb& tb, std::mt19937_64& random, int min_groups, int max_groups,
+V4Config random_config(Tb& tb, std::mt19937_64& random, int min_groups, int max_groups,
                           int max_shapes);
 // one fault on each member picked with probability `share`
-std::vector<std::string> v4_add_faults(Tb& tb, std::mt19937_64& random, const V4Config& config,
+std::vector<std::string> random_add_faults(Tb& tb, std::mt19937_64& random, const V4Config& config,
                                        double share);
 
-std::string v4_program_text(const std::vector<uint32_t>& words);
-std::string v4_config_text(const Tb& tb, const V4Config& config);
-void v4_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config,
+std::string random_program_text(const std::vector<uint32_t>& words);
+std::string random_config_text(const Tb& tb, const V4Config& config);
+void random_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config,
                const std::vector<std::string>& faults);
 
 // Full programming writes every register a run reads. Sparse programming
 // writes only values that differ from the reset values, so the run relies on
 // them.
-void v4_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse = false);
+void trial_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse = false);
 
 // ----------------------------------------------------------------------------
 // Run
@@ -186,6 +186,6 @@ class V4Run {
 };
 
 // test ops of an instance at the pins, functional ones left out
-std::vector<PinOp> v4_test_ops(const Tb& tb, int inst);
+std::vector<PinOp> random_test_ops(const Tb& tb, int inst);
 
 #endif

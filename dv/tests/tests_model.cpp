@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_v2_model.cpp : reference model checks against hand-worked cases
+// tests_model.cpp : reference model checks against hand-worked cases
 // ============================================================================
 #include <algorithm>
 #include <cstdint>
@@ -51,7 +51,7 @@ std::string list_text64(const std::vector<uint64_t>& list) {
 // ============================================================================
 // Microcode
 // ============================================================================
-SMB_TEST(v2_model_march_cp_encoding, CFG_BOTH) {
+SMB_TEST(model_march_cp_encoding, CFG_BOTH) {
   const std::vector<uint32_t> expected_words = {0x10000001u, 0x0080002Cu, 0x00800006u,
                                                 0x0280002Cu, 0x02800006u, 0x02000000u,
                                                 0x20000000u, 0x80000000u};
@@ -86,7 +86,7 @@ SMB_TEST(v2_model_march_cp_encoding, CFG_BOTH) {
 // ============================================================================
 // Address orders
 // ============================================================================
-SMB_TEST(v2_model_address_orders, CFG_BOTH) {
+SMB_TEST(model_address_orders, CFG_BOTH) {
   const PassGeom eight = {false, 2, 1, 8};
   const std::string comp_up = list_text(addresses(eight, AddrOrder::AddrComplement, false));
   const std::string comp_down = list_text(addresses(eight, AddrOrder::AddrComplement, true));
@@ -130,7 +130,7 @@ SMB_TEST(v2_model_address_orders, CFG_BOTH) {
 // ============================================================================
 // Costs
 // ============================================================================
-SMB_TEST(v2_model_march_cp_cost, CFG_BOTH) {
+SMB_TEST(model_march_cp_cost, CFG_BOTH) {
   // shape A at full depth, worked by hand from 14N+1 per background
   ctx.check(march_cp_lane_closed_form(Shape::A, default_topo(Shape::A), 1) == 114916,
             "shape A, one background");
@@ -182,7 +182,7 @@ SMB_TEST(v2_model_march_cp_cost, CFG_BOTH) {
   }
 }
 
-SMB_TEST(v2_model_user_program_flow, CFG_BOTH) {
+SMB_TEST(model_user_program_flow, CFG_BOTH) {
   // 0 up(w0); 1 up(r0,w1) MARK; 2 LOOP; 3 PAUSE 5; 4 END, three backgrounds on eight words
   LaneCfg cfg;
   cfg.shape = Shape::C;
@@ -237,7 +237,7 @@ SMB_TEST(v2_model_user_program_flow, CFG_BOTH) {
 // ============================================================================
 // Backgrounds
 // ============================================================================
-SMB_TEST(v2_model_backgrounds, CFG_BOTH) {
+SMB_TEST(model_backgrounds, CFG_BOTH) {
   // shape A reset topology: mirror and row scramble
   const Topo topo_a = default_topo(Shape::A);
   const PassGeom main_a = lane_passes(Shape::A, topo_a)[1];
@@ -311,7 +311,7 @@ SMB_TEST(v2_model_backgrounds, CFG_BOTH) {
 // ============================================================================
 // Faults through the macro model
 // ============================================================================
-SMB_TEST(v2_model_fault_offsets, CFG_BOTH) {
+SMB_TEST(model_fault_offsets, CFG_BOTH) {
   // stuck-at-1 on bit 0 of word 0, eight words, one solid background: March C+
   // catches it at r0 of M1, M2, M3, M4 and M5
   const Topo topo = plain_topo(Shape::C, 1);

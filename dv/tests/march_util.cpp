@@ -1,7 +1,7 @@
 // ============================================================================
-// tests_v2_util.cpp : group runs checked against the March model
+// march_util.cpp : group runs checked against the March model
 // ============================================================================
-#include "tests_v2_util.h"
+#include "march_util.h"
 
 #include <algorithm>
 #include <set>
@@ -33,7 +33,7 @@ std::string op_text(uint64_t cycle, bool we, bool spare, uint32_t addr) {
 // ============================================================================
 // Run description
 // ============================================================================
-V2Group v2_group(int ctrl, int group, const std::vector<int>& members, int row_bits) {
+V2Group march_group(int ctrl, int group, const std::vector<int>& members, int row_bits) {
   V2Group plan;
   plan.ctrl = ctrl;
   plan.group = group;
@@ -46,33 +46,33 @@ V2Group v2_group(int ctrl, int group, const std::vector<int>& members, int row_b
   return plan;
 }
 
-std::vector<int> v2_members_of(const Tb& tb, Shape shape) {
+std::vector<int> march_members_of(const Tb& tb, Shape shape) {
   std::vector<int> members;
   for (int k = 0; k < tb.num_of(shape); ++k) members.push_back(tb.first_of(shape) + k);
   return members;
 }
 
-std::vector<uint32_t> v2_program_words(const V2Group& plan) {
+std::vector<uint32_t> march_program_words(const V2Group& plan) {
   if (plan.prog == reg::PROG_MARCH_CP) return march_cp_program();
   if (plan.prog == reg::PROG_ROM_READ) return rom_read_program();
   return plan.ucode;
 }
 
-LaneCfg v2_lane_cfg(const V2Group& plan, Shape shape) {
+LaneCfg march_lane_cfg(const V2Group& plan, Shape shape) {
   LaneCfg cfg;
   cfg.shape = shape;
   cfg.topo = plan.topo[static_cast<int>(shape)];
   cfg.bg_count = plan.bg_count;
   for (int k = 0; k < kMaxBg; ++k) cfg.bg_kind[k] = plan.bg_kind[k];
   cfg.seed = plan.seed;
-  cfg.program = v2_program_words(plan);
+  cfg.program = march_program_words(plan);
   return cfg;
 }
 
 // ============================================================================
 // Programming
 // ============================================================================
-void v2_program(Tb& tb, TestCtx& ctx, const V2Group& plan) {
+void march_program(Tb& tb, TestCtx& ctx, const V2Group& plan) {
   for (Shape shape : kShapes)
     apb_write_ok(tb, ctx, reg::topo(static_cast<int>(shape)),
              reg::topo_value(plan.topo[static_cast<int>(shape)]));
@@ -101,7 +101,7 @@ void v2_program(Tb& tb, TestCtx& ctx, const V2Group& plan) {
 // ============================================================================
 // Run sequence
 // ============================================================================
-void v2_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
+void march_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
   run.before.clear();
   run.result.clear();
   run.lane.clear();
@@ -112,7 +112,7 @@ void v2_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
   run.cmax = 0;
   for (Shape shape : kShapes) {
     if (!has_shape(tb, run.plan, shape)) continue;
-    const LaneCfg cfg = v2_lane_cfg(run.plan, shape);
+    const LaneCfg cfg = march_lane_cfg(run.plan, shape);
     run.lane[static_cast<int>(shape)] = run_lane(cfg, nullptr);
     run.cmax = std::max(run.cmax, run.lane[static_cast<int>(shape)].cost);
     if (run.plan.prog == reg::PROG_USER)
@@ -125,13 +125,13 @@ void v2_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
   apb_write_ok(tb, ctx, reg::CMD, reg::CMD_INVOKE);
 }
 
-uint64_t v2_watchdog(const V2Run& run) { return run.cmax + run.frozen.size() + 4000; }
+uint64_t march_watchdog(const V2Run& run) { return run.cmax + run.frozen.size() + 4000; }
 
-bool v2_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
+bool march_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
   for (uint64_t k = 0; k <= max_cycles; ++k) {
     uint64_t best = ~0ull;
     for (int inst : run.plan.members) {
-      const std::vector<PinOp> ops = v2_test_ops(tb, inst);
+      const std::vector<PinOp> ops = march_test_ops(tb, inst);
       if (ops.empty()) continue;
       const LaneResult& lane = run.lane[static_cast<int>(tb.shape_of(inst))];
       const std::vector<ModelOp> visible = visible_ops(tb.shape_of(inst), lane);
@@ -151,15 +151,15 @@ bool v2_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
   return false;
 }
 
-bool v2_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
-  if (!run.started && !v2_wait_start(tb, ctx, run, 400)) return false;
+bool march_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
+  if (!run.started && !march_wait_start(tb, ctx, run, 400)) return false;
   if (!ctx.check(tb.run_until_done(max_cycles), "mbist_done did not rise within %llu cycles",
                  static_cast<unsigned long long>(max_cycles)))
     return false;
   tb.tick(4);
 
   for (int inst : run.plan.members) {
-    LaneCfg cfg = v2_lane_cfg(run.plan, tb.shape_of(inst));
+    LaneCfg cfg = march_lane_cfg(run.plan, tb.shape_of(inst));
     cfg.base_cycle = run.s;
     MacroModel mem = run.before.at(inst);
     run.result[inst] = run_lane(cfg, &mem, run.frozen);
@@ -167,23 +167,23 @@ bool v2_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
   return true;
 }
 
-bool v2_run(Tb& tb, TestCtx& ctx, V2Run& run) {
-  v2_program(tb, ctx, run.plan);
-  v2_invoke(tb, ctx, run);
-  return v2_finish(tb, ctx, run, v2_watchdog(run));
+bool march_run(Tb& tb, TestCtx& ctx, V2Run& run) {
+  march_program(tb, ctx, run.plan);
+  march_invoke(tb, ctx, run);
+  return march_finish(tb, ctx, run, march_watchdog(run));
 }
 
 // ============================================================================
 // Checks
 // ============================================================================
-std::vector<PinOp> v2_test_ops(const Tb& tb, int inst) {
+std::vector<PinOp> march_test_ops(const Tb& tb, int inst) {
   std::vector<PinOp> ops;
   for (const PinOp& op : tb.pin_ops(inst))
     if (!op.func) ops.push_back(op);
   return ops;
 }
 
-std::string v2_cycles_text(const std::vector<uint64_t>& cycles, size_t limit) {
+std::string march_cycles_text(const std::vector<uint64_t>& cycles, size_t limit) {
   std::string text;
   for (size_t k = 0; k < cycles.size() && k < limit; ++k)
     text += (k ? "," : "") + std::to_string(cycles[k]);
@@ -191,12 +191,12 @@ std::string v2_cycles_text(const std::vector<uint64_t>& cycles, size_t limit) {
   return text.empty() ? "none" : text;
 }
 
-void v2_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
+void march_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
   const Shape shape = tb.shape_of(inst);
   const int width = shape_macro_width(shape);
   const Bits mask = Bits::ones(width);
   const std::vector<ModelOp> model = visible_ops(shape, run.result.at(inst));
-  const std::vector<PinOp> pins = v2_test_ops(tb, inst);
+  const std::vector<PinOp> pins = march_test_ops(tb, inst);
 
   const size_t count = std::min(model.size(), pins.size());
   for (size_t k = 0; k < count; ++k) {
@@ -234,11 +234,11 @@ void v2_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
                 : "");
 }
 
-void v2_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t max_idle) {
+void march_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t max_idle) {
   const Shape shape = tb.shape_of(inst);
   if (shape == Shape::D) return;
   const std::vector<ModelOp> model = visible_ops(shape, run.result.at(inst));
-  const std::vector<PinOp> pins = v2_test_ops(tb, inst);
+  const std::vector<PinOp> pins = march_test_ops(tb, inst);
   if (model.size() != pins.size()) return;
   const bool built_in = run.plan.prog == reg::PROG_MARCH_CP;
 
@@ -273,10 +273,10 @@ void v2_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t ma
               static_cast<unsigned long long>(worst), static_cast<unsigned long long>(max_idle));
 }
 
-void v2_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
+void march_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
   const Shape shape = tb.shape_of(inst);
   if (shape == Shape::D) return;
-  const std::vector<PinOp> pins = v2_test_ops(tb, inst);
+  const std::vector<PinOp> pins = march_test_ops(tb, inst);
 
   std::map<std::pair<bool, uint32_t>, int> per_word;
   for (const PinOp& op : pins) ++per_word[{op.spare, op.addr}];
@@ -306,7 +306,7 @@ void v2_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
             static_cast<unsigned long long>(4 * words * run.plan.bg_count));
 }
 
-void v2_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
+void march_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
   uint64_t inst_fail = 0;
   uint64_t spare_fail = 0;
   for (const auto& entry : run.result) {
@@ -333,7 +333,7 @@ void v2_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
                  std::to_string(fail.op) + " addr " + std::to_string(fail.addr) + ")";
       }
       ctx.fail("inst %d dyn_fail cycles %s, model %s, s = %llu%s", inst,
-               v2_cycles_text(seen).c_str(), v2_cycles_text(expected).c_str(),
+               march_cycles_text(seen).c_str(), march_cycles_text(expected).c_str(),
                static_cast<unsigned long long>(run.s), detail.c_str());
     }
   }
@@ -364,7 +364,7 @@ void v2_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
   ctx.check(group_done == group_bit, "GROUP_DONE 0x%04x", group_done);
 }
 
-void v2_check_done(Tb& tb, TestCtx& ctx, const V2Run& run) {
+void march_check_done(Tb& tb, TestCtx& ctx, const V2Run& run) {
   uint64_t end = 0;
   for (const auto& entry : run.result) end = std::max(end, entry.second.end_offset);
   const uint64_t expected = run.s + end + kDoneDelay;
@@ -375,13 +375,13 @@ void v2_check_done(Tb& tb, TestCtx& ctx, const V2Run& run) {
             static_cast<unsigned long long>(run.cmax), run.frozen.size());
 }
 
-void v2_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks) {
+void march_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks) {
   for (int inst : run.plan.members) {
-    if (checks.pins) v2_check_pins(tb, ctx, run, inst);
-    if (checks.gaps) v2_check_gaps(tb, ctx, run, inst, 4);
+    if (checks.pins) march_check_pins(tb, ctx, run, inst);
+    if (checks.gaps) march_check_gaps(tb, ctx, run, inst, 4);
     if (checks.march && run.plan.prog == reg::PROG_MARCH_CP)
-      v2_check_march_pins(tb, ctx, run, inst);
+      march_check_march_pins(tb, ctx, run, inst);
   }
-  if (checks.fails) v2_check_fails(tb, ctx, run);
-  if (checks.done) v2_check_done(tb, ctx, run);
+  if (checks.fails) march_check_fails(tb, ctx, run);
+  if (checks.done) march_check_done(tb, ctx, run);
 }

@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_v4_sequence.cpp : waits, back-to-back runs and reset mid-run
+// tests_sequence.cpp : waits, back-to-back runs and reset mid-run
 // ============================================================================
 #include <algorithm>
 #include <random>
@@ -7,7 +7,7 @@
 #include <string>
 #include <vector>
 
-#include "tests_v4_util.h"
+#include "random_util.h"
 
 namespace {
 
@@ -21,20 +21,20 @@ unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(
 // ============================================================================
 // Wait for release at random places
 // ============================================================================
-SMB_TEST(v4_wait_release_random, CFG_REDUCED) {
+SMB_TEST(random_wait_release, CFG_REDUCED) {
   int refused = 0;
   for (int trial = 0; trial < 50; ++trial) {
-    std::mt19937_64 random = v4_trial_random(ctx, 0x5204, trial);
+    std::mt19937_64 random = random_trial_random(ctx, 0x5204, trial);
     V4Config config;
-    v4_random_layout(tb, random, config, 4);
+    random_layout(tb, random, config, 4);
 
     // at least two lanes, of different depths
     V4Group plan;
     do {
-      plan = v4_random_group(tb, random, static_cast<int>(random() % 16),
-                          static_cast<int>(random() % NUM_CTRL), v4_every_instance(tb), 4);
-    } while (v4_group_shapes(tb, plan).size() < 2);
-    const std::vector<Shape> shapes = v4_group_shapes(tb, plan);
+      plan = random_group(tb, random, static_cast<int>(random() % 16),
+                          static_cast<int>(random() % NUM_CTRL), random_every_instance(tb), 4);
+    } while (random_group_shapes(tb, plan).size() < 2);
+    const std::vector<Shape> shapes = random_group_shapes(tb, plan);
     config.topo[static_cast<int>(shapes[0])].row_bits = 1;
     config.topo[static_cast<int>(shapes[1])].row_bits = 4;
 
@@ -44,11 +44,11 @@ SMB_TEST(v4_wait_release_random, CFG_REDUCED) {
     rules.end_chance = 1.0;
     rules.max_cost = 12000;
     config.groups.push_back(plan);
-    v4_pick_program(tb, random, config, config.groups[0], rules);
+    random_pick_program(tb, random, config, config.groups[0], rules);
     const int ctrl = plan.ctrl;
 
     const int before = ctx.failures();
-    v4_program(tb, ctx, config);
+    trial_program(tb, ctx, config);
     V4Run run(tb, ctx, config);
     run.invoke();
 
@@ -96,7 +96,7 @@ SMB_TEST(v4_wait_release_random, CFG_REDUCED) {
         text += " [edge " + std::to_string(release.edge) + " arrival " +
                 std::to_string(release.arrival) + "]";
       ctx.note("releases:%s, %d refused", text.c_str(), run.refused_releases);
-      v4_report(tb, ctx, trial, config, {});
+      random_report(tb, ctx, trial, config, {});
       return;
     }
   }
@@ -106,8 +106,8 @@ SMB_TEST(v4_wait_release_random, CFG_REDUCED) {
 // ============================================================================
 // Invokes in a row without reset
 // ============================================================================
-SMB_TEST(v4_back_to_back_runs, CFG_REDUCED) {
-  std::mt19937_64 random = v4_trial_random(ctx, 0x5205, 0);
+SMB_TEST(random_back_to_back_runs, CFG_REDUCED) {
+  std::mt19937_64 random = random_trial_random(ctx, 0x5205, 0);
   V4Config config;
   std::vector<std::string> placed;
   bool previous = false;
@@ -116,9 +116,9 @@ SMB_TEST(v4_back_to_back_runs, CFG_REDUCED) {
     // now and then the same configuration again, untouched
     const bool again = previous && random() % 5 == 0;
     if (!again) {
-      config = v4_random_config(tb, random, 1, 3, 3);
-      placed = v4_add_faults(tb, random, config, 0.4);
-      v4_program(tb, ctx, config);
+      config = random_config(tb, random, 1, 3, 3);
+      placed = random_add_faults(tb, random, config, 0.4);
+      trial_program(tb, ctx, config);
     }
     std::set<int> members;
     for (const V4Group& group : config.groups) members.insert(group.members.begin(), group.members.end());
@@ -158,7 +158,7 @@ SMB_TEST(v4_back_to_back_runs, CFG_REDUCED) {
 
     if (run.run_until_done(run.watchdog())) run.check();
     if (ctx.failures() != before) {
-      v4_report(tb, ctx, trial, config, placed);
+      random_report(tb, ctx, trial, config, placed);
       return;
     }
     previous = true;
@@ -217,11 +217,11 @@ namespace {
 
 void reset_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, int shortest, int longest) {
   for (int trial = 0; trial < trials; ++trial) {
-    std::mt19937_64 random = v4_trial_random(ctx, salt, trial);
-    V4Config config = v4_random_config(tb, random, 1, 2, 3);
-    std::vector<std::string> placed = v4_add_faults(tb, random, config, 0.3);
+    std::mt19937_64 random = random_trial_random(ctx, salt, trial);
+    V4Config config = random_config(tb, random, 1, 2, 3);
+    std::vector<std::string> placed = random_add_faults(tb, random, config, 0.3);
     const int before = ctx.failures();
-    v4_program(tb, ctx, config);
+    trial_program(tb, ctx, config);
 
     // into the run: before the start, or at a random point of the longest group
     V4Run run(tb, ctx, config);
@@ -269,21 +269,21 @@ void reset_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, int shortest,
     if (ctx.failures() != before) {
       ctx.note("rst_n low for %d cycles from cycle %llu, %llu cycles after the invoke edge, "
                "busy %d", length, ull(low), ull(low - run.invoke_edge), was_busy);
-      v4_report(tb, ctx, trial, config, placed);
+      random_report(tb, ctx, trial, config, placed);
       return;
     }
 
     // a new run that relies on the reset values
-    V4Config next = v4_random_config(tb, random, 1, 2, 3);
-    placed = v4_add_faults(tb, random, next, 0.3);
-    v4_program(tb, ctx, next, true);
+    V4Config next = random_config(tb, random, 1, 2, 3);
+    placed = random_add_faults(tb, random, next, 0.3);
+    trial_program(tb, ctx, next, true);
     V4Run again(tb, ctx, next);
     again.invoke();
     if (again.run_until_done(again.watchdog())) again.check();
     if (ctx.failures() != before) {
       ctx.note("after rst_n low for %d cycles from cycle %llu, %llu cycles after the invoke "
                "edge", length, ull(low), ull(low - run.invoke_edge));
-      v4_report(tb, ctx, trial, next, placed);
+      random_report(tb, ctx, trial, next, placed);
       return;
     }
   }
@@ -291,8 +291,8 @@ void reset_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, int shortest,
 
 }  // namespace
 
-SMB_TEST(v4_reset_during_run_random, CFG_REDUCED) { reset_trials(tb, ctx, 0x5206, 30, 2, 8); }
+SMB_TEST(random_reset_during_run, CFG_REDUCED) { reset_trials(tb, ctx, 0x5206, 30, 2, 8); }
 
 // The shortest reset the synchronizer passes: one cycle with rst_n low gives
 // exactly one reset edge in the clk domain.
-SMB_TEST(v4_reset_one_cycle_pulse, CFG_REDUCED) { reset_trials(tb, ctx, 0x5207, 4, 1, 1); }
+SMB_TEST(reset_one_cycle_pulse, CFG_REDUCED) { reset_trials(tb, ctx, 0x5207, 4, 1, 1); }

@@ -1,7 +1,7 @@
 // ============================================================================
-// tests_v4_util.cpp : constrained-random runs checked against the models
+// random_util.cpp : constrained-random runs checked against the models
 // ============================================================================
-#include "tests_v4_util.h"
+#include "random_util.h"
 
 #include <algorithm>
 #include <numeric>
@@ -47,7 +47,7 @@ unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(
 // ============================================================================
 // Random configuration
 // ============================================================================
-Topo v4_random_topo(std::mt19937_64& random, Shape shape, int max_row_bits) {
+Topo random_topo(std::mt19937_64& random, Shape shape, int max_row_bits) {
   Topo topo = default_topo(shape);
   topo.row_bits = static_cast<int>(pick(random, 1, std::min(max_row_bits, shape_full_row_bits(shape))));
   topo.twist = random() & 1;
@@ -57,7 +57,7 @@ Topo v4_random_topo(std::mt19937_64& random, Shape shape, int max_row_bits) {
   return topo;
 }
 
-uint32_t v4_random_element(std::mt19937_64& random, bool mark, bool read_first) {
+uint32_t random_element(std::mt19937_64& random, bool mark, bool read_first) {
   const uint32_t nops = chance(random, 0.5) ? static_cast<uint32_t>(pick(random, 1, 3))
                                             : static_cast<uint32_t>(pick(random, 1, 8));
   uint32_t word = 0;
@@ -70,7 +70,7 @@ uint32_t v4_random_element(std::mt19937_64& random, bool mark, bool read_first) 
   return word;
 }
 
-std::vector<uint32_t> v4_random_program(std::mt19937_64& random, const V4ProgramRules& rules) {
+std::vector<uint32_t> random_program(std::mt19937_64& random, const V4ProgramRules& rules) {
   const int length = static_cast<int>(pick(random, rules.min_instr, rules.max_instr));
   const bool with_end = chance(random, rules.end_chance);
   const int body = std::max(1, length - (with_end ? 1 : 0) - 2 * rules.waits);
@@ -80,7 +80,7 @@ std::vector<uint32_t> v4_random_program(std::mt19937_64& random, const V4Program
     const bool mark = chance(random, 0.25);
     const uint64_t roll = random() % 100;
     if (roll < 55 || k == 0)
-      words.push_back(v4_random_element(random, mark, false));
+      words.push_back(random_element(random, mark, false));
     else if (roll < 78)
       words.push_back(encode_loop(mark));
     else
@@ -93,7 +93,7 @@ std::vector<uint32_t> v4_random_program(std::mt19937_64& random, const V4Program
     size_t at = static_cast<size_t>(random() % (words.size() + 1));
     while (at > 0 && decode_instr(words[at - 1]).kind == InstrKind::Wait) --at;
     const uint32_t pair[2] = {encode_wait(chance(random, 0.2)),
-                              v4_random_element(random, false, true)};
+                              random_element(random, false, true)};
     words.insert(words.begin() + static_cast<long>(at), pair, pair + 2);
   }
   // kinds 5 to 7 act as END
@@ -101,14 +101,14 @@ std::vector<uint32_t> v4_random_program(std::mt19937_64& random, const V4Program
   return words;
 }
 
-void v4_random_backgrounds(std::mt19937_64& random, V4Group& group) {
+void random_backgrounds(std::mt19937_64& random, V4Group& group) {
   group.bg_count = static_cast<int>(pick(random, 1, kMaxBg));
   for (int k = 0; k < kMaxBg; ++k) group.bg_kind[k] = static_cast<int>(random() % 5);
   if (chance(random, 0.3)) group.bg_kind[random() % group.bg_count] = 4;
   group.seed = chance(random, 0.2) ? 0u : static_cast<uint32_t>(random());
 }
 
-std::vector<int> v4_random_members(const Tb& tb, std::mt19937_64& random,
+std::vector<int> random_members(const Tb& tb, std::mt19937_64& random,
                                    const std::vector<int>& free_insts, int max_shapes) {
   std::vector<Shape> shapes;
   for (Shape shape : kShapes)
@@ -136,7 +136,7 @@ std::vector<int> v4_random_members(const Tb& tb, std::mt19937_64& random,
 // ============================================================================
 // Model views
 // ============================================================================
-LaneCfg v4_lane_cfg(const V4Config& config, const V4Group& group, Shape shape) {
+LaneCfg random_lane_cfg(const V4Config& config, const V4Group& group, Shape shape) {
   LaneCfg cfg;
   cfg.shape = shape;
   cfg.topo = config.topo[static_cast<int>(shape)];
@@ -152,7 +152,7 @@ LaneCfg v4_lane_cfg(const V4Config& config, const V4Group& group, Shape shape) {
   return cfg;
 }
 
-std::vector<Shape> v4_group_shapes(const Tb& tb, const V4Group& group) {
+std::vector<Shape> random_group_shapes(const Tb& tb, const V4Group& group) {
   std::vector<Shape> shapes;
   for (Shape shape : kShapes)
     for (int inst : group.members)
@@ -163,27 +163,27 @@ std::vector<Shape> v4_group_shapes(const Tb& tb, const V4Group& group) {
   return shapes;
 }
 
-bool v4_group_exact(const Tb& tb, const V4Config& config, const V4Group& group) {
-  for (Shape shape : v4_group_shapes(tb, group))
-    if (!fetch_exact(v4_lane_cfg(config, group, shape))) return false;
+bool random_group_exact(const Tb& tb, const V4Config& config, const V4Group& group) {
+  for (Shape shape : random_group_shapes(tb, group))
+    if (!fetch_exact(random_lane_cfg(config, group, shape))) return false;
   return true;
 }
 
-uint64_t v4_group_cmax(const Tb& tb, const V4Config& config, const V4Group& group) {
+uint64_t random_group_cmax(const Tb& tb, const V4Config& config, const V4Group& group) {
   uint64_t cmax = 0;
-  for (Shape shape : v4_group_shapes(tb, group))
-    cmax = std::max(cmax, lane_cost(v4_lane_cfg(config, group, shape)));
+  for (Shape shape : random_group_shapes(tb, group))
+    cmax = std::max(cmax, lane_cost(random_lane_cfg(config, group, shape)));
   return cmax;
 }
 
-void v4_pick_program(const Tb& tb, std::mt19937_64& random, const V4Config& config,
+void random_pick_program(const Tb& tb, std::mt19937_64& random, const V4Config& config,
                      V4Group& group, V4ProgramRules rules) {
   group.prog = reg::PROG_USER;
   std::vector<uint32_t> fallback;
   for (int attempt = 0; attempt < 60; ++attempt) {
-    group.ucode = v4_random_program(random, rules);
-    if (v4_group_cmax(tb, config, group) > rules.max_cost) continue;
-    if (!rules.want_exact || v4_group_exact(tb, config, group)) return;
+    group.ucode = random_program(random, rules);
+    if (random_group_cmax(tb, config, group) > rules.max_cost) continue;
+    if (!rules.want_exact || random_group_exact(tb, config, group)) return;
     if (fallback.empty()) fallback = group.ucode;
   }
   if (!fallback.empty()) {
@@ -191,7 +191,7 @@ void v4_pick_program(const Tb& tb, std::mt19937_64& random, const V4Config& conf
     return;
   }
   // nothing fitted the cost cap: one short element, with the WAITs asked for
-  group.ucode = {v4_random_element(random, false, false)};
+  group.ucode = {random_element(random, false, false)};
   for (int w = 0; w < rules.waits; ++w) {
     group.ucode.push_back(encode_wait());
     group.ucode.push_back(encode_element(AddrOrder::ColumnFast, false, parse_ops("r0")));
@@ -202,7 +202,7 @@ void v4_pick_program(const Tb& tb, std::mt19937_64& random, const V4Config& conf
 // ============================================================================
 // Faults
 // ============================================================================
-Fault v4_random_fault(std::mt19937_64& random, const MacroModel& mem, const Topo& programmed,
+Fault random_fault(std::mt19937_64& random, const MacroModel& mem, const Topo& programmed,
                       std::string* text) {
   const std::vector<PassGeom> passes = lane_passes(mem.shape(), programmed);
   const PassGeom& main = passes.back();
@@ -312,21 +312,21 @@ Fault v4_random_fault(std::mt19937_64& random, const MacroModel& mem, const Topo
 // ============================================================================
 // Trials
 // ============================================================================
-std::mt19937_64 v4_trial_random(const TestCtx& ctx, uint64_t salt, int trial) {
+std::mt19937_64 random_trial_random(const TestCtx& ctx, uint64_t salt, int trial) {
   std::seed_seq seq{ctx.seed, salt, static_cast<uint64_t>(trial)};
   return std::mt19937_64(seq);
 }
 
-std::vector<int> v4_every_instance(const Tb& tb) {
+std::vector<int> random_every_instance(const Tb& tb) {
   std::vector<int> list(static_cast<size_t>(tb.num_inst()));
   std::iota(list.begin(), list.end(), 0);
   return list;
 }
 
-void v4_random_layout(Tb& tb, std::mt19937_64& random, V4Config& config, int max_row_bits) {
+void random_layout(Tb& tb, std::mt19937_64& random, V4Config& config, int max_row_bits) {
   for (Shape shape : kShapes) {
     Topo& topo = config.topo[static_cast<int>(shape)];
-    topo = v4_random_topo(random, shape, max_row_bits);
+    topo = random_topo(random, shape, max_row_bits);
     const bool rebuild = random() & 1;
     for (int k = 0; k < tb.num_of(shape); ++k) {
       const int inst = tb.first_of(shape) + k;
@@ -343,19 +343,19 @@ void v4_random_layout(Tb& tb, std::mt19937_64& random, V4Config& config, int max
   }
 }
 
-V4Group v4_random_group(const Tb& tb, std::mt19937_64& random, int group, int ctrl,
+V4Group random_group(const Tb& tb, std::mt19937_64& random, int group, int ctrl,
                         const std::vector<int>& pool, int max_shapes) {
   V4Group plan;
   plan.group = group;
   plan.ctrl = ctrl;
-  plan.members = v4_random_members(tb, random, pool, max_shapes);
+  plan.members = random_members(tb, random, pool, max_shapes);
   for (size_t k = 0; k < plan.members.size(); ++k)
     plan.weights.push_back(static_cast<uint32_t>(pick(random, 1, 40)));
-  v4_random_backgrounds(random, plan);
+  random_backgrounds(random, plan);
   return plan;
 }
 
-void v4_random_program_kind(const Tb& tb, std::mt19937_64& random, const V4Config& config,
+void random_program_kind(const Tb& tb, std::mt19937_64& random, const V4Config& config,
                             V4Group& group) {
   const uint64_t roll = random() % 4;
   if (roll == 0) {
@@ -367,33 +367,33 @@ void v4_random_program_kind(const Tb& tb, std::mt19937_64& random, const V4Confi
     V4ProgramRules rules;
     rules.want_exact = random() & 1;
     rules.max_cost = 12000;
-    v4_pick_program(tb, random, config, group, rules);
+    random_pick_program(tb, random, config, group, rules);
   }
 }
 
-V4Config v4_random_config(Tb& tb, std::mt19937_64& random, int min_groups, int max_groups,
+V4Config random_config(Tb& tb, std::mt19937_64& random, int min_groups, int max_groups,
                           int max_shapes) {
   V4Config config;
-  v4_random_layout(tb, random, config, 4);
+  random_layout(tb, random, config, 4);
   std::vector<int> ctrls = {0, 1, 2, 3};
   std::shuffle(ctrls.begin(), ctrls.end(), random);
   std::vector<int> numbers(16);
   std::iota(numbers.begin(), numbers.end(), 0);
   std::shuffle(numbers.begin(), numbers.end(), random);
 
-  std::vector<int> pool = v4_every_instance(tb);
+  std::vector<int> pool = random_every_instance(tb);
   const int wanted = static_cast<int>(pick(random, min_groups, max_groups));
   for (int k = 0; k < wanted && !pool.empty(); ++k) {
-    config.groups.push_back(v4_random_group(tb, random, numbers[k], ctrls[k], pool, max_shapes));
+    config.groups.push_back(random_group(tb, random, numbers[k], ctrls[k], pool, max_shapes));
     for (int inst : config.groups.back().members)
       pool.erase(std::find(pool.begin(), pool.end(), inst));
-    v4_random_program_kind(tb, random, config, config.groups.back());
+    random_program_kind(tb, random, config, config.groups.back());
   }
   if (random() % 4 == 0) config.empty_groups.push_back(numbers[15]);
   return config;
 }
 
-std::vector<std::string> v4_add_faults(Tb& tb, std::mt19937_64& random, const V4Config& config,
+std::vector<std::string> random_add_faults(Tb& tb, std::mt19937_64& random, const V4Config& config,
                                        double share) {
   std::vector<std::string> placed;
   for (const V4Group& group : config.groups)
@@ -401,7 +401,7 @@ std::vector<std::string> v4_add_faults(Tb& tb, std::mt19937_64& random, const V4
       if (!chance(random, share)) continue;
       MacroModel& mem = tb.mem(inst);
       std::string text;
-      mem.add_fault(v4_random_fault(random, mem, config.topo[static_cast<int>(mem.shape())], &text));
+      mem.add_fault(random_fault(random, mem, config.topo[static_cast<int>(mem.shape())], &text));
       placed.push_back("inst " + std::to_string(inst) + ": " + text);
     }
   return placed;
@@ -410,14 +410,14 @@ std::vector<std::string> v4_add_faults(Tb& tb, std::mt19937_64& random, const V4
 // ============================================================================
 // Text
 // ============================================================================
-std::string v4_program_text(const std::vector<uint32_t>& words) {
+std::string random_program_text(const std::vector<uint32_t>& words) {
   std::string text;
   for (size_t k = 0; k < words.size(); ++k)
     text += (k ? "; " : "") + instr_text(decode_instr(words[k]));
   return text;
 }
 
-std::string v4_config_text(const Tb& tb, const V4Config& config) {
+std::string random_config_text(const Tb& tb, const V4Config& config) {
   std::ostringstream text;
   text << "TOPO";
   for (Shape shape : kShapes) {
@@ -431,22 +431,22 @@ std::string v4_config_text(const Tb& tb, const V4Config& config) {
     for (int k = 0; k < group.bg_count; ++k) text << group.bg_kind[k];
     text << "] seed 0x" << std::hex << group.seed << std::dec << " members";
     for (int inst : group.members) text << " " << inst << shape_name(tb.shape_of(inst));
-    if (group.prog == reg::PROG_USER) text << " program {" << v4_program_text(group.ucode) << "}";
+    if (group.prog == reg::PROG_USER) text << " program {" << random_program_text(group.ucode) << "}";
   }
   return text.str();
 }
 
-void v4_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config,
+void random_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config,
                const std::vector<std::string>& faults) {
   std::string text;
   for (const std::string& fault : faults) text += " [" + fault + "]";
-  ctx.note("trial %d: %s%s", trial, v4_config_text(tb, config).c_str(), text.c_str());
+  ctx.note("trial %d: %s%s", trial, random_config_text(tb, config).c_str(), text.c_str());
 }
 
 // ============================================================================
 // Programming
 // ============================================================================
-void v4_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
+void trial_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
   for (Shape shape : kShapes) {
     const Topo& topo = config.topo[static_cast<int>(shape)];
     if (!sparse || reg::topo_value(topo) != reg::topo_value(default_topo(shape)))
@@ -482,7 +482,7 @@ void v4_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
   }
 }
 
-std::vector<PinOp> v4_test_ops(const Tb& tb, int inst) {
+std::vector<PinOp> random_test_ops(const Tb& tb, int inst) {
   std::vector<PinOp> ops;
   for (const PinOp& op : tb.pin_ops(inst))
     if (!op.func) ops.push_back(op);
@@ -501,8 +501,8 @@ uint64_t V4Run::invoke() {
     V4GroupState& st = state[g];
     st = V4GroupState();
     for (int inst : group.members) st.before.emplace(inst, tb.mem(inst));
-    for (Shape shape : v4_group_shapes(tb, group)) {
-      const LaneCfg cfg = v4_lane_cfg(config, group, shape);
+    for (Shape shape : random_group_shapes(tb, group)) {
+      const LaneCfg cfg = random_lane_cfg(config, group, shape);
       const LaneResult plain = run_lane(cfg, nullptr);
       st.cmax = std::max(st.cmax, plain.cost);
       st.executed += plain.steps.size();
@@ -704,7 +704,7 @@ void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_lo
   for (int inst : group.members) {
     const Shape shape = tb.shape_of(inst);
     const std::vector<ModelOp> visible = visible_ops(shape, st.plain.at(static_cast<int>(shape)));
-    const std::vector<PinOp> pins = v4_test_ops(tb, inst);
+    const std::vector<PinOp> pins = random_test_ops(tb, inst);
     if (!visible.empty() && !pins.empty() && pins.front().cycle >= visible.front().offset)
       st.s = std::min(st.s, pins.front().cycle - visible.front().offset);
   }
@@ -728,10 +728,10 @@ void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_lo
     const Shape shape = tb.shape_of(inst);
     const int width = shape_macro_width(shape);
     const Bits mask = Bits::ones(width);
-    LaneCfg cfg = v4_lane_cfg(config, group, shape);
+    LaneCfg cfg = random_lane_cfg(config, group, shape);
     cfg.base_cycle = s;
     const std::vector<ModelOp> plain = visible_ops(shape, st.plain.at(static_cast<int>(shape)));
-    const std::vector<PinOp> pins = v4_test_ops(tb, inst);
+    const std::vector<PinOp> pins = random_test_ops(tb, inst);
 
     // frozen cycles: from the holds when exact, from the pins otherwise
     std::vector<uint64_t> lane_frozen = frozen;
@@ -858,8 +858,8 @@ void V4Run::check() {
   for (const V4Group& group : config.groups) members.insert(group.members.begin(), group.members.end());
   for (int inst = 0; inst < tb.num_inst(); ++inst) {
     if (members.count(inst)) continue;
-    ctx.check(v4_test_ops(tb, inst).empty(), "inst %d is in no group but saw %zu test ops", inst,
-              v4_test_ops(tb, inst).size());
+    ctx.check(random_test_ops(tb, inst).empty(), "inst %d is in no group but saw %zu test ops", inst,
+              random_test_ops(tb, inst).size());
     ctx.check(tb.dyn_fail_cycles(inst).empty(), "inst %d is in no group but saw dyn_fail", inst);
   }
 
@@ -890,7 +890,7 @@ void V4Run::check() {
   // no op of a paused controller, and every release answered within the limit
   for (const V4Group& group : config.groups)
     for (int inst : group.members)
-      for (const PinOp& op : v4_test_ops(tb, inst))
+      for (const PinOp& op : random_test_ops(tb, inst))
         if ((paused_at(op.cycle) >> group.ctrl) & 1u) {
           ctx.fail("inst %d: op at cycle %llu with mbist_paused[%d] high", inst, ull(op.cycle),
                    group.ctrl);
@@ -902,7 +902,7 @@ void V4Run::check() {
       const Shape shape = tb.shape_of(inst);
       const LaneResult& plain = state[g].plain.at(static_cast<int>(shape));
       const std::vector<ModelOp> model = visible_ops(shape, plain);
-      const std::vector<PinOp> pins = v4_test_ops(tb, inst);
+      const std::vector<PinOp> pins = random_test_ops(tb, inst);
       if (pins.size() != model.size()) continue;
       for (const ModelStep& step : plain.steps) {
         if (step.kind != InstrKind::Wait) continue;
@@ -929,7 +929,7 @@ void V4Run::check() {
         const size_t total = visible_ops(shape, state[g].plain.at(static_cast<int>(shape))).size();
         size_t before = 0;
         uint64_t next = ~0ull;
-        for (const PinOp& op : v4_test_ops(tb, inst)) {
+        for (const PinOp& op : random_test_ops(tb, inst)) {
           if (op.cycle < release.edge) ++before;
           else if (next == ~0ull) next = op.cycle;
         }

@@ -1,8 +1,8 @@
 // ============================================================================
-// tests_v2_util.h : group runs checked against the March model
+// march_util.h : group runs checked against the March model
 // ============================================================================
-#ifndef TESTS_V2_UTIL_H
-#define TESTS_V2_UTIL_H
+#ifndef MARCH_UTIL_H
+#define MARCH_UTIL_H
 
 #include <cstdint>
 #include <map>
@@ -31,11 +31,11 @@ struct V2Group {
 };
 
 // TOPO reset values with ROW_BITS cut to `row_bits` (0 keeps the full depth)
-V2Group v2_group(int ctrl, int group, const std::vector<int>& members, int row_bits);
+V2Group march_group(int ctrl, int group, const std::vector<int>& members, int row_bits);
 
-std::vector<int> v2_members_of(const Tb& tb, Shape shape);
-std::vector<uint32_t> v2_program_words(const V2Group& plan);
-LaneCfg v2_lane_cfg(const V2Group& plan, Shape shape);
+std::vector<int> march_members_of(const Tb& tb, Shape shape);
+std::vector<uint32_t> march_program_words(const V2Group& plan);
+LaneCfg march_lane_cfg(const V2Group& plan, Shape shape);
 
 // ----------------------------------------------------------------------------
 // Run state
@@ -53,21 +53,21 @@ struct V2Run {
 };
 
 // writes every register of the run and replaces nothing else
-void v2_program(Tb& tb, TestCtx& ctx, const V2Group& plan);
+void march_program(Tb& tb, TestCtx& ctx, const V2Group& plan);
 
 // snapshots the member macros, clears the monitors and writes CMD.INVOKE
-void v2_invoke(Tb& tb, TestCtx& ctx, V2Run& run);
+void march_invoke(Tb& tb, TestCtx& ctx, V2Run& run);
 
 // ticks until the first test op of a member reaches the pins and derives s
-bool v2_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles);
+bool march_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles);
 
 // ticks until mbist_done, then evaluates the model with run.frozen
-bool v2_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles);
+bool march_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles);
 
 // program, invoke and finish in one call
-bool v2_run(Tb& tb, TestCtx& ctx, V2Run& run);
+bool march_run(Tb& tb, TestCtx& ctx, V2Run& run);
 
-uint64_t v2_watchdog(const V2Run& run);
+uint64_t march_watchdog(const V2Run& run);
 
 // ----------------------------------------------------------------------------
 // Checks
@@ -80,18 +80,18 @@ struct V2Checks {
   bool done   = true;     // mbist_done at s + Cmax - 1 + 8 + frozen cycles
 };
 
-void v2_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks = {});
+void march_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks = {});
 
-void v2_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst);
-void v2_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t max_idle);
-void v2_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst);
-void v2_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run);
-void v2_check_done(Tb& tb, TestCtx& ctx, const V2Run& run);
+void march_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst);
+void march_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t max_idle);
+void march_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst);
+void march_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run);
+void march_check_done(Tb& tb, TestCtx& ctx, const V2Run& run);
 
 // test ops of an instance at the pins, functional ones left out
-std::vector<PinOp> v2_test_ops(const Tb& tb, int inst);
+std::vector<PinOp> march_test_ops(const Tb& tb, int inst);
 
 
-std::string v2_cycles_text(const std::vector<uint64_t>& cycles, size_t limit = 12);
+std::string march_cycles_text(const std::vector<uint64_t>& cycles, size_t limit = 12);
 
 #endif

@@ -1,11 +1,11 @@
 // ============================================================================
-// tests_v2_hold.cpp : hold pin and retention pause timing at the pins
+// tests_hold.cpp : hold pin and retention pause timing at the pins
 // ============================================================================
 #include <algorithm>
 #include <random>
 #include <vector>
 
-#include "tests_v2_util.h"
+#include "march_util.h"
 
 namespace {
 
@@ -60,7 +60,7 @@ void stick_cells(Tb& tb, const std::vector<int>& members, std::mt19937_64& rando
 void check_window(Tb& tb, TestCtx& ctx, const std::vector<int>& members, const HoldWindow& window,
                   int probe, bool op_before, bool next_at_release) {
   for (int inst : members) {
-    for (const PinOp& op : v2_test_ops(tb, inst))
+    for (const PinOp& op : march_test_ops(tb, inst))
       if (op.cycle >= window.from + 2 && op.cycle <= window.until + 1) {
         ctx.fail("inst %d: op at cycle %llu while held (hold %llu..%llu)", inst,
                  static_cast<unsigned long long>(op.cycle),
@@ -71,7 +71,7 @@ void check_window(Tb& tb, TestCtx& ctx, const std::vector<int>& members, const H
   }
   bool before = false;
   bool after = false;
-  for (const PinOp& op : v2_test_ops(tb, probe)) {
+  for (const PinOp& op : march_test_ops(tb, probe)) {
     before |= op.cycle == window.from + 1;
     after |= op.cycle == window.until + 2;
   }
@@ -109,7 +109,7 @@ std::vector<uint32_t> pause_program(uint32_t cycles) {
 // idle cycles at the pins between the last op of `before` and the first of `after`
 void check_pause_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, uint64_t expected) {
   for (int inst : run.plan.members) {
-    const std::vector<PinOp> pins = v2_test_ops(tb, inst);
+    const std::vector<PinOp> pins = march_test_ops(tb, inst);
     std::vector<ModelOp> model;
     for (const ModelOp& op : run.result.at(inst).ops)
       if (op_visible(tb.shape_of(inst), op)) model.push_back(op);
@@ -136,11 +136,11 @@ void check_pause_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, uint64_t expected)
 // ============================================================================
 // Hold
 // ============================================================================
-SMB_TEST(v2_hold_boundary_and_mid_element, CFG_REDUCED) {
+SMB_TEST(hold_boundary_and_mid_element, CFG_REDUCED) {
   std::mt19937_64 random(ctx.seed * 6364136223846793005ull + 1);
   const std::vector<int> members = all_instances(tb);
   const int ctrl = 2;
-  V2Group plan = v2_group(ctrl, 6, members, 3);
+  V2Group plan = march_group(ctrl, 6, members, 3);
   plan.bg_count = 2;
   plan.bg_kind[0] = 0;
   plan.bg_kind[1] = 1;
@@ -148,9 +148,9 @@ SMB_TEST(v2_hold_boundary_and_mid_element, CFG_REDUCED) {
 
   V2Run run;
   run.plan = plan;
-  v2_program(tb, ctx, plan);
-  v2_invoke(tb, ctx, run);
-  if (!v2_wait_start(tb, ctx, run, 400)) return;
+  march_program(tb, ctx, plan);
+  march_invoke(tb, ctx, run);
+  if (!march_wait_start(tb, ctx, run, 400)) return;
 
   // spare-to-main step, end of M1 and the middle of M3, on the shape A lane
   const int probe = tb.first_of(Shape::A);
@@ -177,25 +177,25 @@ SMB_TEST(v2_hold_boundary_and_mid_element, CFG_REDUCED) {
   }
   tb.set_hold((ctrl + 1) % 4, false);
 
-  if (!v2_finish(tb, ctx, run, v2_watchdog(run))) return;
+  if (!march_finish(tb, ctx, run, march_watchdog(run))) return;
   for (int k = 0; k < 3; ++k)
     check_window(tb, ctx, members, windows[k], probe, true, next_at_release[k]);
   V2Checks checks;
   checks.gaps = false;
   checks.march = false;
-  v2_check(tb, ctx, run, checks);
+  march_check(tb, ctx, run, checks);
   ctx.check(run.frozen.size() == shift, "frozen %zu cycles, held %llu", run.frozen.size(),
             static_cast<unsigned long long>(shift));
 }
 
-SMB_TEST(v2_hold_random_windows, CFG_REDUCED) {
+SMB_TEST(hold_random_windows, CFG_REDUCED) {
   std::mt19937_64 random(ctx.seed * 0x9E3779B97F4A7C15ull + 7);
   for (int trial = 0; trial < 3; ++trial) {
     const Shape shapes[3] = {Shape::A, Shape::B, Shape::C};
-    std::vector<int> members = v2_members_of(tb, shapes[trial]);
-    for (int inst : v2_members_of(tb, Shape::D)) members.push_back(inst);
+    std::vector<int> members = march_members_of(tb, shapes[trial]);
+    for (int inst : march_members_of(tb, Shape::D)) members.push_back(inst);
     const int ctrl = trial;
-    V2Group plan = v2_group(ctrl, 10 + trial, members, 3);
+    V2Group plan = march_group(ctrl, 10 + trial, members, 3);
     plan.bg_count = 1 + trial;
     plan.bg_kind[0] = 4;
     plan.bg_kind[1] = 2;
@@ -205,9 +205,9 @@ SMB_TEST(v2_hold_random_windows, CFG_REDUCED) {
 
     V2Run run;
     run.plan = plan;
-    v2_program(tb, ctx, plan);
-    v2_invoke(tb, ctx, run);
-    if (!v2_wait_start(tb, ctx, run, 400)) return;
+    march_program(tb, ctx, plan);
+    march_invoke(tb, ctx, run);
+    if (!march_wait_start(tb, ctx, run, 400)) return;
 
     // windows start at random points, released after random delays
     std::vector<HoldWindow> windows;
@@ -223,13 +223,13 @@ SMB_TEST(v2_hold_random_windows, CFG_REDUCED) {
       add_frozen(run, window);
     }
 
-    if (!v2_finish(tb, ctx, run, v2_watchdog(run))) return;
+    if (!march_finish(tb, ctx, run, march_watchdog(run))) return;
     for (const HoldWindow& window : windows)
       check_window(tb, ctx, members, window, members[0], false, false);
     V2Checks checks;
     checks.gaps = false;
     checks.march = false;
-    v2_check(tb, ctx, run, checks);
+    march_check(tb, ctx, run, checks);
     if (ctx.failures()) {
       ctx.note("trial %d: %zu hold windows, first at %llu", trial, windows.size(),
                static_cast<unsigned long long>(windows.empty() ? 0 : windows[0].from));
@@ -241,22 +241,22 @@ SMB_TEST(v2_hold_random_windows, CFG_REDUCED) {
 // ============================================================================
 // Retention pause
 // ============================================================================
-SMB_TEST(v2_retention_pause, CFG_REDUCED) {
+SMB_TEST(retention_pause, CFG_REDUCED) {
   const uint32_t lengths[3] = {1, 2, 100};
   for (int k = 0; k < 3; ++k) {
     const std::vector<int> members = all_instances(tb);
-    V2Group plan = v2_group(k, 2 * k + 1, members, 3);
+    V2Group plan = march_group(k, 2 * k + 1, members, 3);
     plan.prog = reg::PROG_USER;
     plan.ucode = pause_program(lengths[k]);
     for (int inst : members) tb.mem(inst).clear_faults();
 
     V2Run run;
     run.plan = plan;
-    if (!v2_run(tb, ctx, run)) return;
+    if (!march_run(tb, ctx, run)) return;
     V2Checks checks;
     checks.gaps = false;
     checks.march = false;
-    v2_check(tb, ctx, run, checks);
+    march_check(tb, ctx, run, checks);
     check_pause_gaps(tb, ctx, run, lengths[k]);
     if (ctx.failures()) {
       ctx.note("PAUSE %u", lengths[k]);
@@ -265,20 +265,20 @@ SMB_TEST(v2_retention_pause, CFG_REDUCED) {
   }
 }
 
-SMB_TEST(v2_pause_with_hold, CFG_REDUCED) {
+SMB_TEST(retention_pause_with_hold, CFG_REDUCED) {
   // a freeze inside a pause lengthens it by the frozen cycles
   const std::vector<int> members = all_instances(tb);
   const int ctrl = 1;
-  V2Group plan = v2_group(ctrl, 12, members, 3);
+  V2Group plan = march_group(ctrl, 12, members, 3);
   plan.prog = reg::PROG_USER;
   plan.ucode = pause_program(100);
   for (int inst : members) tb.mem(inst).clear_faults();
 
   V2Run run;
   run.plan = plan;
-  v2_program(tb, ctx, plan);
-  v2_invoke(tb, ctx, run);
-  if (!v2_wait_start(tb, ctx, run, 400)) return;
+  march_program(tb, ctx, plan);
+  march_invoke(tb, ctx, run);
+  if (!march_wait_start(tb, ctx, run, 400)) return;
 
   // first pause of the main pass on the shape A lane
   const LaneResult& lane = run.lane.at(static_cast<int>(Shape::A));
@@ -292,13 +292,13 @@ SMB_TEST(v2_pause_with_hold, CFG_REDUCED) {
   drive_hold(tb, ctx, ctrl, window);
   add_frozen(run, window);
 
-  if (!v2_finish(tb, ctx, run, v2_watchdog(run))) return;
+  if (!march_finish(tb, ctx, run, march_watchdog(run))) return;
   V2Checks checks;
   checks.gaps = false;
   checks.march = false;
-  v2_check(tb, ctx, run, checks);
+  march_check(tb, ctx, run, checks);
 
-  const std::vector<PinOp> pins = v2_test_ops(tb, tb.first_of(Shape::A));
+  const std::vector<PinOp> pins = march_test_ops(tb, tb.first_of(Shape::A));
   uint64_t longest = 0;
   for (size_t k = 1; k < pins.size(); ++k)
     longest = std::max(longest, pins[k].cycle - pins[k - 1].cycle - 1);
@@ -306,13 +306,13 @@ SMB_TEST(v2_pause_with_hold, CFG_REDUCED) {
             static_cast<unsigned long long>(longest));
 }
 
-SMB_TEST(v2_pause_fail_edge, CFG_REDUCED) {
+SMB_TEST(retention_pause_fail_edge, CFG_REDUCED) {
   // the last op before each pause is r0 of the last word, which stuck-at-1
   // cells fail (solid background is physical zero)
   const uint32_t lengths[2] = {1, 100};
   for (int k = 0; k < 2; ++k) {
     const std::vector<int> members = all_instances(tb);
-    V2Group plan = v2_group(3 - k, 4 + k, members, 3);
+    V2Group plan = march_group(3 - k, 4 + k, members, 3);
     plan.prog = reg::PROG_USER;
     plan.ucode = pause_program(lengths[k]);
 
@@ -334,11 +334,11 @@ SMB_TEST(v2_pause_fail_edge, CFG_REDUCED) {
 
     V2Run run;
     run.plan = plan;
-    if (!v2_run(tb, ctx, run)) return;
+    if (!march_run(tb, ctx, run)) return;
     V2Checks checks;
     checks.gaps = false;
     checks.march = false;
-    v2_check(tb, ctx, run, checks);
+    march_check(tb, ctx, run, checks);
     check_pause_gaps(tb, ctx, run, lengths[k]);
 
     // the stuck-at-1 members fail on the cycle before the pause starts

@@ -1,9 +1,9 @@
 // ============================================================================
-// tests_v3_wait.cpp : wait for release with lanes arriving apart
+// tests_wait.cpp : wait for release with lanes arriving apart
 // ============================================================================
 #include <algorithm>
 
-#include "tests_v3_util.h"
+#include "sched_util.h"
 
 namespace {
 
@@ -51,7 +51,7 @@ struct WaitTracker {
 // ============================================================================
 // Wait for release, shape A and shape B in one group
 // ============================================================================
-SMB_TEST(v3_wait_release_lanes, CFG_REDUCED) {
+SMB_TEST(wait_release_lanes, CFG_REDUCED) {
   const int inst_a = tb.first_of(Shape::A);
   const int inst_b = tb.first_of(Shape::B);
 

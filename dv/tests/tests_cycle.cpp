@@ -1,10 +1,10 @@
 // ============================================================================
-// tests_v2_cycles.cpp : exact group cycle count and element gaps
+// tests_cycle.cpp : exact group cycle count and element gaps
 // ============================================================================
 #include <random>
 #include <vector>
 
-#include "tests_v2_util.h"
+#include "march_util.h"
 
 namespace {
 
@@ -26,7 +26,7 @@ void set_row_bits(V2Group& plan, const int row_bits[4]) {
 }
 
 void run_cycle_case(Tb& tb, TestCtx& ctx, const std::vector<int>& members, const CycleRun& c) {
-  V2Group plan = v2_group(c.ctrl, c.group, members, 0);
+  V2Group plan = march_group(c.ctrl, c.group, members, 0);
   set_row_bits(plan, c.row_bits);
   plan.bg_count = c.bg_count;
   for (int k = 0; k < c.bg_count && k < 3; ++k) plan.bg_kind[k] = c.bg_kind[k];
@@ -35,8 +35,8 @@ void run_cycle_case(Tb& tb, TestCtx& ctx, const std::vector<int>& members, const
 
   V2Run run;
   run.plan = plan;
-  if (!v2_run(tb, ctx, run)) return;
-  v2_check(tb, ctx, run);
+  if (!march_run(tb, ctx, run)) return;
+  march_check(tb, ctx, run);
 
   // the slowest lane sets the count, worked from the closed form
   uint64_t closed = 0;
@@ -51,7 +51,7 @@ void run_cycle_case(Tb& tb, TestCtx& ctx, const std::vector<int>& members, const
 }
 
 void run_shape_alone(Tb& tb, TestCtx& ctx, Shape shape, int row_bits) {
-  const std::vector<int> members = v2_members_of(tb, shape);
+  const std::vector<int> members = march_members_of(tb, shape);
   int rows[4] = {row_bits, row_bits, row_bits, row_bits};
   run_cycle_case(tb, ctx, members, {0, 2, {rows[0], rows[1], rows[2], rows[3]}, 1, {0, 0, 0}, 1});
   run_cycle_case(tb, ctx, members,
@@ -63,15 +63,15 @@ void run_shape_alone(Tb& tb, TestCtx& ctx, Shape shape, int row_bits) {
 // ============================================================================
 // Tests
 // ============================================================================
-SMB_TEST(v2_cycle_count_shape_a, CFG_REDUCED) { run_shape_alone(tb, ctx, Shape::A, 4); }
+SMB_TEST(cycle_count_shape_a, CFG_REDUCED) { run_shape_alone(tb, ctx, Shape::A, 4); }
 
-SMB_TEST(v2_cycle_count_shape_b, CFG_REDUCED) { run_shape_alone(tb, ctx, Shape::B, 4); }
+SMB_TEST(cycle_count_shape_b, CFG_REDUCED) { run_shape_alone(tb, ctx, Shape::B, 4); }
 
-SMB_TEST(v2_cycle_count_shape_c, CFG_REDUCED) { run_shape_alone(tb, ctx, Shape::C, 4); }
+SMB_TEST(cycle_count_shape_c, CFG_REDUCED) { run_shape_alone(tb, ctx, Shape::C, 4); }
 
-SMB_TEST(v2_cycle_count_shape_d, CFG_REDUCED) { run_shape_alone(tb, ctx, Shape::D, 4); }
+SMB_TEST(cycle_count_shape_d, CFG_REDUCED) { run_shape_alone(tb, ctx, Shape::D, 4); }
 
-SMB_TEST(v2_cycle_count_mixed, CFG_REDUCED) {
+SMB_TEST(cycle_count_mixed, CFG_REDUCED) {
   std::vector<int> everyone;
   for (int inst = 0; inst < tb.num_inst(); ++inst) everyone.push_back(inst);
 
@@ -80,21 +80,21 @@ SMB_TEST(v2_cycle_count_mixed, CFG_REDUCED) {
   run_cycle_case(tb, ctx, everyone, {3, 15, {2, 4, 4, 5}, 3, {3, 1, 4}, 0xDEADBEEFu});
 }
 
-SMB_TEST(v2_cycle_count_full_depth_a, CFG_FULL) {
+SMB_TEST(cycle_count_full_depth_a, CFG_FULL) {
   run_cycle_case(tb, ctx, {tb.first_of(Shape::A) + 5}, {1, 4, {0, 0, 0, 0}, 1, {1, 0, 0}, 1});
 }
 
-SMB_TEST(v2_cycle_count_full_depth_b, CFG_REDUCED) {
-  run_cycle_case(tb, ctx, v2_members_of(tb, Shape::B), {2, 7, {0, 0, 0, 0}, 1, {0, 0, 0}, 1});
+SMB_TEST(cycle_count_full_depth_b, CFG_REDUCED) {
+  run_cycle_case(tb, ctx, march_members_of(tb, Shape::B), {2, 7, {0, 0, 0, 0}, 1, {0, 0, 0}, 1});
 }
 
-SMB_TEST(v2_read_write_read_pins, CFG_REDUCED) {
+SMB_TEST(cycle_read_write_read_pins, CFG_REDUCED) {
   // stuck cells fail the read that follows a write in the next cycle
   std::vector<int> members;
   for (Shape shape : {Shape::A, Shape::B, Shape::C})
-    for (int inst : v2_members_of(tb, shape)) members.push_back(inst);
+    for (int inst : march_members_of(tb, shape)) members.push_back(inst);
 
-  V2Group plan = v2_group(0, 1, members, 2);
+  V2Group plan = march_group(0, 1, members, 2);
   for (size_t k = 0; k < members.size(); ++k) {
     MacroModel& mem = tb.mem(members[k]);
     mem.clear_faults();
@@ -111,8 +111,8 @@ SMB_TEST(v2_read_write_read_pins, CFG_REDUCED) {
 
   V2Run run;
   run.plan = plan;
-  if (!v2_run(tb, ctx, run)) return;
-  v2_check(tb, ctx, run);
+  if (!march_run(tb, ctx, run)) return;
+  march_check(tb, ctx, run);
 
   // every member must fail on a read one cycle after a write to the same word
   for (int inst : members) {
@@ -128,14 +128,14 @@ SMB_TEST(v2_read_write_read_pins, CFG_REDUCED) {
 // ============================================================================
 // Other programs
 // ============================================================================
-SMB_TEST(v2_user_program_orders, CFG_REDUCED) {
+SMB_TEST(cycle_user_program_orders, CFG_REDUCED) {
   // every order and direction under a MARK and LOOP over three backgrounds.
   // PAUSE 7 keeps LOOP and END inside the fetch window, so the count is exact.
   std::mt19937_64 random(ctx.seed + 99);
   std::vector<int> everyone;
   for (int inst = 0; inst < tb.num_inst(); ++inst) everyone.push_back(inst);
 
-  V2Group plan = v2_group(3, 8, everyone, 3);
+  V2Group plan = march_group(3, 8, everyone, 3);
   plan.topo[static_cast<int>(Shape::B)].row_bits = 2;
   plan.topo[static_cast<int>(Shape::C)] = {4, 2, true, false, true, true};
   plan.prog = reg::PROG_USER;
@@ -169,16 +169,16 @@ SMB_TEST(v2_user_program_orders, CFG_REDUCED) {
 
   V2Run run;
   run.plan = plan;
-  if (!v2_run(tb, ctx, run)) return;
-  v2_check(tb, ctx, run);
+  if (!march_run(tb, ctx, run)) return;
+  march_check(tb, ctx, run);
 }
 
-SMB_TEST(v2_rom_read_program, CFG_REDUCED) {
+SMB_TEST(cycle_rom_read_program, CFG_REDUCED) {
   // one pass whatever BG_COUNT says; the SRAM and RF lanes compare random
   // contents against the background, so nearly every read fails
   std::vector<int> everyone;
   for (int inst = 0; inst < tb.num_inst(); ++inst) everyone.push_back(inst);
-  V2Group plan = v2_group(1, 14, everyone, 3);
+  V2Group plan = march_group(1, 14, everyone, 3);
   plan.prog = reg::PROG_ROM_READ;
   plan.bg_count = 3;
   plan.bg_kind[0] = 1;
@@ -186,8 +186,8 @@ SMB_TEST(v2_rom_read_program, CFG_REDUCED) {
 
   V2Run run;
   run.plan = plan;
-  if (!v2_run(tb, ctx, run)) return;
-  v2_check(tb, ctx, run);
+  if (!march_run(tb, ctx, run)) return;
+  march_check(tb, ctx, run);
 
   const uint64_t main_words = 1u << (3 + shape_full_col_bits(Shape::D));
   ctx.check(run.cmax == 16 + 1 + 64 + 1 && run.lane.at(3).cost == main_words + 1,

@@ -1,8 +1,8 @@
 // ============================================================================
-// tests_v3_util.h : run setup and checks for scheduler tests
+// sched_util.h : run setup and checks for scheduler tests
 // ============================================================================
-#ifndef TESTS_V3_UTIL_H
-#define TESTS_V3_UTIL_H
+#ifndef SCHED_UTIL_H
+#define SCHED_UTIL_H
 
 #include <cstdint>
 #include <string>

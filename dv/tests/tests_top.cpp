@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_v1_top.cpp : functional path, mid-traffic reset, March C+ smoke
+// tests_top.cpp : functional path, mid-traffic reset, March C+ smoke
 // ============================================================================
 #include <algorithm>
 #include <map>

@@ -74,14 +74,14 @@ that measured it.
 
 | Target | Result | Measured by |
 |---|---|---|
-| One operation per clock inside an element, read-write-read on one address in consecutive cycles | met on every shape | `make test` (`v2_cycle_count_*`, `v2_read_write_read_pins`) |
-| Built-in March C+ exactly 14 operations per word | met on every shape, alone and in mixed groups | `make test` (`v2_cycle_count_*`) |
-| No more than 4 cycles between elements | 0 idle cycles between elements, 1 across a background loop, 2 from the spare to the main pass | `make test` (`v2_cycle_count_*`) |
-| Group cycle count equal to the specification's formula | exact for every built-in run, e.g. shape A at full depth: lane cost 114,916 cycles | `make test` (`v2_cycle_count_full_depth_a`, `tb_controller`) |
-| Retention pause of exactly the programmed count | exact for 1, 2 and 100 cycles on every shape | `make test` (`v2_retention_pause`) |
-| External hold stops memory operations within 2 cycles | no operation from the second edge after the hold is sampled | `make test` (`v2_hold_*`, checker `a_hold_pins_idle`) |
-| Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `v3_budget_contention_seeds`) |
-| Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `v3_*`) |
+| One operation per clock inside an element, read-write-read on one address in consecutive cycles | met on every shape | `make test` (`cycle_count_*`, `cycle_read_write_read_pins`) |
+| Built-in March C+ exactly 14 operations per word | met on every shape, alone and in mixed groups | `make test` (`cycle_count_*`) |
+| No more than 4 cycles between elements | 0 idle cycles between elements, 1 across a background loop, 2 from the spare to the main pass | `make test` (`cycle_count_*`) |
+| Group cycle count equal to the specification's formula | exact for every built-in run, e.g. shape A at full depth: lane cost 114,916 cycles | `make test` (`cycle_count_full_depth_a`, `tb_controller`) |
+| Retention pause of exactly the programmed count | exact for 1, 2 and 100 cycles on every shape | `make test` (`retention_pause`) |
+| External hold stops memory operations within 2 cycles | no operation from the second edge after the hold is sampled | `make test` (`hold_*`, checker `a_hold_pins_idle`) |
+| Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `sched_budget_contention_seeds`) |
+| Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
 | Redundancy analysis 98% of repairable maps | not measured, unit not built | |
 | Log loses and duplicates no entry | not measured, unit not built | |
 | 533 MHz (1.876 ns) at the slow corner | full tile 184,857 cells, worst setup slack +634.8 ps at WC with no failing endpoint, worst hold slack +36.7 ps at BC, unplaced with ideal clocks | `make synth` |
