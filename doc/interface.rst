@@ -92,22 +92,21 @@ rst_n alone         APB transfers are not accepted (PREADY low) while the clk
                     operation during reset and drop functional requests until
                     ``repair_ready`` rises. Every status, lock and sticky flag
                     returns to its reset value. The TAP stays usable and a TAP
-                    register access finishes as refused (section 16.1).
+                    register access finishes as refused (section 16.3).
 trst_n alone        The clk domain keeps running. A TAP access already handed
                     to the clk side completes exactly once and its response is
                     discarded. The crossing returns to idle without a spurious
                     request.
 ==================  ==========================================================
 
-In this release the fuse controller is not built, so ``repair_ready`` rises
-in the first cycle after the clk domain leaves reset, with no repair applied.
-With the fuse controller it rises after the boot load (section 16.4).
+``repair_ready`` rises when the fuse controller has finished the boot load
+that follows every ``rst_n`` reset (section 21.3).
 
 4 Top-level ports
 =================
 
 ``smb_top`` has the parameters NUM_A, NUM_B, NUM_C and NUM_D (defaults of
-the full tile) and IDCODE. Per-instance buses are flattened per shape with
+the full tile) and IDCODE (default 0x1534_D0A3). Per-instance buses are flattened per shape with
 instance 0 of the shape in the low bits. In the tables, Nx is the count of
 shape x and Wx, Ax and Mx its data, address and macro data widths.
 
@@ -150,10 +149,10 @@ mbist_paused        out  4        controller waits for release or resume
 mbist_dyn_fail      out  N        one-cycle fail per instance, N = NUM_A+NUM_B
                                   +NUM_C+NUM_D
 repair_ready        out  1        repair registers loaded
-repair_error        out  1        fuse image rejected (0 in this release)
+repair_error        out  1        fuse image rejected at the boot load
 scan_mode           in   1        scan test active, static during scan
 scan_iso_mode       in   2        isolation mode, static during scan
-m_bitmap_tvalid     out  1        bitmap stream valid (0 in this release)
+m_bitmap_tvalid     out  1        bitmap stream valid
 m_bitmap_tready     in   1        bitmap stream ready
 m_bitmap_tdata      out  64       bitmap stream data
 m_bitmap_tlast      out  1        last beat of a record
@@ -306,8 +305,7 @@ Every register that a run reads is locked from the rising edge at which an
 invoke is accepted until the cycle in which ``mbist_done`` rises. A write to
 a locked register is refused. The locked registers are BUDGET, GROUP_ENABLE,
 GROUP_CFG, INST_CFG, every controller register except STATUS, TOPO, the
-microcode, and the log, diagnosis and expected-signature registers of the
-later units. HOLD and CMD are never locked. STATUS.BUSY and ``mbist_busy``
+microcode, LOG_MODE, DIAG_INST, STOP_COUNT and EXP_SIG. HOLD and CMD are never locked. STATUS.BUSY and ``mbist_busy``
 show the lock.
 
 7 Register map
@@ -342,9 +340,9 @@ Offset       Name                  Type  Locked  Reset            Notes
 0x080+4i     INST_CFG[i]           RW    yes     0                i < N
 0x200+64c    controller c block    --    --      --               c = 0..3
 0x400+4s     TOPO[s]               RW    yes     see 9.1          s = A..D
-0x800        log block             --    --      --               not built
-0xA00        repair block          --    --      --               not built
-0xC00        ROM signature block   --    --      --               not built
+0x800        log block             --    --      --               see 7.5
+0xA00        repair block          --    --      --               see 7.7
+0xC00        ROM signature block   --    --      --               see 7.6
 0x1000+256c  UCODE[c][0..63]       RW    yes     0                per word
 ===========  ====================  ====  ======  ===============  =============
 
@@ -379,8 +377,9 @@ Bits     Field      Action, and when the write is refused
 11:8     RELEASE    free controller c from a wait for release. Refused when
                     any set bit names a controller whose ``mbist_paused``
                     bit is low.
-15:12    RESUME     resume controller c after a stop (diagnostic log, not
-                    built). Refused in this release when any bit is set.
+15:12    RESUME     resume controller c after a log stop (section 18.4).
+                    Refused when any set bit names a controller that is
+                    not stopped.
 =======  =========  =========================================================
 
 7.3 STATUS
@@ -428,6 +427,102 @@ HOLD bits 3:0 are the software hold of each controller.
 The microcode store is not reset. It is cleared to zero in the 64 cycles
 after the clk domain leaves reset, and a read of a word not yet cleared
 returns zero.
+
+7.5 Log block
+-------------
+
+The log block at 0x800 holds the registers in the following table.
+
+======  ===========  ====  ======  =====  ==========================================
+Offset  Name         Type  Locked  Reset  Fields
+======  ===========  ====  ======  =====  ==========================================
+0x00    LOG_MODE     RW    yes     0      1:0 mode, 0 count, 1 stop, 2 stream; 3 is
+                                          refused
+0x04    DIAG_INST    RW    yes     0      5:0 diagnosis instance; a value of NUM_INST
+                                          or more is refused
+0x08    STOP_COUNT   RW    yes     0      15:0 stop on the Nth fail, 0 never stops
+0x0C    LOG_STATUS   RO    no      0      5:0 records held (0 to 32), 8 empty, 9 full,
+                                          10 OVF_SAT, 15:12 STOPPED per controller,
+                                          19:16 log hold per controller
+0x10    OVERFLOW     RO    no      0      31:0 fails counted instead of logged
+0x14    LOG_CMD      WO    no      --     0 POP, 1 CLEAR; reads 0
+0x20    ENTRY0..5    RO    no      0      oldest record, section 18.2
+======  ===========  ====  ======  =====  ==========================================
+
+7.6 ROM signature block
+-----------------------
+
+The ROM signature block at 0xC00 holds four registers per ROM instance r
+(r = 0 to NUM_D-1) at 0x10 x r, as the following table shows.
+
+======  ===========  ====  ======  =====  ==========================================
+Offset  Name         Type  Locked  Reset  Fields
+======  ===========  ====  ======  =====  ==========================================
+0x00    EXP_SIG_LO   RW    yes     0      expected signature bits 31:0
+0x04    EXP_SIG_HI   RW    yes     0      expected signature bits 63:32
+0x08    SIG_LO       RO    no      0      signature of the last compare, 31:0
+0x0C    SIG_HI       RO    no      0      signature of the last compare, 63:32
+======  ===========  ====  ======  =====  ==========================================
+
+7.7 Repair block
+----------------
+
+The repair block at 0xA00 holds the registers in the following table. Bit i
+of a per-instance word stands for instance i, and bits of instances that are
+not of shape A or B read zero.
+
+======  ==============  ====  ======  ======  =======================================
+Offset  Name            Type  Locked  Reset   Fields
+======  ==============  ====  ======  ======  =======================================
+0x00    RA_CMD          WO    no      --      0 CLEAR, 1 APPLY; reads 0
+0x04    RA_REPAIRED_LO  RO    no      0       result repaired, instances 31:0
+0x08    RA_REPAIRED_HI  RO    no      0       instances 47:32
+0x0C    RA_UNREP_LO     RO    no      0       result unrepairable, instances 31:0
+0x10    RA_UNREP_HI     RO    no      0       instances 47:32
+0x14    RA_SEL          RW    no      0       5:0 instance shown by RA_RESULT to
+                                              RA_COLS; an instance not of shape A or
+                                              B is refused
+0x18    RA_RESULT       RO    no      0       see below
+0x1C    RA_ROWS         RO    no      0       row 0 in 9:0, row 1 in 25:16
+0x20    RA_COLS         RO    no      0       column 0 I/O in 7:0, column 1 in 15:8
+0x30    FUSE_CMD        WO    no      --      0 PROGRAM; reads 0
+0x34    FUSE_STATUS     RO    no      0       see below
+0x38    FUSE_PULSE      RW    no      0x0100  15:0 strobe cycles; 0 is refused, and
+                                              a write while the fuse controller works
+                                              is refused
+0x3C    FUSE_RETRY      RW    no      2       3:0 retries per word; a write while the
+                                              fuse controller works is refused
+======  ==============  ====  ======  ======  =======================================
+
+RA_RESULT of the selected instance holds the fields in the following table.
+
+=======  ==============  ====================================================
+Bits     Field           Meaning
+=======  ==============  ====================================================
+1:0      STATE           0 clean, 1 repaired, 2 unrepairable, 3 incomplete
+4        BUSY            final allocation in progress
+9:8      ROW_EN          row enables of the result
+13:12    COL_EN          column enables of the result
+17:16    ROW_BAD         spare rows that are not candidates
+21:20    COL_BAD         spare columns that failed their own test
+25:24    ROW_USED        spare rows the repair register uses
+29:28    COL_USED        spare columns the repair register uses
+=======  ==============  ====================================================
+
+FUSE_STATUS holds the fields in the following table. Bits 9 to 12 describe
+the last programming and are cleared when a PROGRAM is accepted.
+
+=======  ==============  ====================================================
+Bits     Field           Meaning
+=======  ==============  ====================================================
+0        BUSY            boot load or programming in progress
+1        IMAGE           word 0 was non-blank at boot, or a programming started
+2        BOOT_ERR        the boot image was invalid (``repair_error``)
+8        PROG_DONE       the last programming finished without error
+9        VERIFY_ERR      a word stayed wrong after its retries
+23:16    WORDS           words programmed by the last programming
+31:24    RECORDS         records applied at boot
+=======  ==============  ====================================================
 
 8 Programs
 ==========
@@ -626,17 +721,21 @@ Otherwise each executed instruction may add up to 8 stall cycles
 (SMB_FETCH_STALL_MAX).
 
 Every cycle in which the controller's freeze is set between s and the end
-cycle adds exactly one cycle to the count (section 11.1).
+cycle adds exactly one cycle to the count (section 11.1). A log hold
+(section 18.4) is a freeze. A group whose redundancy analysis has work left
+at the lanes' end raises done later, as section 20.3 states.
 
 10.4 Group bound
 ----------------
 
 A group finishes within its bound, measured from s to done:
 
-Cmax + 8 + F x 8 + H + W
+Cmax + 8 + F x 8 + H + W + A
 
 where F is 0 for a built-in program and the number of instructions executed
-by all lanes for a user program, H the number of frozen cycles, and W the
+by all lanes for a user program, H the number of frozen cycles (log holds
+included), A is SMB_RA_FINAL_MAX (96) when a member's RA slice has work left
+at the lanes' end and 0 otherwise, and W the
 sum over waits for release of the cycles from the lane's arrival at the wait
 to the release plus 8 (SMB_RELEASE_MAX). A group that can start at once
 starts within NUM_INST + 16 cycles of the invoke's edge, and every further
@@ -690,7 +789,9 @@ complete. Every running and queued group is marked aborted, every collar
 returns to functional mode, and then DONE rises with ABORTED set. No test
 operation is at the macro pins from 3 cycles after the abort's edge, and
 ``mbist_done`` rises within 16 cycles of it. A group whose done is set in
-the cycle the abort acts is reported done and not aborted.
+the cycle the abort acts is reported done and not aborted. Abort ends log
+stops and credit holds and keeps the log (section 18.6). The RA slices of
+aborted groups skip their final allocation (section 20.3).
 
 12 Scheduling and power
 =======================
@@ -763,7 +864,7 @@ spare I/O bits of the same read also mismatch. A mismatch only in spare I/O
 bits, or any mismatch in the spare pass, sets SPARE_FAIL instead,
 so a faulty unused spare does not fail a good or repaired instance. Spare
 fails still reach redundancy analysis and the log. The ROM has no comparator
-and is checked by its MISR (section 16.5).
+and is checked by its MISR (section 19).
 
 14 Unit interfaces
 ==================
@@ -827,6 +928,31 @@ set. Each collar receives ``test_sel`` (its group runs), ``ctrl_sel`` (its
 group's controller) and ``clear_fail`` (a one-cycle pulse when an invoke is
 accepted) and returns its sticky fail and spare fail.
 
+14.4 Completion, log hold and register blocks
+---------------------------------------------
+
+The signals between the controllers, the fail consumers and the register
+blocks are given in the following table.
+
+===============  ============  ===============================================
+Signal           From, to      Meaning
+===============  ============  ===============================================
+lanes_end        controller,   one-cycle pulse in cycle e + 3, when the fail of
+                 slices        the group's last read has left the comparator
+final_busy       slices,       a member RA slice or MISR still works. Done
+                 controller    waits while it is high, and with it low keeps
+                               the fixed delay of section 10.3.
+log_hold         log,          ORed into the controller's freeze, for credits
+                 controller    and stops (section 18.4)
+blk_req          CSR, block    one-cycle access to the log (0), repair (1) or
+                               ROM signature (2) block, with blk_write,
+                               blk_addr (word index 6:0), blk_wdata,
+                               blk_wstrb and blk_lock
+blk_err          block, CSR    in the request cycle, the block refuses the
+                               access. A refused access has no effect.
+blk_rdata        block, CSR    read data in the cycle after blk_req
+===============  ============  ===============================================
+
 15 Requests that meet
 =====================
 
@@ -848,106 +974,461 @@ two groups done in one cycle         both done, both weights freed
 hold pin and HOLD bit                OR of the two
 functional request as group starts   may be dropped, never half applied
 start and completion in one cycle    headroom takes both
+log write and POP in one cycle       both act, POP removes the oldest
+APB and TAP POP back to back         each removes one record, order free
+RESUME before the stop is set        refused, no effect
+abort while stopped or credit-held   aborts at once, log kept
+hold during a stop                   both must end before issue resumes
+APPLY or PROGRAM while allocating    refused, no effect
+RA_CMD.CLEAR during a run            served, slices restart from the
+                                     repair register
+rst_n during the boot load           load restarts after release
+invoke before ``repair_ready``       held until the load finishes
+``scan_mode`` rises during a run     run goes on without macro operations
 ===================================  =======================================
 
-16 Later units
-==============
+16 TAP and command crossing
+===========================
 
-The units in this section are not built in this release. Their rules are
-fixed here so that the built units leave room for them.
-
-16.1 TAP and crossing
----------------------
-
-The TAP follows IEEE 1149.1 with a 5-bit instruction register. The
-instructions are given in the following table. Any other code selects
-BYPASS.
-
-=============  =====  ======================================================
-Instruction    Code   Data register
-=============  =====  ======================================================
-IDCODE         0x01   32 bits, the IDCODE parameter (bit 0 is one)
-MBIST_ACCESS   0x08   50-bit request and response
-MBIST_STATUS   0x09   50-bit request and response, reads STATUS
-BYPASS         0x1F   1 bit
-=============  =====  ======================================================
-
-The MBIST_ACCESS shift-in layout is valid (0), write (1), address (17:2) and
-write data (49:18). Capture-DR loads status (2:0: 0 idle, 1 done, 2 busy, 3
-refused, 4 overrun), error (3, PSLVERR) and read data (35:4). A scan with
-valid clear only polls. Update-DR with valid set hands the request to the clk
-side by a request and acknowledge handshake. The request fields are loaded
-only while the crossing is idle and are not reset. A completed response is
-held until a Capture-DR has returned it with status done, and no new request
-launches before that. A valid request that arrives while one is in flight or
-unreturned is ignored and sets overrun. At 100 MHz TCK a response is ready
-at the next capture when at least 8 TCK cycles are spent in Run-Test/Idle
-after Update-DR.
-
-After a clk-domain reset the clk side accepts a request only once it has
-seen the request line low. A synchronized reset flag makes the TAP side
-finish an outstanding access as refused. The clk side keeps that flag
-asserted after its reset until it has sampled the request line low, so a
-reset pulse shorter than a TCK period, or one that arrives while TCK is
-stopped between scans, still reaches the TAP side and the access ends as
-refused instead of locking up.
-
-16.2 Diagnostic log and bitmap stream
--------------------------------------
-
-A pipelined priority tree over the failing vectors forwards the
-lowest-numbered eligible failing instance each cycle to a 32-entry log and
-counts every other fail in an overflow counter, so every detected fail
-reaches the log or the overflow count exactly once. In count mode every
-instance is eligible. In stop and stream mode only the diagnosis instance is
-eligible, and its controller issues a read only while the log has a free
-entry for every read in flight. Stop-on-Nth-fail stops that controller
-until RESUME, and resume continues with exactly the next operation. In
-stream mode the log drains to the bitmap stream in records of three beats:
-beat 0 holds instance (5:0), controller (7:6), pass (8), background (11:9),
-instruction (17:12), op (20:18), address (33:21) and fail bits 29:0 (63:34),
-beat 1 fail bits 93:30, and beat 2 fail bits 145:94 in 51:0 with
-``m_bitmap_tlast`` set.
-
-16.3 Redundancy analysis
-------------------------
-
-Each repairable instance has a slice that takes one failing word per cycle
-with no backpressure. A repair row is the logical row field, and a repair
-column is an I/O index. A fail in a spare I/O bit marks that spare column
-bad. For each spare row the slice records the I/Os that failed in the spare
-pass. A spare row is usable only if each of those I/Os is replaced by a good
-spare column, so one stuck I/O does not discard every spare row. A bad spare
-is never allocated. Must-repair lines are committed during the test and the
-remaining cells are covered exhaustively when the group ends. Spares that
-the repair register already uses are unavailable. The result is clean,
-repaired (rows and columns) or unrepairable, and the reference solver uses
-the same spare rules.
-
-16.4 Repair chain and fuse
---------------------------
-
-A repair chain runs through the repairable instances. The fuse image holds a
-header with a record count and a check word, then one record per repaired
-instance. After every reset the fuse controller reads and applies the image
-and then raises ``repair_ready``. A bad header or check word applies no
-repair, sets ``repair_error`` and still raises ``repair_ready``. Programming
-holds ``m_fuse_prog`` for the programmed pulse count with address and data
-stable, verifies each word by reading it back with a bounded number of
-retries, and is refused when the array already holds an image.
-
-16.5 ROM MISR
--------------
-
-Each ROM instance compacts every test read into a 64-bit MISR and compares
-the signature with its expected-signature register when the group ends. A
-mismatch sets the instance's fail.
-
-16.6 Scan isolation
+16.1 TAP controller
 -------------------
 
-With ``scan_mode`` high the macro sees no chip enable and the macro input
-register observes the memory inputs. ``scan_iso_mode`` selects black box
-(0, read data forced to zero), transparency (1, read data is the registered
-write data) or fake word (2, read data is the last written word with the
-macro's one-cycle timing).
+The TAP follows IEEE 1149.1 with a 5-bit instruction register. Test-Logic-Reset,
+entered by ``trst_n`` low or by five TCK cycles with TMS high, selects IDCODE.
+Capture-IR loads ``5'b00001``. TDI and TMS are sampled on the rising edge of
+``tck``, and ``tdo`` changes on the falling edge. ``tdo_en`` is high from the
+falling edge after the TAP enters Shift-IR or Shift-DR until the falling edge
+after it leaves that state. The instructions are given in the following table.
+Any other code selects BYPASS.
+
+=============  =====  =======================================================
+Instruction    Code   Data register
+=============  =====  =======================================================
+IDCODE         0x01   32 bits, the IDCODE parameter of ``smb_top``
+MBIST_ACCESS   0x08   50-bit request and response, register access
+MBIST_STATUS   0x09   50-bit request and response, reads STATUS
+BYPASS         0x1F   1 bit, captures zero
+=============  =====  =======================================================
+
+The IDCODE parameter must have bit 0 set. The full tile and the reduced build
+use 0x1534_D0A3.
+
+16.2 Access register
+--------------------
+
+MBIST_ACCESS and MBIST_STATUS select the same 50-bit register, shifted least
+significant bit first. The shift-in layout is given in the following table.
+
+======  ========  ===========================================================
+Bits    Field     Meaning
+======  ========  ===========================================================
+0       VALID     launch a request at Update-DR; clear only polls
+1       WRITE     write (MBIST_ACCESS only)
+17:2    ADDR      byte address (MBIST_ACCESS only)
+49:18   WDATA     write data (MBIST_ACCESS only)
+======  ========  ===========================================================
+
+Under MBIST_STATUS a request is a read of STATUS, whatever the other fields
+hold, so done, fail and busy arrive as one coherent word. The access uses
+the command port like an APB access (section 14.1) with all byte strobes set.
+
+Capture-DR loads the response in the layout of the following table.
+
+======  ========  ===========================================================
+Bits    Field     Meaning
+======  ========  ===========================================================
+2:0     STATE     0 idle, 1 done, 2 busy, 3 refused, 4 overrun
+3       ERROR     the command port refused the access (PSLVERR)
+35:4    RDATA     read data, zero for a write and for a refused access
+49:36   --        zero
+======  ========  ===========================================================
+
+The TCK side of the crossing holds one request at a time and moves through
+the states of the following table.
+
+=========  ==================================================================
+STATE      Meaning at Capture-DR
+=========  ==================================================================
+idle       no request since the last returned response
+busy       a request is in flight to the clk side
+done       the response is complete. This capture returns it and the
+           crossing becomes idle.
+refused    the clk domain was in reset, or entered it, while the request
+           was outstanding. The access had no effect, or its response was
+           lost to the reset. The capture returns the state and the
+           crossing becomes idle.
+overrun    a request with VALID set arrived while another was in flight or
+           its response had not been returned. The new request was ignored.
+           The capture returns the state, reports the older request as done
+           or busy in the next capture, and clears the overrun flag.
+=========  ==================================================================
+
+Update-DR with VALID set launches a request only when the crossing is idle.
+The request fields are loaded only then and are not reset, so they are
+stable whenever the clk side samples them. A completed response is held
+until a Capture-DR has returned it with state done, and no new request
+launches before that, so a response is never overwritten.
+
+At 100 MHz TCK and 533 MHz ``clk`` a response is ready at the next capture
+when at least 8 TCK cycles are spent in Run-Test/Idle between the Update-DR
+that launches it and the following Capture-DR. With fewer, the capture
+returns busy and a later scan with VALID clear collects the response.
+
+16.3 Crossing
+-------------
+
+The request crosses to the clk domain by a four-phase request and acknowledge
+handshake through ``smb_sync``. After its own reset the clk side accepts a
+request only once it has seen the request line low. A clk domain reset sets
+a flag that is synchronized to TCK and makes the TCK side finish an
+outstanding request as refused. The clk side keeps that flag asserted after
+its reset until it has sampled the request line low, so a reset pulse shorter
+than a TCK period, or one that arrives while TCK is stopped, still reaches
+the TCK side, and the access ends as refused instead of locking up. A TAP
+access during a clk domain reset ends as refused and has no effect.
+
+A ``trst_n`` reset returns the TCK side to idle with no request. An access
+already taken by the clk side completes exactly once there and its response
+is discarded. The clk side sees no new request until the TCK side launches
+one.
+
+17 Scan isolation
+=================
+
+``scan_mode`` and ``scan_iso_mode`` are static during scan test. With
+``scan_mode`` high every collar drives no operation to the macro (``ce``,
+``we``, ``wen`` and ``ren`` low at the pins) and its macro input register
+keeps loading the functional inputs, so the scan chain observes them.
+Functional read data is replaced as the following table shows.
+
+======  ============  =========================================================
+Code    Mode          Functional read data
+======  ============  =========================================================
+0       black box     zero
+1       transparency  the data bits of the macro input register's write data
+2       fake word     the collar's fake word register, with the macro's timing
+3       --            as black box
+======  ============  =========================================================
+
+The fake word register of an SRAM or register file collar takes, at the
+edge that loads a functional write into the macro input register, the
+written bits where the write mask is set. A functional read loaded into the
+macro input register in cycle n returns the fake word register in cycle n+1,
+and the read data holds until the next read, as a macro would. The fake word
+register is reset to zero. In transparency a register file collar returns
+its write port's registered data. A ROM collar returns zero in every mode,
+because a ROM has no write data.
+
+Scan isolation does not depend on ``repair_ready``. A run in progress when
+``scan_mode`` rises continues at the collars without reaching the macros, so
+its reads compare against the macros' held read data, and DONE still rises.
+
+18 Diagnostic log and bitmap stream
+===================================
+
+18.1 Fail selection
+-------------------
+
+Every detected fail is a read whose compare mismatched (``mbist_dyn_fail``
+pulses for it) or a ROM signature mismatch (section 19). The fail tree sees
+every fail in the cycle of its ``mbist_dyn_fail`` pulse. Each cycle it sends
+at most one fail to the log and adds every other fail of that cycle to the
+overflow count, so each detected fail reaches the log or the overflow count
+exactly once.
+
+The log mode is given by LOG_MODE. In count mode every instance is eligible,
+and the lowest-numbered failing instance of the cycle is logged when the log
+has a free entry. In stop and stream mode only the diagnosis instance
+(DIAG_INST) is eligible, its fail is always logged, and every other fail is
+counted. A fail that is eligible but not logged is counted.
+
+The overflow count is 32 bits wide and saturates at 0xFFFF_FFFF, where it
+sets LOG_STATUS.OVF_SAT. It is not a wrapping counter.
+
+18.2 Records
+------------
+
+A record holds the fields of the following table. Its three 64-bit beats
+are also the six words ENTRY0 to ENTRY5 (ENTRY0 is beat 0 bits 31:0, ENTRY1
+beat 0 bits 63:32, and so on).
+
+=====  =======  =============================================================
+Beat   Bits     Field
+=====  =======  =============================================================
+0      5:0      instance
+0      7:6      controller that ran the instance's group
+0      8        pass, 0 spare and 1 main
+0      11:9     background index
+0      17:12    instruction index
+0      20:18    operation index within the element
+0      33:21    logical word address of the read
+0      63:34    failing bits 29:0
+1      63:0     failing bits 93:30
+2      51:0     failing bits 145:94
+2      63:52    zero
+=====  =======  =============================================================
+
+The failing bits are the compare difference (read data XOR expected) over the
+macro data width of the shape, the spare I/O bits of shapes A and B included
+at bits DATA_W and DATA_W+1, and zero above the width. The tag fields (pass,
+background, instruction, operation and address) are those of the read's
+operation. A ROM signature record has the fixed tag of section 19.
+
+A record is in the log within 8 cycles of its ``mbist_dyn_fail`` pulse. The
+log holds 32 records in order of arrival and is written at most once per
+cycle.
+
+18.3 Reading the log
+--------------------
+
+ENTRY0 to ENTRY5 show the oldest record, or zero when the log is empty.
+Reading them has no effect. LOG_CMD.POP removes the oldest record, so a
+record read as six words and then popped is atomic, whatever else reaches
+the log in between. POP is refused when the log is empty and in stream mode.
+LOG_CMD.CLEAR empties the log, clears the overflow count and OVF_SAT, and is
+refused while BUSY. An accepted invoke does the same, and also clears the
+stop count and every stop.
+
+18.4 Stop, credits and resume
+-----------------------------
+
+In stop and stream mode the controller that runs the diagnosis instance's
+group (the owning controller) issues a read to that instance only while the
+log can take the fail of every such read in flight. Each cycle the log
+compares its free entries with the number of the instance's reads that have
+been issued and not yet logged or passed, and holds the owning controller
+(a log hold, which acts like ``mbist_hold``, section 11.1) while the free
+entries do not cover them and the reads that can still pass the freeze. So a
+diagnosis fail is never counted, and a full log holds issue until software
+pops entries, after which issue continues with exactly the next operation.
+A log hold counts as frozen cycles for the cycle count and the bound.
+
+When STOP_COUNT is N (not zero), the Nth diagnosis fail logged since the
+invoke or the last resume stops the owning controller. Operations already
+past the freeze complete, so the log may hold fails after the Nth. A stopped
+controller is held as by ``mbist_hold``. LOG_STATUS.STOPPED[c] and
+``mbist_paused[c]`` are set from the third cycle after the Nth fail is
+logged, when no operation of the controller reaches the pins any more, and
+stay set until CMD.RESUME bit c. RESUME is refused when a set bit names a
+controller that is not stopped. It clears the stop and restarts the count,
+and the next operation reaches the pins within 4 cycles, exactly the one
+after the last operation before the stop.
+
+In count mode the log never holds a controller and STOP_COUNT has no effect.
+
+18.5 Bitmap stream
+------------------
+
+In stream mode the log drains to the bitmap stream instead of register
+reads. Each record goes out as three beats in order with ``m_bitmap_tlast``
+on beat 2. A beat is transferred at a rising edge where ``m_bitmap_tvalid``
+and ``m_bitmap_tready`` are both high. While valid is high and ready low,
+valid and data hold. A record leaves the log when its last beat is
+transferred, so stream backpressure holds issue through the credits and
+loses nothing. In count and stop mode ``m_bitmap_tvalid`` is low.
+
+18.6 Abort, hold and reset
+--------------------------
+
+A hold during a credit stall or a stop adds to it, and neither ends the
+other. Abort ends a stop and a credit stall at once, like a hold
+(section 11.4), and leaves the log and overflow count as they are, so the
+fails of the aborted run can still be read. An ``rst_n`` reset empties the
+log, clears the overflow count, every stop and the stream, and drops
+``m_bitmap_tvalid`` in the cycle the domain enters reset. A stream record
+cut by the reset is lost whole.
+
+19 ROM signature test
+=====================
+
+Each ROM instance has a 64-bit MISR. It is cleared when the instance's group
+starts and takes every test read of the instance in order of the reads at
+the pins. For read data D the step is
+
+``M' = (M << 1) ^ (M[63] ? 0x0000_0000_0000_001B : 0) ^ D``
+
+on 64 bits (polynomial x^64 + x^4 + x^3 + x + 1). When the group's lanes have
+all ended (cycle e + 3, where e is the end cycle of section 10.3), the MISR is
+copied to SIG and compared with EXP_SIG. A mismatch sets the instance's
+INST_FAIL and so the group and global fail, pulses its ``mbist_dyn_fail`` in
+cycle e + 4, and sends one fail to the fail tree in that cycle. Its record
+has pass 1, background 0, instruction 63, operation 7, address 0xFFF and
+failing bits 63:0 equal to SIG XOR EXP_SIG. A ROM group's done waits for the
+compare, and the compare fits the fixed done delay, so the cycle count is
+unchanged. An aborted group does not compare and leaves SIG as it was.
+
+20 Redundancy analysis
+======================
+
+20.1 Inputs and spares
+----------------------
+
+Every instance of shapes A and B has a redundancy analysis (RA) slice. It
+takes each test read's compare difference, pass and logical address in the
+cycle of the read's ``mbist_dyn_fail``, one read per cycle, with no
+backpressure. A repair row is the logical row field (address >> COL_BITS),
+which is what the macro's row repair compares, and a repair column is an
+I/O index (data bit).
+
+The slice tracks its spares as follows.
+
+* A spare row or column that the collar's repair register enables is used,
+  and is never allocated again.
+* A mismatch in spare I/O bit DATA_W+k, in either pass, makes spare column k
+  bad.
+* A mismatch in data bit b in the spare pass adds b to the failing I/O set
+  S(k) of spare row k (the row of the read, ``addr[COL_BITS]`` for shape A,
+  0 for shape B).
+* The good columns are the spare columns that are neither used nor bad. A
+  spare row is a candidate when it is not used and S(k) has no more members
+  than there are good columns. It can be allocated only when every I/O of
+  S(k) is repaired by a spare column, so one stuck I/O does not lose every
+  spare row.
+
+Main-pass mismatches in data bits are fail cells (row, I/O). Spare-pass fails
+never become fail cells.
+
+20.2 Must-repair during the test
+--------------------------------
+
+Let r be the candidate spare rows and c the good columns not yet committed.
+The slice keeps a fail table of uncommitted cells with room for 2 x R x C + C
+cells (10 for shape A, 6 for shape B), where R and C are the shape's spare
+rows and columns. For each main-pass read it drops the bits in committed
+columns and ignores the read when its row is committed. Then:
+
+* a row whose table cells and new failing I/Os together number more than c
+  is committed;
+* a column with more than r table cells is committed;
+* the cells of a committed line leave the table, which can make other lines
+  must-repair in the following cycles.
+
+The instance becomes unrepairable when the table would overflow after these
+commits, when committed rows exceed the candidate spare rows, or when
+committed columns exceed the good columns. State accumulates over
+invocations until RA_CMD.CLEAR.
+
+20.3 Final allocation
+---------------------
+
+When the group's lanes have all ended, each slice of the group with work
+left completes its pending commits and then chooses a cover of the remaining
+cells. Let T be the remaining cells, CR and CC the committed rows and
+columns. A candidate is a set X of rows of T with at most r members. Its
+columns are Y = CC plus the I/Os of the cells of T outside the rows of X. It
+is valid when Y has at most as many members as the good columns and the row
+assignment below succeeds. The chosen candidate is the valid one with the
+fewest rows, and among those the one whose rows, sorted ascending, are
+smallest in lexicographic order. The slice evaluates at most one candidate
+per cycle and finishes within SMB_RA_FINAL_MAX (96) cycles of the lanes'
+end.
+
+Row assignment takes the rows CR plus X in ascending order and the candidate
+spare rows k in ascending order. A spare row is usable when S(k) is within
+Y. Otherwise it is made usable by adding S(k) to Y when Y then still fits
+the good columns, and skipped when it does not. Rows go to usable spare rows
+in order, and the assignment succeeds when every row has one. Finally the
+columns of Y go in ascending I/O order to the good spare columns in
+ascending order.
+
+The result is clean when no new line is needed, repaired when new lines are
+allocated, and unrepairable when no candidate is valid or the slice became
+unrepairable during the test. The result fields are the repair register's
+own entries plus the new allocations. For an unrepairable slice they are the
+repair register's entries alone.
+
+Group done waits for every slice of the group to finish. A group whose
+slices hold no fail cell and no committed line at the lanes' end keeps the
+exact cycle count of section 10.3. Otherwise ``mbist_done`` rises at most
+SMB_RA_FINAL_MAX cycles later than that count. An aborted group's slices
+keep their state and skip the final allocation, and their result reads as
+incomplete until a later group with them completes or RA is cleared.
+
+20.4 Clear and the repair register
+----------------------------------
+
+RA_CMD.CLEAR empties every slice's table, committed lines, bad spares and
+failing I/O sets, and marks the spares that the repair register uses. The
+fuse controller clears every slice after the boot load, and RA_CMD.APPLY
+clears every slice after it updates the repair registers. The result after a
+clear is clean with the repair register's entries.
+
+21 Repair chain and fuse controller
+===================================
+
+21.1 Repair chain
+-----------------
+
+A repair chain runs through the slices of shapes A and B. Each segment holds
+its instance's repair fields (row enables and rows, column enables and I/O
+indices, 38 bits for shape A and 28 for shape B) as a shift register that can
+capture the slice's result and update the collar's repair register. The
+repair register changes only at an update, so the macro's repair inputs never
+see the chain shift.
+
+RA_CMD.APPLY captures every slice's result and updates every repair register
+in one cycle (soft repair), so a repeat March can confirm a repair before it
+is burned. APPLY is refused while BUSY, while the fuse controller works and
+while any slice allocates.
+
+21.2 Fuse image
+---------------
+
+The fuse array holds 1,024 words of 32 bits, all zero when blank. The image
+starts at word 0, as the following table shows.
+
+===========  ==============================================================
+Word         Content
+===========  ==============================================================
+0            header: magic 0x5342 in 31:16, zero in 15:8, record count n
+             in 7:0
+1+2j         record j word 0: instance 5:0, row enables 7:6, column enables
+             9:8, column 0 I/O 17:10, column 1 I/O 25:18, zero in 31:26
+2+2j         record j word 1: row 0 in 9:0, row 1 in 25:16, zero elsewhere
+1+2n         check word: 0x5A5A_5A5A XOR every word from 0 to 2n
+===========  ==============================================================
+
+There is one record per instance of shapes A and B whose fields have any
+enabled line, in ascending instance order. Unused fields of shape B (row 1
+and its enable) are zero. An image is valid when the magic matches, bits 15:8
+are zero, n is at most NUM_A+NUM_B, the instances ascend and are of shape A
+or B, unused fields are zero and the check word matches.
+
+21.3 Boot load
+--------------
+
+After every ``rst_n`` reset the fuse controller reads word 0. A blank word 0
+means no image: no repair is applied and ``repair_ready`` rises without
+``repair_error``. Otherwise it reads the records and the check word. A valid
+image is shifted through the chain and every repair register is updated once
+(instances without a record get zero), every RA slice is cleared, and then
+``repair_ready`` rises. An invalid image applies no repair, sets
+``repair_error`` and ``repair_ready`` still rises. A read that returns no
+``m_fuse_rvalid`` within 64 cycles makes the image invalid. A reset during the
+load restarts it after release. ``repair_ready`` falls only in reset.
+
+21.4 Programming
+----------------
+
+FUSE_CMD.PROGRAM captures every slice's result, builds the image, and
+programs it. It is refused while BUSY, while any slice allocates, while the
+fuse controller works, and when word 0 read non-blank at the last boot load or
+a programming has started since (the array already holds an image). Records
+are programmed first from word 1, then the check word, and the header last,
+so an interrupted programming leaves no valid image.
+
+A word is programmed by holding ``m_fuse_prog`` high for FUSE_PULSE cycles
+with ``m_fuse_addr`` and ``m_fuse_wdata`` stable from one cycle before the
+strobe rises to one cycle after it falls. The word is then read back. When
+it differs from the written word it is programmed again, up to FUSE_RETRY
+more times. A word still wrong after the last retry ends the programming with
+FUSE_STATUS.VERIFY_ERR and the header unwritten. FUSE_STATUS reports the
+outcome, as section 7.7 shows.
+
+21.5 Fuse read interface
+------------------------
+
+``m_fuse_rd`` is a one-cycle request with ``m_fuse_addr``. The array answers
+with ``m_fuse_rvalid`` for one cycle and ``m_fuse_rdata`` between 1 and 16
+cycles later. The fuse controller has at most one read outstanding and never
+reads while programming a word.

@@ -25,7 +25,9 @@ module smb_controller #(
     // hold and release
     input  wire                                             hold_pin,
     input  wire                                             sw_hold,
+    input  wire                                             log_hold,
     input  wire                                             cmd_release,
+    input  wire                                             final_busy,
     // configuration
     input  wire [                          `SMB_BG_IDX_W:0] cfg_bg_count,
     input  wire [       `SMB_MAX_BG*(`SMB_BG_KIND_W+1)-1:0] cfg_bg_list,
@@ -41,6 +43,7 @@ module smb_controller #(
     // state
     output wire                                             busy,
     output wire                                             done,
+    output wire                                             lanes_end,
     output wire                                             paused,
     output wire                                             frozen,
     output wire [                      `SMB_CST_GROUP_HI:0] status,
@@ -132,6 +135,8 @@ module smb_controller #(
 
   // the end cycle at the pins is e, done follows in e + DONE_DELAY - 1
   localparam DONE_STAGES = `SMB_DONE_DELAY - 1;
+  // lanes_end in e + 3, when the last read's fail has left the comparator
+  localparam LANES_END_STAGE = `SMB_LANES_END_DELAY - 1;
 
   // --------------------------------------------------------------------------
   // Run state
@@ -148,13 +153,18 @@ module smb_controller #(
   reg                     release_pending_reg;
 
   wire                    start_accept = start & ~busy_reg & ~abort;
-  wire                    done_pulse = done_pipe_reg[DONE_STAGES-1];
+  reg                     done_wait_reg;
+
+  // Done waits while a member's repair analysis or signature compare is
+  // still working. Without such work it keeps the fixed delay.
+  wire                    done_due = done_pipe_reg[DONE_STAGES-1] | done_wait_reg;
+  wire                    done_pulse = done_due & ~final_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       freeze_reg <= 1'b0;
     end else begin
-      freeze_reg <= hold_pin | sw_hold;
+      freeze_reg <= hold_pin | sw_hold | log_hold;
     end
   end
 
@@ -499,11 +509,22 @@ module smb_controller #(
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_wait_reg <= 1'b0;
+    end else if (abort | start_accept) begin
+      done_wait_reg <= 1'b0;
+    end else begin
+      done_wait_reg <= done_due & final_busy;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   assign busy                                                    = busy_reg;
   assign done                                                    = done_pulse;
+  assign lanes_end                                               = done_pipe_reg[LANES_END_STAGE];
   assign paused                                                  = paused_now;
   assign frozen                                                  = freeze_reg;
 

@@ -47,6 +47,17 @@ module smb_csr #(
     output wire                     cmd_invoke,
     output wire                     cmd_abort,
     output wire [`SMB_NUM_CTRL-1:0] cmd_release,
+    output wire [`SMB_NUM_CTRL-1:0] cmd_resume,
+
+    // register blocks of the log, repair and ROM signature units
+    output wire [       `SMB_NUM_BLK-1:0] blk_req,
+    output wire                           blk_write,
+    output wire [   `SMB_BLK_ADDR_W-1:0] blk_addr,
+    output wire [                   31:0] blk_wdata,
+    output wire [                    3:0] blk_wstrb,
+    output wire                           blk_lock,
+    input  wire [       `SMB_NUM_BLK-1:0] blk_err,
+    input  wire [    `SMB_NUM_BLK*32-1:0] blk_rdata,
 
     // microcode stores
     output wire [          `SMB_NUM_CTRL-1:0] ucode_wr_en,
@@ -67,6 +78,7 @@ module smb_csr #(
     input wire                               st_repair_error,
     input wire                               st_spare_fail,
     input wire [          `SMB_NUM_CTRL-1:0] st_paused,
+    input wire [          `SMB_NUM_CTRL-1:0] st_stopped,
     input wire [          `SMB_NUM_CTRL-1:0] st_ctrl_busy,
     input wire [          `SMB_BUDGET_W-1:0] st_active_weight,
     input wire [        `SMB_NUM_GROUPS-1:0] st_group_done,
@@ -116,6 +128,8 @@ module smb_csr #(
   localparam CTRL_SPAN   = CTRL_LO + CTRL_W;
   localparam TOPO_SPAN   = WORD_LO + SHAPE_W;
   localparam UCODE_SPAN  = UC_CTRL_LO + CTRL_W;
+  localparam BLK_SPAN    = WORD_LO + `SMB_BLK_ADDR_W;
+  localparam NUM_BLK     = `SMB_NUM_BLK;
 
   localparam [ADDR_W-1:0] GLOBAL_BASE = `SMB_REG_ID;
   localparam [ADDR_W-1:0] GCFG_BASE   = `SMB_REG_GROUP_CFG;
@@ -123,6 +137,9 @@ module smb_csr #(
   localparam [ADDR_W-1:0] CTRL_BASE   = `SMB_REG_CTRL_BASE;
   localparam [ADDR_W-1:0] TOPO_BASE   = `SMB_REG_TOPO_BASE;
   localparam [ADDR_W-1:0] UCODE_BASE  = `SMB_REG_UCODE_BASE;
+  localparam [ADDR_W-1:0] LOG_BASE    = `SMB_REG_LOG_BASE;
+  localparam [ADDR_W-1:0] REPAIR_BASE = `SMB_REG_REPAIR_BASE;
+  localparam [ADDR_W-1:0] ROM_BASE    = `SMB_REG_ROM_BASE;
 
   // INST_CFG word range, one word per instance
   localparam [ADDR_W-1:WORD_LO] ICFG_COUNT = NI[ADDR_W-WORD_LO-1:0];
@@ -221,7 +238,16 @@ module smb_csr #(
   wire hit_ctrl    = (addr[ADDR_W-1:CTRL_SPAN] == CTRL_BASE[ADDR_W-1:CTRL_SPAN]) & ~ctrl_unused;
   wire hit_topo    = (addr[ADDR_W-1:TOPO_SPAN] == TOPO_BASE[ADDR_W-1:TOPO_SPAN]);
   wire hit_ucode   = (addr[ADDR_W-1:UCODE_SPAN] == UCODE_BASE[ADDR_W-1:UCODE_SPAN]);
-  wire mapped      = hit_global | hit_gcfg | hit_icfg | hit_ctrl | hit_topo | hit_ucode;
+  wire [NUM_BLK-1:0] hit_blk;
+
+  assign hit_blk[`SMB_BLK_LOG]    = (addr[ADDR_W-1:BLK_SPAN] == LOG_BASE[ADDR_W-1:BLK_SPAN]);
+  assign hit_blk[`SMB_BLK_REPAIR] = (addr[ADDR_W-1:BLK_SPAN] == REPAIR_BASE[ADDR_W-1:BLK_SPAN]);
+  assign hit_blk[`SMB_BLK_ROM]    = (addr[ADDR_W-1:BLK_SPAN] == ROM_BASE[ADDR_W-1:BLK_SPAN]);
+
+  wire mapped = hit_global | hit_gcfg | hit_icfg | hit_ctrl | hit_topo | hit_ucode | (|hit_blk);
+
+  // A block decides its own refusals from the request fields
+  wire blk_refused = |(hit_blk & blk_err);
 
   wire [NUM_GROUPS-1:0] g_onehot = {{(NUM_GROUPS - 1) {1'b0}}, 1'b1} << g_idx;
   wire [  NUM_CTRL-1:0] c_onehot = {{(NUM_CTRL - 1) {1'b0}}, 1'b1} << c_idx;
@@ -292,13 +318,13 @@ module smb_csr #(
 
   wire bad_cmd = is_cmd & ((cmd_inv_bit & (lock_now | cmd_abt_bit)) |
                            (|(cmd_rel_bits & ~st_paused)) |
-                           (|cmd_res_bits));
+                           (|(cmd_res_bits & ~st_stopped)));
 
   wire accepted = s_cmd_valid & s_cmd_ready;
 
   wire write_err = ~mapped | read_only | (lockable & lock_now) |
-                   bad_prog | bad_bg_count | bad_bg_list | bad_topo | bad_cmd;
-  wire read_err = ~mapped | (hit_ucode & lock_now);
+                   bad_prog | bad_bg_count | bad_bg_list | bad_topo | bad_cmd | blk_refused;
+  wire read_err = ~mapped | (hit_ucode & lock_now) | blk_refused;
   wire req_err  = s_cmd_write ? write_err : read_err;
 
   wire wr_ok = accepted & s_cmd_write & ~write_err;
@@ -319,6 +345,7 @@ module smb_csr #(
   reg [     NUM_CTRL-1:0] hold_reg;
   reg                     abort_pulse_reg;
   reg [     NUM_CTRL-1:0] release_pulse_reg;
+  reg [     NUM_CTRL-1:0] resume_pulse_reg;
 
   wire wr_global = wr_ok & hit_global;
 
@@ -330,6 +357,7 @@ module smb_csr #(
       invoke_pulse_reg  <= 1'b0;
       abort_pulse_reg   <= 1'b0;
       release_pulse_reg <= {NUM_CTRL{1'b0}};
+      resume_pulse_reg  <= {NUM_CTRL{1'b0}};
     end else begin
       if (wr_global & (g_idx == G_BUDGET)) begin
         budget_reg <= (budget_reg & ~wmask[`SMB_BUDGET_W-1:0]) |
@@ -347,6 +375,7 @@ module smb_csr #(
       invoke_pulse_reg  <= wr_global & is_cmd & cmd_inv_bit;
       abort_pulse_reg   <= wr_global & is_cmd & cmd_abt_bit & (lock_now | st_invoke_pending);
       release_pulse_reg <= (wr_global & is_cmd) ? cmd_rel_bits : {NUM_CTRL{1'b0}};
+      resume_pulse_reg  <= (wr_global & is_cmd) ? cmd_res_bits : {NUM_CTRL{1'b0}};
     end
   end
 
@@ -356,6 +385,19 @@ module smb_csr #(
   assign cmd_invoke       = invoke_pulse_reg;
   assign cmd_abort        = abort_pulse_reg;
   assign cmd_release      = release_pulse_reg;
+  assign cmd_resume       = resume_pulse_reg;
+
+  // ==========================================================================
+  // Register blocks
+  // ==========================================================================
+  // A block acts on blk_req when its own blk_err is low, and returns read
+  // data in the next cycle.
+  assign blk_req   = {NUM_BLK{accepted}} & hit_blk;
+  assign blk_write = s_cmd_write;
+  assign blk_addr  = addr[WORD_LO+:`SMB_BLK_ADDR_W];
+  assign blk_wdata = wdata;
+  assign blk_wstrb = strb;
+  assign blk_lock  = lock_now;
 
   // ==========================================================================
   // GROUP_CFG
@@ -504,13 +546,14 @@ module smb_csr #(
   // ==========================================================================
   // Response stage 1
   // ==========================================================================
-  localparam SEL_W      = 6;
+  localparam SEL_W      = 9;
   localparam SEL_GLOBAL = 0;
   localparam SEL_GCFG   = 1;
   localparam SEL_ICFG   = 2;
   localparam SEL_CTRL   = 3;
   localparam SEL_TOPO   = 4;
   localparam SEL_UCODE  = 5;
+  localparam SEL_BLK    = 6;
 
   reg                       rsp_valid_reg;
   reg                       rsp_err_reg;
@@ -519,7 +562,8 @@ module smb_csr #(
   reg [             NI-1:0] rsp_inst_reg;
 
   wire [SEL_W-1:0] rsp_sel_next = {SEL_W{rd_ok}} &
-                                  {hit_ucode, hit_topo, hit_ctrl, hit_icfg, hit_gcfg, hit_global};
+                                  {hit_blk, hit_ucode, hit_topo, hit_ctrl, hit_icfg, hit_gcfg,
+                                   hit_global};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -653,12 +697,23 @@ module smb_csr #(
     end
   end
 
+  reg [WORD_W-1:0] blk_word;
+
+  always @(*) begin : blk_read
+    integer k;
+    blk_word = {WORD_W{1'b0}};
+    for (k = 0; k < NUM_BLK; k = k + 1) begin
+      blk_word = blk_word | ({WORD_W{rsp_sel_reg[SEL_BLK+k]}} & blk_rdata[k*WORD_W+:WORD_W]);
+    end
+  end
+
   wire [WORD_W-1:0] read_word = ({WORD_W{rsp_sel_reg[SEL_GLOBAL]}} & global_word) |
                                 ({WORD_W{rsp_sel_reg[SEL_GCFG]}}   & gcfg_word)   |
                                 ({WORD_W{rsp_sel_reg[SEL_ICFG]}}   & icfg_word)   |
                                 ({WORD_W{rsp_sel_reg[SEL_CTRL]}}   & ctrl_word)   |
                                 ({WORD_W{rsp_sel_reg[SEL_TOPO]}}   & topo_word)   |
-                                ({WORD_W{rsp_sel_reg[SEL_UCODE]}}  & ucode_word);
+                                ({WORD_W{rsp_sel_reg[SEL_UCODE]}}  & ucode_word)  |
+                                blk_word;
 
   // ==========================================================================
   // Response stage 2

@@ -11,7 +11,7 @@ module smb_top #(
     parameter NUM_D  = `SMB_FULL_NUM_D,
     // IDCODE is read through the TAP, which is not built in this release
     /* verilator lint_off UNUSEDPARAM */
-    parameter IDCODE = 32'h0000_0001
+    parameter IDCODE = `SMB_IDCODE_DEFAULT
     /* verilator lint_on UNUSEDPARAM */
 ) (
     // ------------------------------------------------------------------------
@@ -325,6 +325,48 @@ module smb_top #(
   wire                cmd_invoke;
   wire                cmd_abort;
   wire [NUM_CTRL-1:0] cmd_release;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_CTRL-1:0] cmd_resume;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // register blocks of the log, repair and ROM signature units
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   `SMB_NUM_BLK-1:0] blk_req;
+  wire                       blk_write;
+  wire [`SMB_BLK_ADDR_W-1:0] blk_addr;
+  wire [               31:0] blk_wdata;
+  wire [                3:0] blk_wstrb;
+  wire                       blk_lock;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [   `SMB_NUM_BLK-1:0] blk_err;
+  wire [`SMB_NUM_BLK*32-1:0] blk_rdata;
+
+  // Blocks of units not yet built refuse every access
+  assign blk_err[`SMB_BLK_LOG]                   = 1'b1;
+  assign blk_rdata[`SMB_BLK_LOG*32+:32]          = 32'd0;
+  assign blk_err[`SMB_BLK_REPAIR]                = 1'b1;
+  assign blk_rdata[`SMB_BLK_REPAIR*32+:32]       = 32'd0;
+  assign blk_err[`SMB_BLK_ROM]                   = 1'b1;
+  assign blk_rdata[`SMB_BLK_ROM*32+:32]          = 32'd0;
+
+  // controllers stopped by the log, waiting for RESUME
+  wire [NUM_CTRL-1:0] log_stopped;
+  wire [NUM_CTRL-1:0] log_hold;
+
+  assign log_stopped = {NUM_CTRL{1'b0}};
+  assign log_hold    = {NUM_CTRL{1'b0}};
+
+  // per controller, a member's repair analysis or signature compare works
+  wire [NUM_CTRL-1:0] final_busy;
+  wire [NUM_CTRL-1:0] ra_final_busy;
+  wire [NUM_CTRL-1:0] misr_final_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_CTRL-1:0] lanes_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ra_final_busy   = {NUM_CTRL{1'b0}};
+  assign misr_final_busy = {NUM_CTRL{1'b0}};
+  assign final_busy      = ra_final_busy | misr_final_busy;
 
   wire [      NUM_CTRL-1:0] ucode_wr_en;
   wire [`SMB_UC_ADDR_W-1:0] ucode_wr_addr;
@@ -389,6 +431,15 @@ module smb_top #(
       .cmd_invoke        (cmd_invoke),
       .cmd_abort         (cmd_abort),
       .cmd_release       (cmd_release),
+      .cmd_resume        (cmd_resume),
+      .blk_req           (blk_req),
+      .blk_write         (blk_write),
+      .blk_addr          (blk_addr),
+      .blk_wdata         (blk_wdata),
+      .blk_wstrb         (blk_wstrb),
+      .blk_lock          (blk_lock),
+      .blk_err           (blk_err),
+      .blk_rdata         (blk_rdata),
       .ucode_wr_en       (ucode_wr_en),
       .ucode_wr_addr     (ucode_wr_addr),
       .ucode_wr_data     (ucode_wr_data),
@@ -405,6 +456,7 @@ module smb_top #(
       .st_repair_error   (1'b0),
       .st_spare_fail     (spare_fail_any),
       .st_paused         (ctrl_paused),
+      .st_stopped        (log_stopped),
       .st_ctrl_busy      (ctrl_busy),
       .st_active_weight  (active_weight),
       .st_group_done     (group_done),
@@ -567,7 +619,9 @@ module smb_top #(
           .abort            (ctl_abort),
           .hold_pin         (mbist_hold[c]),
           .sw_hold          (cfg_sw_hold[c]),
+          .log_hold         (log_hold[c]),
           .cmd_release      (cmd_release[c]),
+          .final_busy       (final_busy[c]),
           .cfg_bg_count     (cfg_bg_count[c*BG_COUNT_W+:BG_COUNT_W]),
           .cfg_bg_list      (cfg_bg_list[c*BG_LIST_W+:BG_LIST_W]),
           .cfg_lfsr_seed    (cfg_lfsr_seed[c*LFSR_W+:LFSR_W]),
@@ -580,6 +634,7 @@ module smb_top #(
           .ucode_rd_data    (ucode_rd_data[c*UC_W+:UC_W]),
           .busy             (ctrl_busy[c]),
           .done             (ctrl_done[c]),
+          .lanes_end        (lanes_end[c]),
           .paused           (ctrl_paused[c]),
           .frozen           (ctrl_frozen[c]),
           .status           (ctrl_status[c*CST_W+:CST_W]),

@@ -138,4 +138,86 @@
 #define SMB_UC_WAIT_INSTR       SMB_UC_KIND(SMB_UC_WAIT)
 #define SMB_UC_END_INSTR        SMB_UC_KIND(SMB_UC_END)
 
+/* ---------------------------------------------------------------------------
+ * Log block
+ * --------------------------------------------------------------------------- */
+#define SMB_LOG_MODE            0x0800u
+#define SMB_DIAG_INST           0x0804u
+#define SMB_STOP_COUNT          0x0808u
+#define SMB_LOG_STATUS          0x080Cu
+#define SMB_OVERFLOW            0x0810u
+#define SMB_LOG_CMD             0x0814u
+#define SMB_LOG_ENTRY(k)        (0x0820u + 4u * (uint32_t)(k))
+
+#define SMB_LOG_MODE_COUNT      0u
+#define SMB_LOG_MODE_STOP       1u
+#define SMB_LOG_MODE_STREAM     2u
+
+#define SMB_LST_COUNT(v)        ((v) & 0x3Fu)
+#define SMB_LST_EMPTY           (1u << 8)
+#define SMB_LST_FULL            (1u << 9)
+#define SMB_LST_OVF_SAT         (1u << 10)
+#define SMB_LST_STOPPED(c)      (1u << (12 + (c)))
+#define SMB_LST_HOLD(c)         (1u << (16 + (c)))
+
+#define SMB_LOG_CMD_POP         (1u << 0)
+#define SMB_LOG_CMD_CLEAR       (1u << 1)
+
+/* ---------------------------------------------------------------------------
+ * Repair block
+ * --------------------------------------------------------------------------- */
+#define SMB_RA_CMD              0x0A00u
+#define SMB_RA_REPAIRED_LO      0x0A04u
+#define SMB_RA_REPAIRED_HI      0x0A08u
+#define SMB_RA_UNREP_LO         0x0A0Cu
+#define SMB_RA_UNREP_HI         0x0A10u
+#define SMB_RA_SEL              0x0A14u
+#define SMB_RA_RESULT           0x0A18u
+#define SMB_RA_ROWS             0x0A1Cu
+#define SMB_RA_COLS             0x0A20u
+#define SMB_FUSE_CMD            0x0A30u
+#define SMB_FUSE_STATUS         0x0A34u
+#define SMB_FUSE_PULSE          0x0A38u
+#define SMB_FUSE_RETRY          0x0A3Cu
+
+#define SMB_RA_CMD_CLEAR        (1u << 0)
+#define SMB_RA_CMD_APPLY        (1u << 1)
+#define SMB_FUSE_CMD_PROGRAM    (1u << 0)
+
+#define SMB_RAR_STATE(v)        ((v) & 0x3u)
+#define SMB_RAR_BUSY            (1u << 4)
+#define SMB_RAR_ROW_EN(v)       (((v) >> 8) & 0x3u)
+#define SMB_RAR_COL_EN(v)       (((v) >> 12) & 0x3u)
+#define SMB_RAR_ROW_BAD(v)      (((v) >> 16) & 0x3u)
+#define SMB_RAR_COL_BAD(v)      (((v) >> 20) & 0x3u)
+#define SMB_RAR_ROW_USED(v)     (((v) >> 24) & 0x3u)
+#define SMB_RAR_COL_USED(v)     (((v) >> 28) & 0x3u)
+
+#define SMB_RA_CLEAN            0u
+#define SMB_RA_REPAIRED         1u
+#define SMB_RA_UNREPAIRABLE     2u
+#define SMB_RA_INCOMPLETE       3u
+
+#define SMB_FST_BUSY            (1u << 0)
+#define SMB_FST_IMAGE           (1u << 1)
+#define SMB_FST_BOOT_ERR        (1u << 2)
+#define SMB_FST_PROG_DONE       (1u << 8)
+#define SMB_FST_VERIFY_ERR      (1u << 9)
+#define SMB_FST_WORDS(v)        (((v) >> 16) & 0xFFu)
+#define SMB_FST_RECORDS(v)      (((v) >> 24) & 0xFFu)
+
+/* ---------------------------------------------------------------------------
+ * ROM signature block, r = ROM index
+ * --------------------------------------------------------------------------- */
+#define SMB_EXP_SIG_LO(r)       (0x0C00u + 0x10u * (uint32_t)(r))
+#define SMB_EXP_SIG_HI(r)       (0x0C04u + 0x10u * (uint32_t)(r))
+#define SMB_SIG_LO(r)           (0x0C08u + 0x10u * (uint32_t)(r))
+#define SMB_SIG_HI(r)           (0x0C0Cu + 0x10u * (uint32_t)(r))
+
+/* ---------------------------------------------------------------------------
+ * Fuse image
+ * --------------------------------------------------------------------------- */
+#define SMB_FUSE_MAGIC          0x5342u
+#define SMB_FUSE_CHECK_SEED     0x5A5A5A5Au
+
 #endif

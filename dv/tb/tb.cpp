@@ -200,7 +200,11 @@ void Tb::error(const std::string& message) {
 // ============================================================================
 // Reset
 // ============================================================================
-void Tb::set_rst_n(bool v) { rst_n_pin_ = v; }
+void Tb::set_rst_n(bool v) {
+    if (v != rst_n_pin_)
+        for (auto& agent : agents_) agent->on_reset_pin(!v);
+    rst_n_pin_ = v;
+}
 
 // The two-flop synchronizer puts the rst_n pin of cycle n-2 on the internal
 // reset in cycle n, and a low internal reset resets the registers at edge n+1.
@@ -529,11 +533,14 @@ void Tb::tick(int n) {
             throw std::runtime_error("harness watchdog: " + std::to_string(cycle_) + " cycles");
 
         drive_inputs();
+        for (auto& agent : agents_) agent->drive(*top_, cycle_);
         top_->clk = 0;
         top_->eval();
         dump(cycle_ * 10 + 5);
 
         sample_outputs();
+        for (auto& agent : agents_) agent->sample(*top_, cycle_);
+        for (auto& agent : agents_) agent->between_edges(*top_, cycle_);
 
         context_->timeInc(5);
         top_->clk = 1;

@@ -12,6 +12,7 @@
 
 #include "bits.h"
 #include "mem_model.h"
+#include "pin_agent.h"
 
 // ----------------------------------------------------------------------------
 // Configuration
@@ -212,6 +213,9 @@ class Tb {
     uint64_t test_candidates() const;
     bool in_test_window(int inst) const;
 
+    // pin agents, called in the order they were added
+    void add_agent(std::shared_ptr<PinAgent> agent) { agents_.push_back(std::move(agent)); }
+
     // helpers
     bool run_until_done(uint64_t max_cycles);
 
@@ -315,6 +319,8 @@ class Tb {
     bool busy_window_ = false;
     uint64_t window_mask_ = 0;
     uint64_t pending_request_mask_ = 0;
+
+    std::vector<std::shared_ptr<PinAgent>> agents_;
 
     std::vector<std::string> errors_;
 };

@@ -153,6 +153,8 @@
 `define SMB_DONE_DELAY        8
 // dyn_fail follows the read at the macro pins by this many cycles
 `define SMB_FAIL_DELAY        3
+// lanes_end follows the end cycle at the pins by this many cycles
+`define SMB_LANES_END_DELAY   3
 // a user program runs without fetch stalls when every two consecutive
 // executed instructions together last at least this many cycles
 `define SMB_FETCH_WINDOW      8
@@ -172,6 +174,83 @@
 `define SMB_BITMAP_W          64
 `define SMB_BITMAP_BEATS      3
 `define SMB_LOG_DEPTH         32
+`define SMB_LOG_COUNT_W       6
+`define SMB_OVERFLOW_W        32
+`define SMB_STOP_COUNT_W      16
+// record to log, upper bound from the dyn_fail pulse
+`define SMB_LOG_LATENCY_MAX   8
+
+// record fields in beat 0
+`define SMB_REC_INST_LO       0
+`define SMB_REC_INST_HI       5
+`define SMB_REC_CTRL_LO       6
+`define SMB_REC_CTRL_HI       7
+`define SMB_REC_PASS          8
+`define SMB_REC_BG_LO         9
+`define SMB_REC_BG_HI         11
+`define SMB_REC_INSTR_LO      12
+`define SMB_REC_INSTR_HI      17
+`define SMB_REC_OP_LO         18
+`define SMB_REC_OP_HI         20
+`define SMB_REC_ADDR_LO       21
+`define SMB_REC_ADDR_HI       33
+`define SMB_REC_BITS0_LO      34
+`define SMB_REC_BITS0_W       30
+
+// ----------------------------------------------------------------------------
+// ROM signature
+// ----------------------------------------------------------------------------
+`define SMB_MISR_W            64
+`define SMB_MISR_POLY         64'h0000_0000_0000_001b
+// fixed tag of a signature record
+`define SMB_SIG_TAG_INSTR     6'd63
+`define SMB_SIG_TAG_OP        3'd7
+`define SMB_SIG_TAG_ADDR      12'hfff
+
+// ----------------------------------------------------------------------------
+// Redundancy analysis
+// ----------------------------------------------------------------------------
+// fail table cells, 2 x R x C + C
+`define SMB_A_RA_CELLS        10
+`define SMB_B_RA_CELLS        6
+// lanes_end to final result, upper bound
+`define SMB_RA_FINAL_MAX      96
+
+// ----------------------------------------------------------------------------
+// Repair chain and fuse image
+// ----------------------------------------------------------------------------
+// segment width: row enables, rows, column enables, column I/O indices
+`define SMB_A_SEG_W           38
+`define SMB_B_SEG_W           28
+`define SMB_FUSE_ADDR_W       10
+`define SMB_FUSE_DATA_W       32
+`define SMB_FUSE_MAGIC        16'h5342
+`define SMB_FUSE_CHECK_SEED   32'h5a5a_5a5a
+`define SMB_FUSE_READ_TIMEOUT 64
+`define SMB_FUSE_PULSE_W      16
+`define SMB_FUSE_RETRY_W      4
+
+// record word 0
+`define SMB_FREC_INST_LO      0
+`define SMB_FREC_INST_HI      5
+`define SMB_FREC_ROW_EN_LO    6
+`define SMB_FREC_ROW_EN_HI    7
+`define SMB_FREC_COL_EN_LO    8
+`define SMB_FREC_COL_EN_HI    9
+`define SMB_FREC_COL0_LO      10
+`define SMB_FREC_COL1_LO      18
+`define SMB_FREC_COL_W        8
+// record word 1
+`define SMB_FREC_ROW0_LO      0
+`define SMB_FREC_ROW1_LO      16
+`define SMB_FREC_ROW_W        10
+
+// ----------------------------------------------------------------------------
+// Scan isolation modes
+// ----------------------------------------------------------------------------
+`define SMB_ISO_BLACK_BOX     2'd0
+`define SMB_ISO_TRANSPARENT   2'd1
+`define SMB_ISO_FAKE_WORD     2'd2
 
 // ----------------------------------------------------------------------------
 // TAP
@@ -188,5 +267,8 @@
 `define SMB_TAP_ST_BUSY       3'd2
 `define SMB_TAP_ST_REFUSED    3'd3
 `define SMB_TAP_ST_OVERRUN    3'd4
+`define SMB_IDCODE_DEFAULT    32'h1534_d0a3
+// Run-Test/Idle TCK cycles for a response at the next capture at 100 MHz
+`define SMB_TAP_RTI_MIN       8
 
 `endif

@@ -35,6 +35,13 @@
 `define SMB_REG_REPAIR_BASE      16'h0a00
 `define SMB_REG_ROM_BASE         16'h0c00
 `define SMB_REG_UCODE_BASE       16'h1000
+
+// register blocks behind the CSR block port, 512 bytes each
+`define SMB_NUM_BLK              3
+`define SMB_BLK_LOG              0
+`define SMB_BLK_REPAIR           1
+`define SMB_BLK_ROM              2
+`define SMB_BLK_ADDR_W           7
 `define SMB_REG_UCODE_STRIDE     16'h0100
 
 `define SMB_ID_VALUE             32'h534d_4201
@@ -107,32 +114,96 @@
 `define SMB_TOPO_SCR_COL         11
 
 // ----------------------------------------------------------------------------
-// Diagnostic log (not built in this release)
+// Log block at LOG_BASE
 // ----------------------------------------------------------------------------
 `define SMB_LREG_MODE            16'h0000
 `define SMB_LREG_DIAG_INST       16'h0004
 `define SMB_LREG_STOP_COUNT      16'h0008
 `define SMB_LREG_STATUS          16'h000c
 `define SMB_LREG_OVERFLOW        16'h0010
-`define SMB_LREG_POP             16'h0014
+`define SMB_LREG_CMD             16'h0014
 `define SMB_LREG_ENTRY0          16'h0020
 `define SMB_LREG_ENTRY5          16'h0034
 
-// ----------------------------------------------------------------------------
-// Repair and fuse (not built in this release)
-// ----------------------------------------------------------------------------
-`define SMB_RREG_RA_CMD          16'h0000
-`define SMB_RREG_RA_STATUS_LO    16'h0004
-`define SMB_RREG_RA_STATUS_HI    16'h0008
-`define SMB_RREG_RA_SEL          16'h000c
-`define SMB_RREG_RA_RESULT       16'h0010
-`define SMB_RREG_FUSE_CMD        16'h0020
-`define SMB_RREG_FUSE_STATUS     16'h0024
-`define SMB_RREG_FUSE_PULSE      16'h0028
-`define SMB_RREG_FUSE_RETRY      16'h002c
+`define SMB_LOG_MODE_COUNT       2'd0
+`define SMB_LOG_MODE_STOP        2'd1
+`define SMB_LOG_MODE_STREAM      2'd2
+
+// LOG_STATUS fields
+`define SMB_LST_COUNT_LO         0
+`define SMB_LST_COUNT_HI         5
+`define SMB_LST_EMPTY            8
+`define SMB_LST_FULL             9
+`define SMB_LST_OVF_SAT          10
+`define SMB_LST_STOPPED_LO       12
+`define SMB_LST_STOPPED_HI       15
+`define SMB_LST_HOLD_LO          16
+`define SMB_LST_HOLD_HI          19
+
+// LOG_CMD fields
+`define SMB_LCMD_POP             0
+`define SMB_LCMD_CLEAR           1
 
 // ----------------------------------------------------------------------------
-// ROM signatures (not built in this release)
+// Repair block at REPAIR_BASE
+// ----------------------------------------------------------------------------
+`define SMB_RREG_RA_CMD          16'h0000
+`define SMB_RREG_RA_REPAIRED_LO  16'h0004
+`define SMB_RREG_RA_REPAIRED_HI  16'h0008
+`define SMB_RREG_RA_UNREP_LO     16'h000c
+`define SMB_RREG_RA_UNREP_HI     16'h0010
+`define SMB_RREG_RA_SEL          16'h0014
+`define SMB_RREG_RA_RESULT       16'h0018
+`define SMB_RREG_RA_ROWS         16'h001c
+`define SMB_RREG_RA_COLS         16'h0020
+`define SMB_RREG_FUSE_CMD        16'h0030
+`define SMB_RREG_FUSE_STATUS     16'h0034
+`define SMB_RREG_FUSE_PULSE      16'h0038
+`define SMB_RREG_FUSE_RETRY      16'h003c
+
+// RA_CMD and FUSE_CMD fields
+`define SMB_RACMD_CLEAR          0
+`define SMB_RACMD_APPLY          1
+`define SMB_FCMD_PROGRAM         0
+
+// RA_RESULT fields
+`define SMB_RAR_STATE_LO         0
+`define SMB_RAR_STATE_HI         1
+`define SMB_RAR_BUSY             4
+`define SMB_RAR_ROW_EN_LO        8
+`define SMB_RAR_ROW_EN_HI        9
+`define SMB_RAR_COL_EN_LO        12
+`define SMB_RAR_COL_EN_HI        13
+`define SMB_RAR_ROW_BAD_LO       16
+`define SMB_RAR_ROW_BAD_HI       17
+`define SMB_RAR_COL_BAD_LO       20
+`define SMB_RAR_COL_BAD_HI       21
+`define SMB_RAR_ROW_USED_LO      24
+`define SMB_RAR_ROW_USED_HI      25
+`define SMB_RAR_COL_USED_LO      28
+`define SMB_RAR_COL_USED_HI      29
+
+`define SMB_RA_CLEAN             2'd0
+`define SMB_RA_REPAIRED          2'd1
+`define SMB_RA_UNREPAIRABLE      2'd2
+`define SMB_RA_INCOMPLETE        2'd3
+
+// FUSE_STATUS fields
+`define SMB_FST_BUSY             0
+`define SMB_FST_IMAGE            1
+`define SMB_FST_BOOT_ERR         2
+`define SMB_FST_PROG_DONE        8
+`define SMB_FST_VERIFY_ERR       9
+`define SMB_FST_WORDS_LO         16
+`define SMB_FST_WORDS_HI         23
+`define SMB_FST_RECORDS_LO       24
+`define SMB_FST_RECORDS_HI       31
+
+`define SMB_FUSE_PULSE_RESET     16'h0100
+`define SMB_FUSE_RETRY_RESET     4'd2
+
+// ----------------------------------------------------------------------------
+// ROM signature block at ROM_BASE, one stride per ROM instance
 // ----------------------------------------------------------------------------
 `define SMB_MREG_EXP_SIG_LO      16'h0000
 `define SMB_MREG_EXP_SIG_HI      16'h0004

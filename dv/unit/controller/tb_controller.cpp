@@ -385,6 +385,8 @@ class Bench {
     abort_pin() = 0;
     dut->hold_pin = 0;
     dut->sw_hold = 0;
+    dut->log_hold = 0;
+    dut->final_busy = 0;
     dut->cmd_release = 0;
     dut->ucode_wr_en = 0;
     dut->ucode_rd_en = 0;
