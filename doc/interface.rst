@@ -980,8 +980,7 @@ RESUME before the stop is set        refused, no effect
 abort while stopped or credit-held   aborts at once, log kept
 hold during a stop                   both must end before issue resumes
 APPLY or PROGRAM while allocating    refused, no effect
-RA_CMD.CLEAR during a run            served, slices restart from the
-                                     repair register
+RA_CMD during a run                  refused, no effect
 rst_n during the boot load           load restarts after release
 invoke before ``repair_ready``       held until the load finishes
 ``scan_mode`` rises during a run     run goes on without macro operations
@@ -1368,8 +1367,8 @@ see the chain shift.
 
 RA_CMD.APPLY captures every slice's result and updates every repair register
 in one cycle (soft repair), so a repeat March can confirm a repair before it
-is burned. APPLY is refused while BUSY, while the fuse controller works and
-while any slice allocates.
+is burned. RA_CMD (CLEAR or APPLY) is refused while BUSY, while the fuse
+controller works and while any slice allocates.
 
 21.2 Fuse image
 ---------------
