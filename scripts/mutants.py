@@ -291,9 +291,11 @@ def unit_of(path):
     return path.stem[len("smb_"):] if path.stem.startswith("smb_") else path.stem
 
 
-def candidates():
+def candidates(units=None):
     found = []
     for path in sorted((ROOT / "rtl").glob("smb_*.v")):
+        if units and unit_of(path) not in units:
+            continue
         lines = path.read_text().splitlines()
         for number, cls, kind, code, start in scan(path):
             changed = mutate(code, kind, start)
@@ -334,7 +336,7 @@ def shuffle_pick(items, count, source):
 def command_draw(args):
     rows = read_tsv(TABLE, COLUMNS)
     taken = {(row["file"], row["old"]) for row in rows}
-    pool = [c for c in candidates() if (c["file"], c["old"]) not in taken]
+    pool = [c for c in candidates(args.units) if (c["file"], c["old"]) not in taken]
     source = random_source(args.seed)
 
     control = [c for c in pool if c["class"] == "control"]
@@ -526,6 +528,7 @@ def main():
     draw = commands.add_parser("draw", help="append newly drawn mutants to the table")
     draw.add_argument("count", type=int)
     draw.add_argument("--seed", type=int, required=True)
+    draw.add_argument("--units", nargs="+", help="draw only from these units (file names less smb_)")
     draw.set_defaults(handler=command_draw)
 
     run = commands.add_parser("run", help="apply each mutant to a copy and run its test")
