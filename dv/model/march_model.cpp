@@ -503,3 +503,11 @@ bool fetch_exact(const LaneCfg& cfg) {
     if (result.steps[k - 1].cost + result.steps[k].cost < kFetchWindow) return false;
   return true;
 }
+
+bool ra_final_work(Shape shape, const LaneResult& result) {
+  if (shape != Shape::A && shape != Shape::B) return false;
+  const int data_w = shape_geom(shape).data_w;
+  for (const ModelFail& fail : result.fails)
+    if (fail.pass == 1 && fail.failing_bits.masked(data_w).any()) return true;
+  return false;
+}

@@ -32,6 +32,8 @@ constexpr int kMaxOps      = 8;
 constexpr int kMaxBg       = 8;
 constexpr int kFailDelay   = 3;
 constexpr int kDoneDelay   = 8;
+// an RA slice with a fail cell may hold done this long past the fixed delay
+constexpr int kRaFinalMax  = 96;
 constexpr int kFetchWindow = 8;
 
 struct Instr {
@@ -177,6 +179,9 @@ uint64_t march_cp_lane_closed_form(Shape shape, const Topo& topo, int background
 
 // whether a user program runs without fetch stalls on this lane
 bool fetch_exact(const LaneCfg& cfg);
+
+// the lane's fails give its RA slice a fail cell, so done may come later
+bool ra_final_work(Shape shape, const LaneResult& result);
 
 // an op that reaches the macro pins (the ROM collar drops writes)
 bool op_visible(Shape shape, const ModelOp& op);

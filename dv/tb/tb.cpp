@@ -603,6 +603,7 @@ void Tb::sample_outputs() {
         for (uint32_t& cfg : shadow_inst_cfg_) cfg = 0;
         busy_window_ = false;
         invoke_guard_ = 0;
+        ra_dirty_ = 0;
     }
 }
 

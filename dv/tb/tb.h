@@ -213,6 +213,11 @@ class Tb {
     uint64_t test_candidates() const;
     bool in_test_window(int inst) const;
 
+    // instances whose RA slice has held a fail cell since the last reset; a
+    // slice with one may hold done past the fixed delay (section 20.3)
+    bool ra_dirty(int inst) const { return (ra_dirty_ >> inst) & 1u; }
+    void mark_ra_dirty(int inst) { ra_dirty_ |= 1ull << inst; }
+
     // pin agents, called in the order they were added
     void add_agent(std::shared_ptr<PinAgent> agent) { agents_.push_back(std::move(agent)); }
 
@@ -321,6 +326,7 @@ class Tb {
     uint64_t pending_request_mask_ = 0;
 
     std::vector<std::shared_ptr<PinAgent>> agents_;
+    uint64_t ra_dirty_ = 0;
 
     std::vector<std::string> errors_;
 };

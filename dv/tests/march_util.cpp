@@ -368,11 +368,18 @@ void march_check_done(Tb& tb, TestCtx& ctx, const V2Run& run) {
   uint64_t end = 0;
   for (const auto& entry : run.result) end = std::max(end, entry.second.end_offset);
   const uint64_t expected = run.s + end + kDoneDelay;
-  ctx.check(tb.done_rise_cycle() == expected,
-            "mbist_done rose in cycle %llu, expected %llu (s %llu, Cmax %llu, frozen %zu)",
+  bool ra_work = false;
+  for (const auto& entry : run.result) {
+    if (ra_final_work(tb.shape_of(entry.first), entry.second)) tb.mark_ra_dirty(entry.first);
+    ra_work = ra_work || tb.ra_dirty(entry.first);
+  }
+  const uint64_t latest = expected + (ra_work ? kRaFinalMax : 0);
+  ctx.check(tb.done_rise_cycle() >= expected && tb.done_rise_cycle() <= latest,
+            "mbist_done rose in cycle %llu, expected %llu to %llu (s %llu, Cmax %llu, frozen %zu)",
             static_cast<unsigned long long>(tb.done_rise_cycle()),
-            static_cast<unsigned long long>(expected), static_cast<unsigned long long>(run.s),
-            static_cast<unsigned long long>(run.cmax), run.frozen.size());
+            static_cast<unsigned long long>(expected), static_cast<unsigned long long>(latest),
+            static_cast<unsigned long long>(run.s), static_cast<unsigned long long>(run.cmax),
+            run.frozen.size());
 }
 
 void march_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks) {

@@ -679,12 +679,14 @@ uint64_t V4Run::frozen_count(int ctrl, uint64_t from, uint64_t to) const {
 // Checks
 // ----------------------------------------------------------------------------
 void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_low,
-                        uint64_t* done_high) {
+                        uint64_t* done_high, bool* exact) {
   const V4Group& group = config.groups[index];
   V4GroupState& st = state[index];
   *expected_done = 0;
   *done_low = 0;
   *done_high = ~0ull;
+  *exact = false;
+  bool ra_work = false;
 
   size_t visible_total = 0;
   for (const auto& entry : st.plain)
@@ -772,6 +774,8 @@ void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_lo
     const LaneResult result = run_lane(cfg, &mem, lane_frozen);
     const std::vector<ModelOp> model = visible_ops(shape, result);
     end = std::max(end, result.end_offset);
+    if (ra_final_work(shape, result)) tb.mark_ra_dirty(inst);
+    ra_work = ra_work || tb.ra_dirty(inst);
 
     // every op at the pins
     const size_t count = std::min(model.size(), pins.size());
@@ -841,10 +845,12 @@ void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_lo
               ull(s - invoke_edge));
     *expected_done = s + end + kDoneDelay;
     *done_low = *expected_done;
-    *done_high = *expected_done;
+    *done_high = *expected_done + (ra_work ? kRaFinalMax : 0);
+    *exact = !ra_work;
   } else {
     *done_low = s + st.cmax - 1 + kDoneDelay + held;
-    *done_high = s + st.cmax + kDoneDelay + 8 * st.executed + held + waits;
+    *done_high = s + st.cmax + kDoneDelay + 8 * st.executed + held + waits +
+                 (ra_work ? kRaFinalMax : 0);
   }
 }
 
@@ -872,8 +878,9 @@ void V4Run::check() {
     uint64_t expected = 0;
     uint64_t group_low = 0;
     uint64_t group_high = 0;
-    check_group(g, &expected, &group_low, &group_high);
-    all_exact = all_exact && state[g].exact && state[g].started;
+    bool group_exact = false;
+    check_group(g, &expected, &group_low, &group_high, &group_exact);
+    all_exact = all_exact && group_exact && state[g].started;
     exact_done = std::max(exact_done, expected);
     low = std::max(low, group_low);
     high = std::max(high, group_high);

@@ -169,7 +169,8 @@ class V4Run {
   void detect_starts();
   void service_apb();
   uint64_t frozen_count(int ctrl, uint64_t from, uint64_t to) const;
-  void check_group(size_t index, uint64_t* expected_done, uint64_t* done_low, uint64_t* done_high);
+  void check_group(size_t index, uint64_t* expected_done, uint64_t* done_low, uint64_t* done_high,
+                   bool* exact);
 
   std::vector<Event> pin_events_[NUM_CTRL];
   std::vector<Event> reg_events_[NUM_CTRL];
