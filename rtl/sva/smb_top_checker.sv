@@ -26,6 +26,8 @@ module smb_top_checker #(
     input wire [                        `SMB_NUM_CTRL*4-1:0] cfg_bg_count,
     input wire [                      `SMB_NUM_SHAPES*4-1:0] cfg_row_bits,
     input wire [                          `SMB_NUM_CTRL-1:0] cfg_sw_hold,
+    input wire [                          `SMB_NUM_CTRL-1:0] log_hold,
+    input wire [                          `SMB_NUM_CTRL-1:0] final_busy,
     input wire [                          `SMB_BUDGET_W-1:0] cfg_budget,
     input wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0]   cfg_inst_en,
     input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0]   cfg_inst_group,
@@ -221,6 +223,7 @@ module smb_top_checker #(
       // the start pulse to the controller's done, which leads GROUP_DONE by
       // one cycle, so SMB_DONE_DELAY enters the bound less one.
       reg         window_reg;
+      reg         waited_reg;
       reg  [31:0] cycles_reg;
       reg  [31:0] frozen_reg;
       reg  [31:0] bound_reg;
@@ -231,12 +234,14 @@ module smb_top_checker #(
       always @(posedge clk) begin
         if (!rst_n) begin
           window_reg <= 1'b0;
+          waited_reg <= 1'b0;
           cycles_reg <= 32'd0;
           frozen_reg <= 32'd0;
           bound_reg  <= 32'd0;
         end else if (start_taken) begin
           // the count includes the start cycle itself
           window_reg <= (prog != `SMB_PROG_USER);
+          waited_reg <= 1'b0;
           cycles_reg <= 32'd2;
           frozen_reg <= 32'd0;
           bound_reg  <= START_LATENCY + lane_max + `SMB_DONE_DELAY - 1;
@@ -245,23 +250,30 @@ module smb_top_checker #(
         end else if (window_reg) begin
           cycles_reg <= cycles_reg + 32'd1;
           frozen_reg <= frozen_now;
+          waited_reg <= waited_reg | final_busy[gc];
         end
       end
 
-      a_builtin_bound :
-      assert property (disable iff (!rst_n) window_reg |-> cycles_reg <= bound_reg + frozen_now);
+      // A member's final allocation may hold done up to its own bound
+      wire        waited_now = waited_reg | final_busy[gc];
+      wire [31:0] final_allowance = waited_now ? `SMB_RA_FINAL_MAX : 32'd0;
 
-      // the count of a built-in program is exact when nothing froze
+      a_builtin_bound :
+      assert property (disable iff (!rst_n)
+          window_reg |-> cycles_reg <= bound_reg + frozen_now + final_allowance);
+
+      // the count of a built-in program is exact when nothing froze or waited
       a_builtin_exact :
       assert property (disable iff (!rst_n)
-          (window_reg && ctrl_done[gc] && frozen_now == 32'd0) |-> cycles_reg == bound_reg);
+          (window_reg && ctrl_done[gc] && frozen_now == 32'd0 && !waited_now) |->
+          cycles_reg == bound_reg);
 
       // ----------------------------------------------------------------------
       // Hold, freeze and pause
       // ----------------------------------------------------------------------
       a_freeze_follows_hold :
       assert property (disable iff (!rst_n)
-          1'b1 |=> ctrl_frozen[gc] == $past(mbist_hold[gc] || cfg_sw_hold[gc]));
+          1'b1 |=> ctrl_frozen[gc] == $past(mbist_hold[gc] || cfg_sw_hold[gc] || log_hold[gc]));
 
       a_frozen_pins_idle :
       assert property (disable iff (!rst_n) ctrl_frozen[gc] |=> !member_op[gc]);
@@ -342,6 +354,8 @@ bind smb_top smb_top_checker #(
       cfg_topo[`SMB_SHAPE_A*12+`SMB_TOPO_ROW_BITS_LO+:4]
     }),
     .cfg_sw_hold   (cfg_sw_hold),
+    .log_hold      (log_hold),
+    .final_busy    (final_busy),
     .cfg_budget    (cfg_budget),
     .cfg_inst_en   (cfg_inst_en),
     .cfg_inst_group(cfg_inst_group),
