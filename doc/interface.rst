@@ -503,7 +503,8 @@ Bits     Field           Meaning
 4        BUSY            final allocation in progress
 9:8      ROW_EN          row enables of the result
 13:12    COL_EN          column enables of the result
-17:16    ROW_BAD         spare rows that are not candidates
+17:16    ROW_BAD         spare rows that are not candidates (used, or S(k)
+                         larger than the good columns)
 21:20    COL_BAD         spare columns that failed their own test
 25:24    ROW_USED        spare rows the repair register uses
 29:28    COL_USED        spare columns the repair register uses
@@ -1290,7 +1291,8 @@ never become fail cells.
 20.2 Must-repair during the test
 --------------------------------
 
-Let r be the candidate spare rows and c the good columns not yet committed.
+Let r be the candidate spare rows less the committed rows, and c the good
+columns less the committed columns.
 The slice keeps a fail table of uncommitted cells with room for 2 x R x C + C
 cells (10 for shape A, 6 for shape B), where R and C are the shape's spare
 rows and columns. For each main-pass read it drops the bits in committed
@@ -1323,18 +1325,20 @@ per cycle and finishes within SMB_RA_FINAL_MAX (96) cycles of the lanes'
 end.
 
 Row assignment takes the rows CR plus X in ascending order and the candidate
-spare rows k in ascending order. A spare row is usable when S(k) is within
-Y. Otherwise it is made usable by adding S(k) to Y when Y then still fits
-the good columns, and skipped when it does not. Rows go to usable spare rows
-in order, and the assignment succeeds when every row has one. Finally the
-columns of Y go in ascending I/O order to the good spare columns in
-ascending order.
+spare rows k in ascending order, and examines spare rows only while rows are
+left to assign. A spare row is usable when S(k) is within Y. Otherwise it is
+made usable by adding S(k) to Y when Y then still fits the good columns, and
+skipped when it does not. Columns that the repair register already uses do
+not count towards S(k). Rows go to usable spare rows in order, and the
+assignment succeeds when every row has one. Finally the columns of Y go in
+ascending I/O order to the good spare columns in ascending order.
 
 The result is clean when no new line is needed, repaired when new lines are
 allocated, and unrepairable when no candidate is valid or the slice became
 unrepairable during the test. The result fields are the repair register's
-own entries plus the new allocations. For an unrepairable slice they are the
-repair register's entries alone.
+entries as the slice took them at its last clear, plus the new allocations.
+For an unrepairable slice they are those entries alone. The values of
+disabled entries, and the fields of an incomplete result, are undefined.
 
 Group done waits for every slice of the group to finish. A group whose
 slices hold no fail cell and no committed line at the lanes' end keeps the
