@@ -231,6 +231,12 @@ module smb_top_checker #(
       wire        start_taken = ctl_start[gc] && !ctrl_busy[gc] && !ctl_abort;
       wire [31:0] frozen_now = frozen_reg + {31'd0, ctrl_frozen[gc]};
 
+      // A member's final allocation may hold done up to its own bound. Only
+      // final_busy at or after the cycle done is due counts, because a short
+      // signature compare ends before it.
+      wire        done_due_now = (cycles_reg >= bound_reg + frozen_now);
+      wire        waited_now = waited_reg | (final_busy[gc] & done_due_now);
+
       always @(posedge clk) begin
         if (!rst_n) begin
           window_reg <= 1'b0;
@@ -250,12 +256,10 @@ module smb_top_checker #(
         end else if (window_reg) begin
           cycles_reg <= cycles_reg + 32'd1;
           frozen_reg <= frozen_now;
-          waited_reg <= waited_reg | final_busy[gc];
+          waited_reg <= waited_now;
         end
       end
 
-      // A member's final allocation may hold done up to its own bound
-      wire        waited_now = waited_reg | final_busy[gc];
       wire [31:0] final_allowance = waited_now ? `SMB_RA_FINAL_MAX : 32'd0;
 
       a_builtin_bound :
