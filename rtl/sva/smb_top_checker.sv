@@ -41,6 +41,7 @@ module smb_top_checker #(
     input wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0]   inst_test_sel,
     input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0]   inst_ctrl_sel,
     input wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0]   pin_active,
+    input wire                                                scan_mode,
     input wire [                          `SMB_NUM_CTRL-1:0] lane_d_write,
     // tag valid of shape s and controller c at bit s*NUM_CTRL+c
     input wire [          `SMB_NUM_SHAPES*`SMB_NUM_CTRL-1:0] tag_valid
@@ -163,6 +164,20 @@ module smb_top_checker #(
       lane_op_d3 <= lane_op_d2;
     end
   end
+
+  // In scan mode the collars keep operations off the macro pins, so the
+  // pin view of the tag line waits until scan mode has been low long enough.
+  reg [3:0] scan_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scan_q <= 4'd0;
+    end else begin
+      scan_q <= {scan_q[2:0], scan_mode};
+    end
+  end
+
+  wire scan_recent = scan_mode | (|scan_q);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -302,10 +317,11 @@ module smb_top_checker #(
       // ----------------------------------------------------------------------
       for (gs = 0; gs < NS; gs = gs + 1) begin : g_lane
         a_pin_op_tagged :
-        assert property (disable iff (!rst_n) lane_op_d3[gs*NC+gc] |-> tag_valid[gs*NC+gc]);
+        assert property (disable iff (!rst_n || scan_recent)
+            lane_op_d3[gs*NC+gc] |-> tag_valid[gs*NC+gc]);
 
         a_tag_has_pin_op :
-        assert property (disable iff (!rst_n)
+        assert property (disable iff (!rst_n || scan_recent)
             tag_valid[gs*NC+gc] |-> lane_op_d3[gs*NC+gc]);
       end
     end
@@ -371,6 +387,7 @@ bind smb_top smb_top_checker #(
     .inst_test_sel (inst_test_sel),
     .inst_ctrl_sel (inst_ctrl_sel),
     .pin_active    ({m_mem_d_ce, m_mem_c_wen | m_mem_c_ren, m_mem_b_ce, m_mem_a_ce}),
+    .scan_mode     (scan_mode),
     .lane_d_write  (lane_d_valid & lane_d_we),
     .tag_valid     ({tag_d_valid, tag_c_valid, tag_b_valid, tag_a_valid})
 );
