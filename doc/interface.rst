@@ -1291,8 +1291,10 @@ never become fail cells.
 20.2 Must-repair during the test
 --------------------------------
 
-Let r be the candidate spare rows less the committed rows, and c the good
-columns less the committed columns.
+Let r be the candidate spare rows and c the good columns less the committed
+columns. Because r is not reduced by committed rows, a column commit is never
+made that a valid cover would not also need, and the table bound below still
+holds for every repairable map.
 The slice keeps a fail table of uncommitted cells with room for 2 x R x C + C
 cells (10 for shape A, 6 for shape B), where R and C are the shape's spare
 rows and columns. For each main-pass read it drops the bits in committed
