@@ -393,7 +393,8 @@ Bits     Field           Meaning
 =======  ==============  ====================================================
 0        BUSY            run in progress, registers locked
 1        DONE            run finished
-2        FAIL            a main-array fail in any group of the run
+2        FAIL            a main-array fail or a ROM signature mismatch in any
+                         group of the run
 3        ABORTED         the run was aborted
 4        ERROR           a group was over budget and never started
 5        INVOKE_PENDING  invoke held until repair_ready
@@ -707,7 +708,8 @@ pins in cycle s. When the first operation is not visible (a write on the ROM
 lane), s is the first visible operation's cycle less its offset in the
 program. The cost C of a lane is the sum of the costs of every
 instruction it executes in both passes. Its main-pass END occupies cycle
-s + C - 1. ``mbist_done`` rises, for a run whose last group this is, in cycle
+s + C - 1. The group's end cycle e is the latest of these among its lanes,
+frozen cycles included. ``mbist_done`` rises, for a run whose last group this is, in cycle
 s + Cmax - 1 + 8, where Cmax is the largest C among the group's lanes
 (SMB_DONE_DELAY = 8). The group's GROUP_DONE bit is set in the same cycle.
 
