@@ -152,6 +152,9 @@ Tb::Tb(const TbOptions& options) : options_(options), rng_(mix_seed(options.seed
     out_.dyn_fail.assign(NUM_INST, false);
     shadow_inst_cfg_.assign(NUM_INST, 0);
 
+    bitmap_ = std::make_shared<BitmapSink>([this](const std::string& message) { error(message); });
+    add_agent(bitmap_);
+
     rst_n_pin_ = false;
     top_->clk = 0;
     drive_inputs();
@@ -518,7 +521,6 @@ void Tb::drive_inputs() {
     top_->tms = tms_;
     top_->tdi = tdi_;
     top_->trst_n = trst_n_;
-    top_->m_bitmap_tready = 1;
     top_->m_fuse_rdata = 0;
     top_->m_fuse_rvalid = 0;
 

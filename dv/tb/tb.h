@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "bitmap_sink.h"
 #include "bits.h"
 #include "mem_model.h"
 #include "pin_agent.h"
@@ -215,6 +216,8 @@ class Tb {
 
     // pin agents, called in the order they were added
     void add_agent(std::shared_ptr<PinAgent> agent) { agents_.push_back(std::move(agent)); }
+    BitmapSink& bitmap() { return *bitmap_; }
+    const BitmapSink& bitmap() const { return *bitmap_; }
 
     // helpers
     bool run_until_done(uint64_t max_cycles);
@@ -321,6 +324,7 @@ class Tb {
     uint64_t pending_request_mask_ = 0;
 
     std::vector<std::shared_ptr<PinAgent>> agents_;
+    std::shared_ptr<BitmapSink> bitmap_;
 
     std::vector<std::string> errors_;
 };
