@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/smb_addr_lane.v
 rtl/smb_apb_slave.v
+rtl/smb_bitmap_stream.v
 rtl/smb_cmd_arbiter.v
 rtl/smb_collar_rf.v
 rtl/smb_collar_rom.v
@@ -11,11 +12,16 @@ rtl/smb_csr.v
 rtl/smb_csr_ucode.v
 rtl/smb_ctrl_lane.v
 rtl/smb_data_expand.v
+rtl/smb_diag_log.v
+rtl/smb_fail_tree.v
 rtl/smb_lane_select.v
+rtl/smb_log_regs.v
 rtl/smb_data_gen.v
 rtl/smb_march_rom.v
 rtl/smb_ram_1r1w.v
 rtl/smb_reset_sync.v
+rtl/smb_rom_misr.v
+rtl/smb_rom_sig_regs.v
 rtl/smb_scheduler.v
 rtl/smb_sequencer.v
 rtl/smb_sync.v

@@ -19,8 +19,8 @@ module smb_top #(
     // ------------------------------------------------------------------------
     input  wire                    clk,
     input  wire                    rst_n,
-    // TAP, scan isolation, bitmap stream and fuse units are not built in
-    // this release, so their inputs are not read.
+    // TAP, scan isolation and fuse units are not built in this release, so
+    // their inputs are not read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    tck,
     input  wire                    trst_n,
@@ -58,9 +58,7 @@ module smb_top #(
     input  wire [                        1:0] scan_iso_mode,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                               m_bitmap_tvalid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                               m_bitmap_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire [          `SMB_BITMAP_W-1:0] m_bitmap_tdata,
     output wire                               m_bitmap_tlast,
     output wire [                        9:0] m_fuse_addr,
@@ -214,15 +212,12 @@ module smb_top #(
   // ==========================================================================
   // Units not built in this release
   // ==========================================================================
-  assign tdo             = 1'b0;
-  assign tdo_en          = 1'b0;
-  assign m_bitmap_tvalid = 1'b0;
-  assign m_bitmap_tdata  = {`SMB_BITMAP_W{1'b0}};
-  assign m_bitmap_tlast  = 1'b0;
-  assign m_fuse_addr     = 10'd0;
-  assign m_fuse_rd       = 1'b0;
-  assign m_fuse_prog     = 1'b0;
-  assign m_fuse_wdata    = 32'd0;
+  assign tdo          = 1'b0;
+  assign tdo_en       = 1'b0;
+  assign m_fuse_addr  = 10'd0;
+  assign m_fuse_rd    = 1'b0;
+  assign m_fuse_prog  = 1'b0;
+  assign m_fuse_wdata = 32'd0;
 
   // ==========================================================================
   // Command path
@@ -325,9 +320,7 @@ module smb_top #(
   wire                cmd_invoke;
   wire                cmd_abort;
   wire [NUM_CTRL-1:0] cmd_release;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_CTRL-1:0] cmd_resume;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // register blocks of the log, repair and ROM signature units
   /* verilator lint_off UNUSEDSIGNAL */
@@ -341,31 +334,42 @@ module smb_top #(
   wire [   `SMB_NUM_BLK-1:0] blk_err;
   wire [`SMB_NUM_BLK*32-1:0] blk_rdata;
 
-  // Blocks of units not yet built refuse every access
-  assign blk_err[`SMB_BLK_LOG]                   = 1'b1;
-  assign blk_rdata[`SMB_BLK_LOG*32+:32]          = 32'd0;
+  // The repair block is not built yet and refuses every access
+  wire [                31:0] log_blk_rdata;
+  wire [                31:0] rom_blk_rdata;
+  wire                        log_blk_err;
+  wire                        rom_blk_err;
+
+  assign blk_err[`SMB_BLK_LOG]                   = log_blk_err;
+  assign blk_rdata[`SMB_BLK_LOG*32+:32]          = log_blk_rdata;
   assign blk_err[`SMB_BLK_REPAIR]                = 1'b1;
   assign blk_rdata[`SMB_BLK_REPAIR*32+:32]       = 32'd0;
-  assign blk_err[`SMB_BLK_ROM]                   = 1'b1;
-  assign blk_rdata[`SMB_BLK_ROM*32+:32]          = 32'd0;
+  assign blk_err[`SMB_BLK_ROM]                   = rom_blk_err;
+  assign blk_rdata[`SMB_BLK_ROM*32+:32]          = rom_blk_rdata;
 
   // controllers stopped by the log, waiting for RESUME
   wire [NUM_CTRL-1:0] log_stopped;
   wire [NUM_CTRL-1:0] log_hold;
-
-  assign log_stopped = {NUM_CTRL{1'b0}};
-  assign log_hold    = {NUM_CTRL{1'b0}};
+  wire [NUM_CTRL-1:0] paused;
 
   // per controller, a member's repair analysis or signature compare works
-  wire [NUM_CTRL-1:0] final_busy;
-  wire [NUM_CTRL-1:0] ra_final_busy;
-  wire [NUM_CTRL-1:0] misr_final_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NUM_CTRL-1:0] lanes_end;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      NUM_CTRL-1:0] final_busy;
+  wire [      NUM_CTRL-1:0] ra_final_busy;
+  wire [      NUM_CTRL-1:0] misr_final_busy;
+  wire [NUM_D*NUM_CTRL-1:0] rom_final_busy;
+  wire [      NUM_CTRL-1:0] lanes_end;
+  reg  [      NUM_CTRL-1:0] rom_busy_any;
+
+  always @(*) begin : rom_busy_merge
+    integer r;
+    rom_busy_any = {NUM_CTRL{1'b0}};
+    for (r = 0; r < NUM_D; r = r + 1) begin
+      rom_busy_any = rom_busy_any | rom_final_busy[r*NUM_CTRL+:NUM_CTRL];
+    end
+  end
 
   assign ra_final_busy   = {NUM_CTRL{1'b0}};
-  assign misr_final_busy = {NUM_CTRL{1'b0}};
+  assign misr_final_busy = rom_busy_any;
   assign final_busy      = ra_final_busy | misr_final_busy;
 
   wire [      NUM_CTRL-1:0] ucode_wr_en;
@@ -455,7 +459,7 @@ module smb_top #(
       .st_repair_ready   (repair_ready_reg),
       .st_repair_error   (1'b0),
       .st_spare_fail     (spare_fail_any),
-      .st_paused         (ctrl_paused),
+      .st_paused         (paused),
       .st_stopped        (log_stopped),
       .st_ctrl_busy      (ctrl_busy),
       .st_active_weight  (active_weight),
@@ -526,10 +530,13 @@ module smb_top #(
       .group_started   (group_started)
   );
 
+  // STATUS.PAUSED and mbist_paused also show controllers stopped by the log
+  assign paused         = ctrl_paused | log_stopped;
+
   assign mbist_done     = run_done;
   assign mbist_fail     = run_fail;
   assign mbist_busy     = run_busy;
-  assign mbist_paused   = ctrl_paused;
+  assign mbist_paused   = paused;
   assign mbist_dyn_fail = inst_dyn_fail;
 
   // ==========================================================================
@@ -567,8 +574,25 @@ module smb_top #(
   wire [     NUM_CTRL-1:0] lane_d_we;
   wire [NUM_CTRL*AW_D-1:0] lane_d_addr;
 
-  // The ROM collar reads only valid, we and addr. The diagnostic log that
-  // takes the tags and frozen flags is not built in this release.
+  wire [         NUM_CTRL-1:0] tag_a_pass;
+  wire [NUM_CTRL*BG_IDX_W-1:0] tag_a_bg;
+  wire [ NUM_CTRL*INSTR_W-1:0] tag_a_instr;
+  wire [NUM_CTRL*OP_IDX_W-1:0] tag_a_op;
+  wire [    NUM_CTRL*AW_A-1:0] tag_a_addr;
+  wire [         NUM_CTRL-1:0] tag_b_pass;
+  wire [NUM_CTRL*BG_IDX_W-1:0] tag_b_bg;
+  wire [ NUM_CTRL*INSTR_W-1:0] tag_b_instr;
+  wire [NUM_CTRL*OP_IDX_W-1:0] tag_b_op;
+  wire [    NUM_CTRL*AW_B-1:0] tag_b_addr;
+  wire [         NUM_CTRL-1:0] tag_c_pass;
+  wire [NUM_CTRL*BG_IDX_W-1:0] tag_c_bg;
+  wire [ NUM_CTRL*INSTR_W-1:0] tag_c_instr;
+  wire [NUM_CTRL*OP_IDX_W-1:0] tag_c_op;
+  wire [    NUM_CTRL*AW_C-1:0] tag_c_addr;
+
+  // The ROM collar reads only valid, we and addr, and a ROM record carries
+  // the fixed signature tag. The log takes a fail from the comparator pulse,
+  // so the tag valid flags and the frozen flags only feed the checkers.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       NUM_CTRL-1:0] lane_d_spare;
   wire [       NUM_CTRL-1:0] lane_d_lfsr_sel;
@@ -579,23 +603,8 @@ module smb_top #(
   wire [NUM_CTRL-1:0] ctrl_frozen;
 
   wire [         NUM_CTRL-1:0] tag_a_valid;
-  wire [         NUM_CTRL-1:0] tag_a_pass;
-  wire [NUM_CTRL*BG_IDX_W-1:0] tag_a_bg;
-  wire [ NUM_CTRL*INSTR_W-1:0] tag_a_instr;
-  wire [NUM_CTRL*OP_IDX_W-1:0] tag_a_op;
-  wire [    NUM_CTRL*AW_A-1:0] tag_a_addr;
   wire [         NUM_CTRL-1:0] tag_b_valid;
-  wire [         NUM_CTRL-1:0] tag_b_pass;
-  wire [NUM_CTRL*BG_IDX_W-1:0] tag_b_bg;
-  wire [ NUM_CTRL*INSTR_W-1:0] tag_b_instr;
-  wire [NUM_CTRL*OP_IDX_W-1:0] tag_b_op;
-  wire [    NUM_CTRL*AW_B-1:0] tag_b_addr;
   wire [         NUM_CTRL-1:0] tag_c_valid;
-  wire [         NUM_CTRL-1:0] tag_c_pass;
-  wire [NUM_CTRL*BG_IDX_W-1:0] tag_c_bg;
-  wire [ NUM_CTRL*INSTR_W-1:0] tag_c_instr;
-  wire [NUM_CTRL*OP_IDX_W-1:0] tag_c_op;
-  wire [    NUM_CTRL*AW_C-1:0] tag_c_addr;
   wire [         NUM_CTRL-1:0] tag_d_valid;
   wire [         NUM_CTRL-1:0] tag_d_pass;
   wire [NUM_CTRL*BG_IDX_W-1:0] tag_d_bg;
@@ -701,14 +710,23 @@ module smb_top #(
   // ==========================================================================
   // Collars
   // ==========================================================================
+  // compare differences and ROM signature differences for the fail tree
+  wire [NUM_A*MW_A-1:0] fail_vec_a;
+  wire [NUM_B*MW_B-1:0] fail_vec_b;
+  wire [NUM_C*DW_C-1:0] fail_vec_c;
+  wire [NUM_D*DW_D-1:0] fail_vec_d;
+
+  // expected and last signatures of the ROMs
+  wire [NUM_D*`SMB_MISR_W-1:0] rom_exp_sig;
+  wire [NUM_D*`SMB_MISR_W-1:0] rom_sig;
+
   genvar i;
   generate
     // shape A
     for (i = 0; i < NUM_A; i = i + 1) begin : g_collar_a
+      // read valid, pass and address feed redundancy analysis, not built
       /* verilator lint_off UNUSEDSIGNAL */
-      // fail capture outputs feed the log and redundancy analysis, not built
       wire            fail_valid;
-      wire [MW_A-1:0] fail_vec;
       wire            fail_pass;
       wire [AW_A-1:0] fail_addr;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -763,7 +781,7 @@ module smb_top #(
           .spare_fail_sticky(inst_spare_fail[i]),
           .dyn_fail         (inst_dyn_fail[i]),
           .fail_valid       (fail_valid),
-          .fail_vec         (fail_vec),
+          .fail_vec         (fail_vec_a[i*MW_A+:MW_A]),
           .fail_pass        (fail_pass),
           .fail_addr        (fail_addr)
       );
@@ -771,10 +789,9 @@ module smb_top #(
 
     // shape B
     for (i = 0; i < NUM_B; i = i + 1) begin : g_collar_b
+      // read valid, pass and address feed redundancy analysis, not built
       /* verilator lint_off UNUSEDSIGNAL */
-      // fail capture outputs feed the log and redundancy analysis, not built
       wire            fail_valid;
-      wire [MW_B-1:0] fail_vec;
       wire            fail_pass;
       wire [AW_B-1:0] fail_addr;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -829,7 +846,7 @@ module smb_top #(
           .spare_fail_sticky(inst_spare_fail[BASE_B+i]),
           .dyn_fail         (inst_dyn_fail[BASE_B+i]),
           .fail_valid       (fail_valid),
-          .fail_vec         (fail_vec),
+          .fail_vec         (fail_vec_b[i*MW_B+:MW_B]),
           .fail_pass        (fail_pass),
           .fail_addr        (fail_addr)
       );
@@ -837,10 +854,9 @@ module smb_top #(
 
     // shape C
     for (i = 0; i < NUM_C; i = i + 1) begin : g_collar_c
+      // the log takes its tag from the lane, not from the comparator
       /* verilator lint_off UNUSEDSIGNAL */
-      // fail capture outputs feed the log, not built
       wire            fail_valid;
-      wire [DW_C-1:0] fail_vec;
       wire [AW_C-1:0] fail_addr;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -879,20 +895,17 @@ module smb_top #(
           .fail_sticky    (inst_fail[BASE_C+i]),
           .dyn_fail       (inst_dyn_fail[BASE_C+i]),
           .fail_valid     (fail_valid),
-          .fail_vec       (fail_vec),
+          .fail_vec       (fail_vec_c[i*DW_C+:DW_C]),
           .fail_addr      (fail_addr)
       );
 
       assign inst_spare_fail[BASE_C+i] = 1'b0;
     end
 
-    // shape D, checked by the MISR of a later release
+    // shape D, checked by a signature register per ROM
     for (i = 0; i < NUM_D; i = i + 1) begin : g_collar_d
-      /* verilator lint_off UNUSEDSIGNAL */
-      // test read data feeds the ROM MISR, not built
       wire            test_rd_valid;
       wire [DW_D-1:0] test_rdata;
-      /* verilator lint_on UNUSEDSIGNAL */
 
       smb_collar_rom #(
           .DATA_W(DW_D),
@@ -916,10 +929,101 @@ module smb_top #(
           .test_rdata   (test_rdata)
       );
 
-      assign inst_fail[BASE_D+i]       = 1'b0;
+      smb_rom_misr u_misr (
+          .clk        (clk),
+          .rst_n      (rst_n_sync),
+          .test_sel   (inst_test_sel[BASE_D+i]),
+          .ctrl_sel   (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
+          .lanes_end  (lanes_end),
+          .abort      (ctl_abort),
+          .clear_fail (clear_fail),
+          .rd_valid   (test_rd_valid),
+          .rd_data    (test_rdata),
+          .exp_sig    (rom_exp_sig[i*`SMB_MISR_W+:`SMB_MISR_W]),
+          .sig        (rom_sig[i*`SMB_MISR_W+:`SMB_MISR_W]),
+          .dyn_fail   (inst_dyn_fail[BASE_D+i]),
+          .fail_sticky(inst_fail[BASE_D+i]),
+          .fail_vec   (fail_vec_d[i*DW_D+:DW_D]),
+          .final_busy (rom_final_busy[i*NUM_CTRL+:NUM_CTRL])
+      );
+
       assign inst_spare_fail[BASE_D+i] = 1'b0;
-      assign inst_dyn_fail[BASE_D+i]   = 1'b0;
     end
   endgenerate
+
+  // ==========================================================================
+  // Diagnostic log and ROM signature registers
+  // ==========================================================================
+  smb_diag_log #(
+      .NUM_A(NUM_A),
+      .NUM_B(NUM_B),
+      .NUM_C(NUM_C),
+      .NUM_D(NUM_D)
+  ) u_diag_log (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .blk_req        (blk_req[`SMB_BLK_LOG]),
+      .blk_write      (blk_write),
+      .blk_addr       (blk_addr),
+      .blk_wdata      (blk_wdata),
+      .blk_wstrb      (blk_wstrb),
+      .blk_lock       (blk_lock),
+      .blk_err        (log_blk_err),
+      .blk_rdata      (log_blk_rdata),
+      .run_invoke     (cmd_invoke),
+      .run_abort      (ctl_abort),
+      .cmd_resume     (cmd_resume),
+      .inst_test_sel  (inst_test_sel),
+      .inst_ctrl_sel  (inst_ctrl_sel),
+      .lane_rd        ({
+        lane_d_valid & ~lane_d_we,
+        lane_c_valid & ~lane_c_we,
+        lane_b_valid & ~lane_b_we,
+        lane_a_valid & ~lane_a_we
+      }),
+      .inst_dyn_fail  (inst_dyn_fail),
+      .fail_vec_a     (fail_vec_a),
+      .fail_vec_b     (fail_vec_b),
+      .fail_vec_c     (fail_vec_c),
+      .fail_vec_d     (fail_vec_d),
+      .tag_a_pass     (tag_a_pass),
+      .tag_a_bg       (tag_a_bg),
+      .tag_a_instr    (tag_a_instr),
+      .tag_a_op       (tag_a_op),
+      .tag_a_addr     (tag_a_addr),
+      .tag_b_pass     (tag_b_pass),
+      .tag_b_bg       (tag_b_bg),
+      .tag_b_instr    (tag_b_instr),
+      .tag_b_op       (tag_b_op),
+      .tag_b_addr     (tag_b_addr),
+      .tag_c_pass     (tag_c_pass),
+      .tag_c_bg       (tag_c_bg),
+      .tag_c_instr    (tag_c_instr),
+      .tag_c_op       (tag_c_op),
+      .tag_c_addr     (tag_c_addr),
+      .log_hold       (log_hold),
+      .log_stopped    (log_stopped),
+      .m_bitmap_tvalid(m_bitmap_tvalid),
+      .m_bitmap_tready(m_bitmap_tready),
+      .m_bitmap_tdata (m_bitmap_tdata),
+      .m_bitmap_tlast (m_bitmap_tlast)
+  );
+
+  smb_rom_sig_regs #(
+      .NUM_D(NUM_D)
+  ) u_rom_sig_regs (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .blk_req  (blk_req[`SMB_BLK_ROM]),
+      .blk_write(blk_write),
+      .blk_addr (blk_addr),
+      .blk_wdata(blk_wdata),
+      .blk_wstrb(blk_wstrb),
+      .blk_lock (blk_lock),
+      .blk_err  (rom_blk_err),
+      .blk_rdata(rom_blk_rdata),
+      .exp_sig  (rom_exp_sig),
+      .sig      (rom_sig)
+  );
 
 endmodule
