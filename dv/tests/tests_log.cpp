@@ -1,0 +1,306 @@
+// ============================================================================
+// tests_log.cpp : fail tree, diagnostic log, stop and resume
+// ============================================================================
+#include <algorithm>
+#include <random>
+#include <vector>
+
+#include "log_util.h"
+
+namespace {
+
+// instances failing on every read of an eight-read element
+LogRun stuck_run(Tb& tb, int ctrl, int group_number, const std::vector<int>& members, LogMode mode,
+                 int diag, int stop_count) {
+  V2Group group = march_group(ctrl, group_number, members, 2);
+  group.prog = SMB_PROG_USER;
+  group.ucode = log_read_program(8);
+  for (int inst : members) log_stick_io(tb, inst, group, 7 + inst);
+  LogRun run;
+  run.plan.groups = {group};
+  run.plan.mode = mode;
+  run.plan.diag_inst = diag;
+  run.plan.stop_count = stop_count;
+  return run;
+}
+
+template <class Ready>
+bool wait_for(Tb& tb, TestCtx& ctx, const char* what, uint64_t max_cycles, Ready&& ready) {
+  for (uint64_t k = 0; k < max_cycles; ++k) {
+    if (ready()) return true;
+    tb.tick();
+  }
+  ctx.fail("%s not seen within %llu cycles", what, as_ull(max_cycles));
+  return false;
+}
+
+// polls LOG_STATUS until the log holds a full count
+bool wait_log_full(Tb& tb, TestCtx& ctx) {
+  for (int k = 0; k < 2000; ++k) {
+    if (SMB_LST_COUNT(log_status(tb, ctx)) == kLogDepth) return true;
+    tb.tick(4);
+  }
+  ctx.fail("the log never filled");
+  return false;
+}
+
+size_t test_ops(const Tb& tb, int inst) { return march_test_ops(tb, inst).size(); }
+
+void drain_until_done(Tb& tb, TestCtx& ctx, const LogRun& run, std::vector<RecordBeats>& drained) {
+  for (int k = 0; k < 4000 && !(tb.done() && tb.done_rise_cycle() > run.invoke_edge); ++k) {
+    log_drain(tb, ctx, drained);
+    tb.tick(8);
+  }
+  ctx.check(tb.done(), "no mbist_done while draining the log");
+  log_drain(tb, ctx, drained);
+}
+
+void check_overflow(Tb& tb, TestCtx& ctx, const LogExpect& expect) {
+  const uint32_t overflow = apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW");
+  ctx.check(overflow == expect.outcome.overflow, "OVERFLOW %u, model %llu", overflow,
+            as_ull(expect.outcome.overflow));
+}
+
+}  // namespace
+
+// ============================================================================
+// Fail on every cycle
+// ============================================================================
+SMB_TEST(log_stop_every_cycle, CFG_REDUCED) { log_every_cycle(tb, ctx, LogMode::Stop, 5, false); }
+
+SMB_TEST(log_stop_every_cycle_one, CFG_REDUCED) { log_every_cycle(tb, ctx, LogMode::Stop, 1, false); }
+
+SMB_TEST(log_stop_every_cycle_past_depth, CFG_REDUCED) {
+  log_every_cycle(tb, ctx, LogMode::Stop, 45, false);
+}
+
+// ============================================================================
+// Count mode
+// ============================================================================
+SMB_TEST(log_count_same_cycle, CFG_REDUCED) {
+  const int b0 = tb.first_of(Shape::B);
+  const int c0 = tb.first_of(Shape::C);
+  V2Group first = march_group(0, 2, {1, 3, b0}, 2);
+  V2Group second = march_group(2, 5, {0, 2, b0 + 1, c0}, 2);
+  for (V2Group* group : {&first, &second}) {
+    group->prog = SMB_PROG_USER;
+    group->ucode = log_read_program(4);
+    for (int inst : group->members) log_stick_io(tb, inst, *group, 11 + 3 * inst);
+  }
+
+  LogRun run;
+  run.plan.groups = {first, second};
+  run.plan.mode = LogMode::Count;
+  run.plan.diag_inst = 9;
+  run.plan.stop_count = 3;
+  log_program(tb, ctx, run.plan);
+  log_invoke(tb, ctx, run);
+  if (!ctx.check(tb.run_until_done(20000), "no mbist_done")) return;
+  tb.tick(20);
+
+  const LogExpect expect = log_expect(tb, ctx, run);
+  log_check_dyn_fail(tb, ctx, expect);
+  ctx.check(expect.outcome.logged.size() == static_cast<size_t>(kLogDepth),
+            "model logs %zu records", expect.outcome.logged.size());
+
+  // fails shared by cycles, so the tree really picks
+  std::vector<uint64_t> cycles;
+  for (const LogRecord& fail : expect.fails) cycles.push_back(fail.cycle);
+  std::sort(cycles.begin(), cycles.end());
+  size_t shared = 0;
+  for (size_t k = 1; k < cycles.size(); ++k) shared += cycles[k] == cycles[k - 1];
+  ctx.check(shared > 0, "no two fails in one cycle");
+
+  const uint32_t status = log_status(tb, ctx);
+  ctx.check(SMB_LST_COUNT(status) == kLogDepth && (status & SMB_LST_FULL) && !(status & SMB_LST_EMPTY) &&
+                (status & 0xFF000u) == 0,
+            "LOG_STATUS 0x%08x with a full log in count mode", status);
+  check_overflow(tb, ctx, expect);
+  ctx.check(expect.outcome.logged.size() + expect.outcome.overflow == expect.fails.size(),
+            "model loses fails");
+
+  std::vector<RecordBeats> drained;
+  log_drain(tb, ctx, drained);
+  const size_t matched = log_check_records(ctx, "log", drained, expect.outcome.logged);
+
+  // count mode never holds a controller, so done keeps the exact count
+  uint64_t end = 0;
+  for (const auto& entry : expect.groups) end = std::max(end, entry.second.end_cycle);
+  ctx.check(tb.done_rise_cycle() == end + kDoneDelay, "mbist_done in cycle %llu, expected %llu",
+            as_ull(tb.done_rise_cycle()), as_ull(end + kDoneDelay));
+  ctx.check(tb.bitmap().valid_cycles() == 0, "m_bitmap_tvalid high in count mode");
+  ctx.note("%zu fails, %zu logged and checked, %llu counted, %zu fails sharing a cycle",
+           expect.fails.size(), matched, as_ull(expect.outcome.overflow), shared);
+}
+
+// ============================================================================
+// Credits
+// ============================================================================
+SMB_TEST(log_stop_credit_hold, CFG_REDUCED) {
+  const int ctrl = 2;
+  LogRun run = stuck_run(tb, ctrl, 7, {0, 3}, LogMode::Stop, 0, 0);
+  log_program(tb, ctx, run.plan);
+  log_invoke(tb, ctx, run);
+
+  if (!wait_log_full(tb, ctx)) return;
+  tb.tick(30);
+  const uint32_t status = log_status(tb, ctx);
+  ctx.check((status & SMB_LST_HOLD(ctrl)) && (status & SMB_LST_FULL) && !(status & SMB_LST_STOPPED(ctrl)),
+            "LOG_STATUS 0x%08x with a full log", status);
+  const uint32_t ctrl_status = apb_read_ok(tb, ctx, SMB_CTRL_STATUS(ctrl), "controller STATUS");
+  ctx.check((ctrl_status & SMB_CST_FROZEN) && (ctrl_status & SMB_CST_BUSY),
+            "controller STATUS 0x%08x with a full log", ctrl_status);
+  const size_t ops = test_ops(tb, 0);
+  tb.tick(300);
+  ctx.check(test_ops(tb, 0) == ops, "%zu ops at the pins while the log is full", test_ops(tb, 0) - ops);
+  ctx.check(!tb.done(), "done while the log is full");
+
+  std::vector<RecordBeats> drained;
+  drain_until_done(tb, ctx, run, drained);
+
+  const LogExpect expect = log_expect(tb, ctx, run);
+  log_check_records(ctx, "log", drained, expect.outcome.logged);
+  log_check_dyn_fail(tb, ctx, expect);
+  check_overflow(tb, ctx, expect);
+  size_t diag_counted = 0;
+  for (const LogRecord& record : expect.outcome.counted) diag_counted += record.inst == 0;
+  ctx.check(diag_counted == 0 && expect.outcome.counted.size() == expect.lanes.at(3).fails.size(),
+            "model counts %zu diagnosis fails", diag_counted);
+  ctx.note("%zu records, %zu counted", drained.size(), expect.outcome.counted.size());
+}
+
+SMB_TEST(log_hold_during_credit_stall, CFG_REDUCED) {
+  const int ctrl = 3;
+  LogRun run = stuck_run(tb, ctrl, 1, {2, 1}, LogMode::Stop, 2, 0);
+  log_program(tb, ctx, run.plan);
+  log_invoke(tb, ctx, run);
+  if (!wait_log_full(tb, ctx)) return;
+  tb.tick(20);
+  const size_t ops = test_ops(tb, 2);
+
+  // hold pin on, then room in the log
+  tb.set_hold(ctrl, true);
+  tb.tick(6);
+  std::vector<RecordBeats> drained;
+  for (int k = 0; k < 10; ++k) {
+    drained.push_back(log_read_entry(tb, ctx));
+    log_pop(tb, ctx);
+  }
+  tb.tick(60);
+  const uint32_t status = log_status(tb, ctx);
+  ctx.check(!(status & SMB_LST_HOLD(ctrl)), "LOG_STATUS 0x%08x: log hold with free entries", status);
+  ctx.check(test_ops(tb, 2) == ops, "%zu ops at the pins while held", test_ops(tb, 2) - ops);
+
+  // hold off in cycle r, next op in r + 2
+  const uint64_t release = tb.cycle();
+  tb.set_hold(ctrl, false);
+  if (!wait_for(tb, ctx, "op after the hold", 40, [&] { return test_ops(tb, 2) > ops; })) return;
+  const uint64_t next = march_test_ops(tb, 2)[ops].cycle;
+  ctx.check(next == release + kHoldToPins, "first op after the hold in cycle %llu, hold low from %llu",
+            as_ull(next), as_ull(release));
+
+  drain_until_done(tb, ctx, run, drained);
+  const LogExpect expect = log_expect(tb, ctx, run);
+  log_check_records(ctx, "log", drained, expect.outcome.logged);
+  check_overflow(tb, ctx, expect);
+}
+
+// ============================================================================
+// Abort
+// ============================================================================
+SMB_TEST(log_abort_while_stopped, CFG_REDUCED) {
+  const int ctrl = 1;
+  LogRun run = stuck_run(tb, ctrl, 4, {1, 2}, LogMode::Stop, 1, 3);
+  log_program(tb, ctx, run.plan);
+  log_invoke(tb, ctx, run);
+  if (!wait_for(tb, ctx, "stop", 4000, [&] { return ((tb.paused() >> ctrl) & 1u) != 0; })) return;
+  tb.tick(10);
+
+  const uint32_t before = log_status(tb, ctx);
+  const uint32_t overflow = apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW");
+  bool err = false;
+  const uint64_t edge = log_write_edge(tb, SMB_CMD, SMB_CMD_ABORT, &err);
+  ctx.check(!err, "ABORT refused");
+  if (!ctx.check(tb.run_until_done(40), "no mbist_done after the abort")) return;
+  ctx.check(tb.done_rise_cycle() <= edge + 16, "mbist_done in cycle %llu, abort edge %llu",
+            as_ull(tb.done_rise_cycle()), as_ull(edge));
+  tb.tick(4);
+
+  const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  ctx.check((status & (SMB_ST_DONE | SMB_ST_ABORTED | SMB_ST_BUSY)) == (SMB_ST_DONE | SMB_ST_ABORTED),
+            "STATUS 0x%08x after the abort", status);
+  const uint32_t after = log_status(tb, ctx);
+  ctx.check(SMB_LST_COUNT(after) == SMB_LST_COUNT(before) && !(after & SMB_LST_STOPPED(ctrl)) &&
+                !((tb.paused() >> ctrl) & 1u),
+            "LOG_STATUS 0x%08x after the abort, 0x%08x before", after, before);
+  ctx.check(apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW") == overflow, "OVERFLOW changed by the abort");
+  for (int inst : {1, 2})
+    for (const PinOp& op : march_test_ops(tb, inst))
+      if (!ctx.check(op.cycle <= edge + 3, "inst %d: op in cycle %llu after the abort edge %llu", inst,
+                     as_ull(op.cycle), as_ull(edge)))
+        break;
+
+  run.partial = true;
+  const LogExpect expect = log_expect(tb, ctx, run);
+  std::vector<RecordBeats> drained;
+  log_drain(tb, ctx, drained);
+  log_check_records(ctx, "log", drained, expect.outcome.logged);
+  ctx.check(overflow == expect.outcome.overflow, "OVERFLOW %u, model %llu", overflow,
+            as_ull(expect.outcome.overflow));
+}
+
+// ============================================================================
+// Register rules
+// ============================================================================
+SMB_TEST(log_register_refusals, CFG_REDUCED) {
+  bool err = false;
+  auto refused = [&](uint16_t addr, uint32_t value, const char* what) {
+    tb.apb_write(addr, value, &err);
+    ctx.check(err, "%s accepted", what);
+  };
+
+  // idle
+  const uint32_t status = log_status(tb, ctx);
+  ctx.check(status == SMB_LST_EMPTY, "LOG_STATUS 0x%08x after reset", status);
+  ctx.check(apb_read_ok(tb, ctx, SMB_LOG_CMD, "LOG_CMD") == 0, "LOG_CMD does not read 0");
+  for (int k = 0; k < 6; ++k)
+    ctx.check(apb_read_ok(tb, ctx, SMB_LOG_ENTRY(k), "ENTRY") == 0, "ENTRY%d not zero when empty", k);
+  refused(SMB_LOG_CMD, SMB_LOG_CMD_POP, "POP of an empty log");
+  apb_write_ok(tb, ctx, SMB_LOG_CMD, SMB_LOG_CMD_CLEAR, "CLEAR");
+  refused(SMB_LOG_MODE, 3, "LOG_MODE 3");
+  ctx.check(apb_read_ok(tb, ctx, SMB_LOG_MODE) == 0, "LOG_MODE changed by a refused write");
+  refused(SMB_DIAG_INST, static_cast<uint32_t>(tb.num_inst()), "DIAG_INST NUM_INST");
+  refused(SMB_DIAG_INST, 63, "DIAG_INST 63");
+  apb_write_ok(tb, ctx, SMB_DIAG_INST, static_cast<uint32_t>(tb.num_inst() - 1), "DIAG_INST");
+  ctx.check(apb_read_ok(tb, ctx, SMB_DIAG_INST) == static_cast<uint32_t>(tb.num_inst() - 1),
+            "DIAG_INST does not read back");
+  apb_write_ok(tb, ctx, SMB_STOP_COUNT, 0xFFFF, "STOP_COUNT");
+  ctx.check(apb_read_ok(tb, ctx, SMB_STOP_COUNT) == 0xFFFF, "STOP_COUNT does not read back");
+  for (int c = 0; c < NUM_CTRL; ++c) refused(SMB_CMD, SMB_CMD_RESUME(c), "RESUME while idle");
+  refused(SMB_LOG_STATUS, 0, "write of LOG_STATUS");
+  refused(SMB_OVERFLOW, 0, "write of OVERFLOW");
+  refused(SMB_LOG_ENTRY(0), 0, "write of ENTRY0");
+  refused(SMB_SIG_LO(0), 0, "write of SIG_LO");
+
+  // during a run
+  LogRun run = stuck_run(tb, 0, 0, {3}, LogMode::Stop, 3, 0);
+  run.plan.groups[0].prog = SMB_PROG_MARCH_CP;
+  run.plan.groups[0].topo[0].row_bits = 6;
+  log_program(tb, ctx, run.plan);
+  log_invoke(tb, ctx, run);
+  tb.tick(40);
+  ctx.check(tb.busy(), "run not busy");
+  refused(SMB_LOG_MODE, 2, "LOG_MODE during a run");
+  refused(SMB_DIAG_INST, 1, "DIAG_INST during a run");
+  refused(SMB_STOP_COUNT, 9, "STOP_COUNT during a run");
+  refused(SMB_EXP_SIG_LO(0), 1, "EXP_SIG_LO during a run");
+  refused(SMB_EXP_SIG_HI(1), 1, "EXP_SIG_HI during a run");
+  refused(SMB_LOG_CMD, SMB_LOG_CMD_CLEAR, "CLEAR while BUSY");
+  refused(SMB_CMD, SMB_CMD_RESUME(0), "RESUME of a running controller that is not stopped");
+  ctx.check(apb_read_ok(tb, ctx, SMB_LOG_MODE) == 1 && apb_read_ok(tb, ctx, SMB_DIAG_INST) == 3 &&
+                apb_read_ok(tb, ctx, SMB_STOP_COUNT) == 0 && apb_read_ok(tb, ctx, SMB_EXP_SIG_LO(0)) == 0,
+            "a refused write changed a log register");
+  ctx.check(tb.busy(), "run ended before the refusals were done");
+  apb_write_ok(tb, ctx, SMB_CMD, SMB_CMD_ABORT, "ABORT");
+  ctx.check(tb.run_until_done(40), "no done after the abort");
+}
