@@ -249,9 +249,13 @@ SMB_TEST(apb_refused_out_of_range, CFG_BOTH) {
 }
 
 SMB_TEST(apb_refused_units_not_built, CFG_BOTH) {
-    const uint16_t addrs[] = {0x0800, 0x0804, 0x080C, 0x0820, 0x0834, 0x0A00, 0x0A10, 0x0A20,
-                              0x0A2C, 0x0C00, 0x0C04, 0x0C10, 0x0C1C};
-    for (uint16_t a : addrs) unmapped(tb, ctx, a, "unit not built");
+    const uint16_t repair[] = {0x0A00, 0x0A10, 0x0A20, 0x0A2C};
+    for (uint16_t a : repair) unmapped(tb, ctx, a, "unit not built");
+
+    // gaps inside the log and ROM signature blocks, and ROMs past NUM_D
+    const uint16_t gaps[] = {0x0818, 0x081C, 0x0838, 0x0900, 0x09FC,
+                             uint16_t(0x0C00 + 0x10 * NUM_D), uint16_t(0x0C0C + 0x10 * NUM_D), 0x0DFC};
+    for (uint16_t a : gaps) unmapped(tb, ctx, a, "unmapped offset inside a block");
 }
 
 }  // namespace
