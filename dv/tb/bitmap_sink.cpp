@@ -49,7 +49,7 @@ void BitmapSink::error(uint64_t cycle, const std::string& message) {
 // ============================================================================
 void BitmapSink::drive(Vsmb_top& top, uint64_t cycle) {
     (void)cycle;
-    rst_low_history_ = ((rst_low_history_ << 1) | (top.rst_n ? 0u : 1u)) & 0xFu;
+    rst_low_history_ = ((rst_low_history_ << 1) | (top.rst_n ? 0u : 1u)) & 0x7u;
 
     switch (mode_) {
         case Mode::Always: ready_ = true; break;
@@ -72,12 +72,10 @@ void BitmapSink::drive(Vsmb_top& top, uint64_t cycle) {
     top.m_bitmap_tready = ready_;
 }
 
-// The pin of cycle n-2 drives the internal reset in cycle n, which resets the
-// registers at edge n+1, so the stream is idle in a cycle whose pin three
-// cycles back was low.
+// The pin of cycle n-2 drives the internal reset in cycle n, and tvalid is
+// low from that cycle on.
 void BitmapSink::sample(const Vsmb_top& top, uint64_t cycle) {
-    const bool in_reset = (rst_low_history_ >> 3) & 1u;
-    const bool reset_edge = (rst_low_history_ >> 2) & 1u;
+    const bool in_reset = (rst_low_history_ >> 2) & 1u;
     if (in_reset) armed_ = true;
     valid_ = top.m_bitmap_tvalid;
     if (!armed_) return;
@@ -121,7 +119,7 @@ void BitmapSink::sample(const Vsmb_top& top, uint64_t cycle) {
         ++stall_cycles_;
     }
 
-    prev_stalled_ = valid && !ready_ && !reset_edge;
+    prev_stalled_ = valid && !ready_;
     prev_data_ = data;
     prev_last_ = last;
 }

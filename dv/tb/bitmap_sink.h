@@ -64,7 +64,7 @@ class BitmapSink : public PinAgent {
     int stretch_left_ = 0;
     std::mt19937_64 rng_;
 
-    // rst_n pin of the last three cycles, bit k for cycle n-k
+    // rst_n pin low in cycle n-k at bit k
     unsigned rst_low_history_ = 0;
     bool armed_ = false;
     bool ready_ = true;

@@ -257,13 +257,16 @@ bool log_pop(Tb& tb, TestCtx& ctx) {
 
 uint32_t log_status(Tb& tb, TestCtx& ctx) { return apb_read_ok(tb, ctx, SMB_LOG_STATUS, "LOG_STATUS"); }
 
+// A running diagnosis instance refills the log while it is drained, so the
+// guard is far above the records of any run here.
 void log_drain(Tb& tb, TestCtx& ctx, std::vector<RecordBeats>& out) {
-  for (int guard = 0; guard < 4 * kLogDepth; ++guard) {
+  constexpr int kGuard = 8192;
+  for (int guard = 0; guard < kGuard; ++guard) {
     if (SMB_LST_COUNT(log_status(tb, ctx)) == 0) return;
     out.push_back(log_read_entry(tb, ctx));
     if (!log_pop(tb, ctx)) return;
   }
-  ctx.fail("log not empty after %d pops", 4 * kLogDepth);
+  ctx.fail("log not empty after %d pops", kGuard);
 }
 
 // ============================================================================
@@ -386,6 +389,10 @@ void log_every_cycle(Tb& tb, TestCtx& ctx, LogMode mode, int stop_count, bool ba
       return;
     }
     if (!((tb.paused() >> ctrl) & 1u)) {
+      // past the depth the log holds issue until it is popped
+      if (!stream && tb.cycle() % 256 == 0 &&
+          (log_status(tb, ctx) & SMB_LST_HOLD(ctrl)) != 0)
+        log_drain(tb, ctx, drained);
       tb.tick();
       continue;
     }
