@@ -4,8 +4,11 @@
 #include "log_util.h"
 
 #include <algorithm>
+#include <memory>
 #include <random>
 #include <set>
+
+#include "Vsmb_top.h"
 
 namespace {
 
@@ -302,6 +305,22 @@ std::vector<RecordBeats> sink_records(const Tb& tb) {
 // ============================================================================
 namespace {
 
+// first cycle of every mbist_paused pulse, per controller
+class PausedMonitor : public PinAgent {
+ public:
+  void drive(Vsmb_top& top, uint64_t cycle) override { (void)top, (void)cycle; }
+  void sample(const Vsmb_top& top, uint64_t cycle) override {
+    const unsigned paused = top.mbist_paused & 0xFu;
+    for (int c = 0; c < NUM_CTRL; ++c)
+      if (((paused >> c) & 1u) && !((last_ >> c) & 1u)) rises[c].push_back(cycle);
+    last_ = paused;
+  }
+  std::vector<uint64_t> rises[NUM_CTRL];
+
+ private:
+  unsigned last_ = 0;
+};
+
 struct StopEvent {
   uint64_t paused_cycle;            // first cycle mbist_paused was seen
   size_t   logged;                  // records taken out of the log before the resume
@@ -376,6 +395,8 @@ void log_every_cycle(Tb& tb, TestCtx& ctx, LogMode mode, int stop_count, bool ba
   run.plan.diag_inst = diag;
   run.plan.stop_count = stop_count;
   if (backpressure) tb.bitmap().random_ready(0.4, random(), 0.02, 40, 400);
+  auto monitor = std::make_shared<PausedMonitor>();
+  tb.add_agent(monitor);
   log_program(tb, ctx, run.plan);
   log_invoke(tb, ctx, run);
 
@@ -397,7 +418,7 @@ void log_every_cycle(Tb& tb, TestCtx& ctx, LogMode mode, int stop_count, bool ba
       continue;
     }
     StopEvent stop;
-    stop.paused_cycle = tb.cycle() - 1;
+    stop.paused_cycle = monitor->rises[ctrl].empty() ? tb.cycle() - 1 : monitor->rises[ctrl].back();
     ctx.check((log_status(tb, ctx) & SMB_LST_STOPPED(ctrl)) != 0,
               "mbist_paused[%d] without LOG_STATUS.STOPPED", ctrl);
     if (stream)
