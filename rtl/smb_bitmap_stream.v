@@ -4,20 +4,20 @@
 `include "smb_defs.vh"
 
 module smb_bitmap_stream (
-    input  wire                                    clk,
-    input  wire                                    rst_n,
+    input  wire                                       clk,
+    input  wire                                       rst_n,
     // stream mode, and a log clear that cuts the record in flight
-    input  wire                                    enable,
-    input  wire                                    flush,
+    input  wire                                       enable,
+    input  wire                                       flush,
     // oldest record of the log
-    input  wire                                    rec_valid,
+    input  wire                                       rec_valid,
     input  wire [`SMB_BITMAP_BEATS*`SMB_BITMAP_W-1:0] rec_data,
-    output wire                                    rec_pop,
+    output wire                                       rec_pop,
     // stream
-    output wire                                    m_bitmap_tvalid,
-    input  wire                                    m_bitmap_tready,
-    output wire [                 `SMB_BITMAP_W-1:0] m_bitmap_tdata,
-    output wire                                    m_bitmap_tlast
+    output wire                                       m_bitmap_tvalid,
+    input  wire                                       m_bitmap_tready,
+    output wire [                  `SMB_BITMAP_W-1:0] m_bitmap_tdata,
+    output wire                                       m_bitmap_tlast
 );
 
   localparam BEAT_W = `SMB_BITMAP_W;

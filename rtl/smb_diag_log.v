@@ -10,55 +10,55 @@ module smb_diag_log #(
     parameter NUM_C = `SMB_FULL_NUM_C,
     parameter NUM_D = `SMB_FULL_NUM_D
 ) (
-    input  wire                                                  clk,
-    input  wire                                                  rst_n,
+    input  wire                                             clk,
+    input  wire                                             rst_n,
     // block port
-    input  wire                                                  blk_req,
-    input  wire                                                  blk_write,
-    input  wire [                             `SMB_BLK_ADDR_W-1:0] blk_addr,
-    input  wire [                                            31:0] blk_wdata,
-    input  wire [                                             3:0] blk_wstrb,
-    input  wire                                                  blk_lock,
-    output wire                                                  blk_err,
-    output wire [                                            31:0] blk_rdata,
+    input  wire                                             blk_req,
+    input  wire                                             blk_write,
+    input  wire [                      `SMB_BLK_ADDR_W-1:0] blk_addr,
+    input  wire [                                     31:0] blk_wdata,
+    input  wire [                                      3:0] blk_wstrb,
+    input  wire                                             blk_lock,
+    output wire                                             blk_err,
+    output wire [                                     31:0] blk_rdata,
     // run control
-    input  wire                                                  run_invoke,
-    input  wire                                                  run_abort,
-    input  wire [                               `SMB_NUM_CTRL-1:0] cmd_resume,
-    input  wire [                     NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_test_sel,
-    input  wire [       (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
+    input  wire                                             run_invoke,
+    input  wire                                             run_abort,
+    input  wire [                        `SMB_NUM_CTRL-1:0] cmd_resume,
+    input  wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_test_sel,
+    input  wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
     // lane bus reads, shape s of controller c at bit s*NUM_CTRL+c
-    input  wire [               `SMB_NUM_SHAPES*`SMB_NUM_CTRL-1:0] lane_rd,
+    input  wire [        `SMB_NUM_SHAPES*`SMB_NUM_CTRL-1:0] lane_rd,
     // fails in the dynamic fail cycle
-    input  wire [                     NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_dyn_fail,
-    input  wire [                        NUM_A*`SMB_A_MACRO_W-1:0] fail_vec_a,
-    input  wire [                        NUM_B*`SMB_B_MACRO_W-1:0] fail_vec_b,
-    input  wire [                         NUM_C*`SMB_C_DATA_W-1:0] fail_vec_c,
-    input  wire [                         NUM_D*`SMB_D_DATA_W-1:0] fail_vec_d,
+    input  wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_dyn_fail,
+    input  wire [                 NUM_A*`SMB_A_MACRO_W-1:0] fail_vec_a,
+    input  wire [                 NUM_B*`SMB_B_MACRO_W-1:0] fail_vec_b,
+    input  wire [                  NUM_C*`SMB_C_DATA_W-1:0] fail_vec_c,
+    input  wire [                  NUM_D*`SMB_D_DATA_W-1:0] fail_vec_d,
     // lane tags, controller c in slot c
-    input  wire [                               `SMB_NUM_CTRL-1:0] tag_a_pass,
-    input  wire [                 `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
-    input  wire [                `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
-    input  wire [                 `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
-    input  wire [                 `SMB_NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
-    input  wire [                               `SMB_NUM_CTRL-1:0] tag_b_pass,
-    input  wire [                 `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
-    input  wire [                `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
-    input  wire [                 `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
-    input  wire [                 `SMB_NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
-    input  wire [                               `SMB_NUM_CTRL-1:0] tag_c_pass,
-    input  wire [                 `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
-    input  wire [                `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
-    input  wire [                 `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
-    input  wire [                 `SMB_NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
+    input  wire [                        `SMB_NUM_CTRL-1:0] tag_a_pass,
+    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
+    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
+    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
+    input  wire [          `SMB_NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
+    input  wire [                        `SMB_NUM_CTRL-1:0] tag_b_pass,
+    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
+    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
+    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
+    input  wire [          `SMB_NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
+    input  wire [                        `SMB_NUM_CTRL-1:0] tag_c_pass,
+    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
+    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
+    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
+    input  wire [          `SMB_NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
     // controllers
-    output wire [                               `SMB_NUM_CTRL-1:0] log_hold,
-    output wire [                               `SMB_NUM_CTRL-1:0] log_stopped,
+    output wire [                        `SMB_NUM_CTRL-1:0] log_hold,
+    output wire [                        `SMB_NUM_CTRL-1:0] log_stopped,
     // bitmap stream
-    output wire                                                  m_bitmap_tvalid,
-    input  wire                                                  m_bitmap_tready,
-    output wire [                               `SMB_BITMAP_W-1:0] m_bitmap_tdata,
-    output wire                                                  m_bitmap_tlast
+    output wire                                             m_bitmap_tvalid,
+    input  wire                                             m_bitmap_tready,
+    output wire [                        `SMB_BITMAP_W-1:0] m_bitmap_tdata,
+    output wire                                             m_bitmap_tlast
 );
 
   // ==========================================================================
@@ -99,11 +99,11 @@ module smb_diag_log #(
   // ==========================================================================
   // Registers
   // ==========================================================================
-  wire [      1:0] cfg_mode;
-  wire [INST_W-1:0] cfg_diag_inst;
-  wire [STOP_W-1:0] cfg_stop_count;
-  wire             pop_req;
-  wire             clear_req;
+  wire [        1:0] cfg_mode;
+  wire [ INST_W-1:0] cfg_diag_inst;
+  wire [ STOP_W-1:0] cfg_stop_count;
+  wire               pop_req;
+  wire               clear_req;
 
   reg  [COUNT_W-1:0] count_reg;
   reg  [  OVF_W-1:0] overflow_reg;
@@ -137,23 +137,23 @@ module smb_diag_log #(
       .head_record   (head_record)
   );
 
-  wire count_mode = (cfg_mode == `SMB_LOG_MODE_COUNT);
-  wire diag_mode  = ~count_mode;
-  wire stream_mode = (cfg_mode == `SMB_LOG_MODE_STREAM);
+  wire             count_mode = (cfg_mode == `SMB_LOG_MODE_COUNT);
+  wire             diag_mode = ~count_mode;
+  wire             stream_mode = (cfg_mode == `SMB_LOG_MODE_STREAM);
 
   // ==========================================================================
   // Diagnosis instance
   // ==========================================================================
   // The configuration is locked during a run, so these lag it by one cycle.
-  reg  [    NI-1:0] elig_mask_reg;
-  reg  [    CW-1:0] owner_reg;
+  reg  [   NI-1:0] elig_mask_reg;
+  reg  [   CW-1:0] owner_reg;
   reg  [NS*NC-1:0] lane_sel_reg;
-  reg               credit_on_reg;
+  reg              credit_on_reg;
 
-  wire [    NI-1:0] diag_onehot = {{(NI - 1) {1'b0}}, 1'b1} << cfg_diag_inst;
-  wire [    CW-1:0] owner_next = inst_ctrl_sel[cfg_diag_inst*CW+:CW];
-  wire [    NC-1:0] owner_onehot = {{(NC - 1) {1'b0}}, 1'b1} << owner_reg;
-  reg  [    NS-1:0] diag_shape;
+  wire [   NI-1:0] diag_onehot = {{(NI - 1) {1'b0}}, 1'b1} << cfg_diag_inst;
+  wire [   CW-1:0] owner_next = inst_ctrl_sel[cfg_diag_inst*CW+:CW];
+  wire [   NC-1:0] owner_onehot = {{(NC - 1) {1'b0}}, 1'b1} << owner_reg;
+  reg  [   NS-1:0] diag_shape;
 
   always @(*) begin
     diag_shape = {NS{1'b0}};
@@ -179,8 +179,7 @@ module smb_diag_log #(
       elig_mask_reg <= count_mode ? {NI{1'b1}} : diag_onehot;
       owner_reg     <= owner_next;
       for (s = 0; s < NS; s = s + 1) begin
-        lane_sel_reg[s*NC+:NC] <= {NC{diag_shape[s]}} &
-                                  ({{(NC - 1) {1'b0}}, 1'b1} << owner_next);
+        lane_sel_reg[s*NC+:NC] <= {NC{diag_shape[s]}} & ({{(NC - 1) {1'b0}}, 1'b1} << owner_next);
       end
       credit_on_reg <= diag_mode & (|(inst_test_sel & diag_onehot));
     end
@@ -249,21 +248,21 @@ module smb_diag_log #(
   // ==========================================================================
   // Record store
   // ==========================================================================
-  reg  [PTR_W-1:0] head_ptr_reg;
-  reg  [PTR_W-1:0] tail_ptr_reg;
-  reg              bypass_valid_reg;
-  reg  [REC_W-1:0] bypass_data_reg;
+  reg [PTR_W-1:0] head_ptr_reg;
+  reg [PTR_W-1:0] tail_ptr_reg;
+  reg bypass_valid_reg;
+  reg [REC_W-1:0] bypass_data_reg;
   wire [REC_W-1:0] ram_rd_data;
-  wire             stream_pop;
+  wire stream_pop;
 
-  wire             log_empty = (count_reg == {COUNT_W{1'b0}});
-  wire             log_full = (count_reg == FULL_COUNT);
-  wire             clear_now = clear_req | run_invoke;
-  wire             pop_now = (pop_req | stream_pop) & ~log_empty & ~clear_now;
+  wire log_empty = (count_reg == {COUNT_W{1'b0}});
+  wire log_full = (count_reg == FULL_COUNT);
+  wire clear_now = clear_req | run_invoke;
+  wire pop_now = (pop_req | stream_pop) & ~log_empty & ~clear_now;
 
   // A write and a pop in one cycle both act, so a full log takes the record
   // when its oldest entry leaves in the same cycle.
-  wire             wr_en = rec_valid & (~log_full | pop_now) & ~clear_now;
+  wire wr_en = rec_valid & (~log_full | pop_now) & ~clear_now;
 
   wire [PTR_W-1:0] head_ptr_next = clear_now ? {PTR_W{1'b0}} : head_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop_now};
   wire [PTR_W-1:0] tail_ptr_next = clear_now ? {PTR_W{1'b0}} : tail_ptr_reg + {{(PTR_W - 1) {1'b0}}, wr_en};
@@ -275,8 +274,8 @@ module smb_diag_log #(
       count_reg        <= {COUNT_W{1'b0}};
       bypass_valid_reg <= 1'b0;
     end else begin
-      head_ptr_reg     <= head_ptr_next;
-      tail_ptr_reg     <= tail_ptr_next;
+      head_ptr_reg <= head_ptr_next;
+      tail_ptr_reg <= tail_ptr_next;
       count_reg        <= clear_now ? {COUNT_W{1'b0}} :
                           count_reg + {{(COUNT_W - 1) {1'b0}}, wr_en} -
                           {{(COUNT_W - 1) {1'b0}}, pop_now};
@@ -336,18 +335,17 @@ module smb_diag_log #(
   // ==========================================================================
   // Stop on the Nth fail
   // ==========================================================================
-  reg  [STOP_W-1:0] stop_cnt_reg;
-  reg  [    NC-1:0] stop_reg;
-  reg  [    NC-1:0] stop_age_reg;
+  reg [STOP_W-1:0] stop_cnt_reg;
+  reg [NC-1:0] stop_reg;
+  reg [NC-1:0] stop_age_reg;
 
-  wire              resume_any = |cmd_resume;
-  wire              diag_write = wr_en & diag_mode;
+  wire resume_any = |cmd_resume;
+  wire diag_write = wr_en & diag_mode;
   wire [STOP_W-1:0] stop_base = resume_any ? {STOP_W{1'b0}} : stop_cnt_reg;
   wire [STOP_W-1:0] stop_inc = stop_base + {{(STOP_W - 1) {1'b0}}, 1'b1};
-  wire              stop_sat = &stop_base;
-  wire              stop_hit = diag_write & (cfg_stop_count != {STOP_W{1'b0}}) &
-                               (stop_inc == cfg_stop_count);
-  wire [    NC-1:0] stop_end = cmd_resume | {NC{run_abort | run_invoke}};
+  wire stop_sat = &stop_base;
+  wire stop_hit = diag_write & (cfg_stop_count != {STOP_W{1'b0}}) & (stop_inc == cfg_stop_count);
+  wire [NC-1:0] stop_end = cmd_resume | {NC{run_abort | run_invoke}};
 
   always @(posedge clk) begin
     if (!rst_n || run_invoke) begin
@@ -370,7 +368,7 @@ module smb_diag_log #(
       stop_reg     <= (stop_reg & ~stop_end) |
                       ({NC{stop_hit & ~run_abort & ~run_invoke}} & owner_onehot);
       stop_age_reg <= stop_reg & ~stop_end;
-      stopped_reg  <= stop_age_reg & stop_reg & ~stop_end;
+      stopped_reg <= stop_age_reg & stop_reg & ~stop_end;
     end
   end
 
@@ -381,15 +379,14 @@ module smb_diag_log #(
   // the lane bus and the log write. The owning controller is held while the
   // free entries cannot take every read in flight, the read on the lane bus
   // now and the one the freeze can no longer stop.
-  reg  [CREDIT_WINDOW-1:0] issue_hist_reg;
-  reg  [     FLIGHT_W-1:0] in_flight_reg;
+  reg [CREDIT_WINDOW-1:0] issue_hist_reg;
+  reg [FLIGHT_W-1:0] in_flight_reg;
 
-  wire                     issue = credit_on_reg & (|(lane_rd & lane_sel_reg));
+  wire issue = credit_on_reg & (|(lane_rd & lane_sel_reg));
   wire [        COUNT_W:0] credit_need = {1'b0, count_reg} +
                                          {{(COUNT_W + 1 - FLIGHT_W) {1'b0}}, in_flight_reg} +
                                          {{COUNT_W{1'b0}}, issue};
-  wire                     credit_hold = credit_on_reg & ~run_abort &
-                                         (credit_need >= CREDIT_LIMIT);
+  wire credit_hold = credit_on_reg & ~run_abort & (credit_need >= CREDIT_LIMIT);
 
   always @(posedge clk) begin
     if (!rst_n) begin

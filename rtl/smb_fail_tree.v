@@ -9,44 +9,44 @@ module smb_fail_tree #(
     parameter NUM_C = `SMB_FULL_NUM_C,
     parameter NUM_D = `SMB_FULL_NUM_D
 ) (
-    input  wire                                                    clk,
-    input  wire                                                    rst_n,
+    input  wire                                             clk,
+    input  wire                                             rst_n,
     // eligible instances, all in count mode, the diagnosis instance otherwise
-    input  wire [                         NUM_A+NUM_B+NUM_C+NUM_D-1:0] elig_mask,
+    input  wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] elig_mask,
     // fails in the dynamic fail cycle
-    input  wire [                         NUM_A+NUM_B+NUM_C+NUM_D-1:0] fail,
-    input  wire [                            NUM_A*`SMB_A_MACRO_W-1:0] fail_vec_a,
-    input  wire [                            NUM_B*`SMB_B_MACRO_W-1:0] fail_vec_b,
-    input  wire [                             NUM_C*`SMB_C_DATA_W-1:0] fail_vec_c,
-    input  wire [                             NUM_D*`SMB_D_DATA_W-1:0] fail_vec_d,
-    input  wire [           (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
+    input  wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] fail,
+    input  wire [                 NUM_A*`SMB_A_MACRO_W-1:0] fail_vec_a,
+    input  wire [                 NUM_B*`SMB_B_MACRO_W-1:0] fail_vec_b,
+    input  wire [                  NUM_C*`SMB_C_DATA_W-1:0] fail_vec_c,
+    input  wire [                  NUM_D*`SMB_D_DATA_W-1:0] fail_vec_d,
+    input  wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
     // lane tags, controller c in slot c
-    input  wire [                                   `SMB_NUM_CTRL-1:0] tag_a_pass,
-    input  wire [                     `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
-    input  wire [                    `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
-    input  wire [                     `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
-    input  wire [                     `SMB_NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
-    input  wire [                                   `SMB_NUM_CTRL-1:0] tag_b_pass,
-    input  wire [                     `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
-    input  wire [                    `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
-    input  wire [                     `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
-    input  wire [                     `SMB_NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
-    input  wire [                                   `SMB_NUM_CTRL-1:0] tag_c_pass,
-    input  wire [                     `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
-    input  wire [                    `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
-    input  wire [                     `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
-    input  wire [                     `SMB_NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
+    input  wire [                        `SMB_NUM_CTRL-1:0] tag_a_pass,
+    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
+    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
+    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
+    input  wire [          `SMB_NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
+    input  wire [                        `SMB_NUM_CTRL-1:0] tag_b_pass,
+    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
+    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
+    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
+    input  wire [          `SMB_NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
+    input  wire [                        `SMB_NUM_CTRL-1:0] tag_c_pass,
+    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
+    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
+    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
+    input  wire [          `SMB_NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
     // selected record and the fail count of its cycle
-    output wire                                                        rec_valid,
-    output wire [                                     `SMB_INST_W-1:0] rec_inst,
-    output wire [                                     `SMB_CTRL_W-1:0] rec_ctrl,
-    output wire                                                        rec_pass,
-    output wire [                                   `SMB_BG_IDX_W-1:0] rec_bg,
-    output wire [                                  `SMB_UC_ADDR_W-1:0] rec_instr,
-    output wire [                                   `SMB_OP_IDX_W-1:0] rec_op,
-    output wire [                                 `SMB_ADDR_MAX_W-1:0] rec_addr,
-    output wire [                                  `SMB_FAIL_VEC_W-1:0] rec_bits,
-    output wire [                                 `SMB_LOG_COUNT_W-1:0] fail_total
+    output wire                                             rec_valid,
+    output wire [                          `SMB_INST_W-1:0] rec_inst,
+    output wire [                          `SMB_CTRL_W-1:0] rec_ctrl,
+    output wire                                             rec_pass,
+    output wire [                        `SMB_BG_IDX_W-1:0] rec_bg,
+    output wire [                       `SMB_UC_ADDR_W-1:0] rec_instr,
+    output wire [                        `SMB_OP_IDX_W-1:0] rec_op,
+    output wire [                      `SMB_ADDR_MAX_W-1:0] rec_addr,
+    output wire [                      `SMB_FAIL_VEC_W-1:0] rec_bits,
+    output wire [                     `SMB_LOG_COUNT_W-1:0] fail_total
 );
 
   // ==========================================================================
@@ -95,8 +95,8 @@ module smb_fail_tree #(
   // ==========================================================================
   // Per-instance vector and tag
   // ==========================================================================
-  wire [ NI*VEC_W-1:0] inst_vec;
-  wire [ NI*TAG_W-1:0] inst_tag;
+  wire [NI*VEC_W-1:0] inst_vec;
+  wire [NI*TAG_W-1:0] inst_tag;
 
   genvar i;
   generate
@@ -157,9 +157,9 @@ module smb_fail_tree #(
   // ==========================================================================
   reg [         NG-1:0] grp_valid_reg;
   reg [ NG*LOCAL_W-1:0] grp_idx_reg;
-  reg [     NG*CW-1:0] grp_ctrl_reg;
-  reg [  NG*TAG_W-1:0] grp_tag_reg;
-  reg [  NG*VEC_W-1:0] grp_vec_reg;
+  reg [      NG*CW-1:0] grp_ctrl_reg;
+  reg [   NG*TAG_W-1:0] grp_tag_reg;
+  reg [   NG*VEC_W-1:0] grp_vec_reg;
   reg [NG*GCOUNT_W-1:0] grp_count_reg;
 
   genvar g;
@@ -258,13 +258,13 @@ module smb_fail_tree #(
     sel_tag  = {TAG_W{1'b0}};
     sel_vec  = {VEC_W{1'b0}};
     for (k = 0; k < NG; k = k + 1) begin
-      base     = k[INST_W-1:0] << LOCAL_W;
+      base = k[INST_W-1:0] << LOCAL_W;
       sel_inst = sel_inst |
                  ({INST_W{grp_pick[k]}} &
                   (base | {{(INST_W - LOCAL_W) {1'b0}}, grp_idx_reg[k*LOCAL_W+:LOCAL_W]}));
       sel_ctrl = sel_ctrl | ({CW{grp_pick[k]}} & grp_ctrl_reg[k*CW+:CW]);
-      sel_tag  = sel_tag | ({TAG_W{grp_pick[k]}} & grp_tag_reg[k*TAG_W+:TAG_W]);
-      sel_vec  = sel_vec | ({VEC_W{grp_pick[k]}} & grp_vec_reg[k*VEC_W+:VEC_W]);
+      sel_tag = sel_tag | ({TAG_W{grp_pick[k]}} & grp_tag_reg[k*TAG_W+:TAG_W]);
+      sel_vec = sel_vec | ({VEC_W{grp_pick[k]}} & grp_vec_reg[k*VEC_W+:VEC_W]);
     end
   end
 
@@ -304,10 +304,10 @@ module smb_fail_tree #(
   // Outputs
   // ==========================================================================
   assign rec_valid = rec_valid_reg;
-  assign rec_inst  = rec_inst_reg;
-  assign rec_ctrl  = rec_ctrl_reg;
+  assign rec_inst = rec_inst_reg;
+  assign rec_ctrl = rec_ctrl_reg;
   assign {rec_addr, rec_op, rec_instr, rec_bg, rec_pass} = rec_tag_reg;
-  assign rec_bits   = rec_vec_reg;
+  assign rec_bits = rec_vec_reg;
   assign fail_total = rec_total_reg;
 
 endmodule

@@ -7,33 +7,33 @@
 module smb_log_regs #(
     parameter NUM_INST = 48
 ) (
-    input  wire                                                 clk,
-    input  wire                                                 rst_n,
+    input  wire                                       clk,
+    input  wire                                       rst_n,
     // block port
-    input  wire                                                 blk_req,
-    input  wire                                                 blk_write,
-    input  wire [                            `SMB_BLK_ADDR_W-1:0] blk_addr,
+    input  wire                                       blk_req,
+    input  wire                                       blk_write,
+    input  wire [                `SMB_BLK_ADDR_W-1:0] blk_addr,
     // every field of the block sits in the low two bytes
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                                           31:0] blk_wdata,
-    input  wire [                                            3:0] blk_wstrb,
+    input  wire [                               31:0] blk_wdata,
+    input  wire [                                3:0] blk_wstrb,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                                                 blk_lock,
-    output wire                                                 blk_err,
-    output wire [                                           31:0] blk_rdata,
+    input  wire                                       blk_lock,
+    output wire                                       blk_err,
+    output wire [                               31:0] blk_rdata,
     // configuration
-    output wire [                                            1:0] cfg_mode,
-    output wire [                                `SMB_INST_W-1:0] cfg_diag_inst,
-    output wire [                          `SMB_STOP_COUNT_W-1:0] cfg_stop_count,
+    output wire [                                1:0] cfg_mode,
+    output wire [                    `SMB_INST_W-1:0] cfg_diag_inst,
+    output wire [              `SMB_STOP_COUNT_W-1:0] cfg_stop_count,
     // commands, in the request cycle
-    output wire                                                 pop_req,
-    output wire                                                 clear_req,
+    output wire                                       pop_req,
+    output wire                                       clear_req,
     // log state
-    input  wire [                           `SMB_LOG_COUNT_W-1:0] log_count,
-    input  wire [                             `SMB_OVERFLOW_W-1:0] log_overflow,
-    input  wire                                                 log_ovf_sat,
-    input  wire [                              `SMB_NUM_CTRL-1:0] log_stopped,
-    input  wire [                              `SMB_NUM_CTRL-1:0] log_hold,
+    input  wire [               `SMB_LOG_COUNT_W-1:0] log_count,
+    input  wire [                `SMB_OVERFLOW_W-1:0] log_overflow,
+    input  wire                                       log_ovf_sat,
+    input  wire [                  `SMB_NUM_CTRL-1:0] log_stopped,
+    input  wire [                  `SMB_NUM_CTRL-1:0] log_hold,
     input  wire [`SMB_BITMAP_BEATS*`SMB_BITMAP_W-1:0] head_record
 );
 
@@ -87,22 +87,22 @@ module smb_log_regs #(
   wire [MODE_W-1:0] mode_new = blk_wdata[MODE_W-1:0];
   wire [INST_W-1:0] diag_new = blk_wdata[INST_W-1:0];
 
-  reg  [MODE_W-1:0] mode_reg;
-  reg  [INST_W-1:0] diag_reg;
-  reg  [STOP_W-1:0] stop_reg;
+  reg [MODE_W-1:0] mode_reg;
+  reg [INST_W-1:0] diag_reg;
+  reg [STOP_W-1:0] stop_reg;
 
-  wire              log_empty = (log_count == {`SMB_LOG_COUNT_W{1'b0}});
-  wire              stream_mode = (mode_reg == `SMB_LOG_MODE_STREAM);
+  wire log_empty = (log_count == {`SMB_LOG_COUNT_W{1'b0}});
+  wire stream_mode = (mode_reg == `SMB_LOG_MODE_STREAM);
 
   // LOG_CMD fields in unstrobed bytes are taken as zero
-  wire              pop_bit = blk_wdata[`SMB_LCMD_POP] & blk_wstrb[0];
-  wire              clear_bit = blk_wdata[`SMB_LCMD_CLEAR] & blk_wstrb[0];
+  wire pop_bit = blk_wdata[`SMB_LCMD_POP] & blk_wstrb[0];
+  wire clear_bit = blk_wdata[`SMB_LCMD_CLEAR] & blk_wstrb[0];
 
-  wire              bad_mode = is_mode & blk_wstrb[0] & (mode_new == MODE_RESERVED);
-  wire              bad_diag = is_diag & blk_wstrb[0] & (diag_new >= INST_LIMIT);
-  wire              bad_cmd = is_cmd & ((pop_bit & (log_empty | stream_mode)) | (clear_bit & blk_lock));
+  wire bad_mode = is_mode & blk_wstrb[0] & (mode_new == MODE_RESERVED);
+  wire bad_diag = is_diag & blk_wstrb[0] & (diag_new >= INST_LIMIT);
+  wire bad_cmd = is_cmd & ((pop_bit & (log_empty | stream_mode)) | (clear_bit & blk_lock));
 
-  wire              write_err = read_only | (lockable & blk_lock) | bad_mode | bad_diag | bad_cmd;
+  wire write_err = read_only | (lockable & blk_lock) | bad_mode | bad_diag | bad_cmd;
 
   assign blk_err = ~mapped | (blk_write & write_err);
 

@@ -36,7 +36,7 @@ module smb_rom_misr (
   // ==========================================================================
   // Signature register
   // ==========================================================================
-  reg  [MISR_W-1:0] misr_reg;
+  reg [MISR_W-1:0] misr_reg;
 
   wire [MISR_W-1:0] misr_step = {misr_reg[MISR_W-2:0], 1'b0} ^
                                 ({MISR_W{misr_reg[MISR_W-1]}} & POLY) ^ rd_data;

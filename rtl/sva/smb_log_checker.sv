@@ -7,30 +7,30 @@ module smb_log_checker #(
     parameter NUM_INST     = 48,
     parameter TREE_LATENCY = 2
 ) (
-    input wire                                 clk,
-    input wire                                 rst_n,
+    input wire                        clk,
+    input wire                        rst_n,
     // fail tree input
-    input wire [                 NUM_INST-1:0] fail,
-    input wire [                 NUM_INST-1:0] elig_mask,
-    input wire                                 diag_mode,
+    input wire [        NUM_INST-1:0] fail,
+    input wire [        NUM_INST-1:0] elig_mask,
+    input wire                        diag_mode,
     // fail tree output and log write
-    input wire                                 rec_valid,
-    input wire [              `SMB_INST_W-1:0] rec_inst,
-    input wire                                 wr_en,
-    input wire [         `SMB_LOG_COUNT_W-1:0] ovf_add,
-    input wire [           `SMB_OVERFLOW_W-1:0] overflow,
-    input wire                                 pop_now,
-    input wire                                 clear_now,
-    input wire [         `SMB_LOG_COUNT_W-1:0] count,
-    input wire [                          4:0] tail_ptr,
-    input wire                                 credit_hold,
+    input wire                        rec_valid,
+    input wire [     `SMB_INST_W-1:0] rec_inst,
+    input wire                        wr_en,
+    input wire [`SMB_LOG_COUNT_W-1:0] ovf_add,
+    input wire [ `SMB_OVERFLOW_W-1:0] overflow,
+    input wire                        pop_now,
+    input wire                        clear_now,
+    input wire [`SMB_LOG_COUNT_W-1:0] count,
+    input wire [                 4:0] tail_ptr,
+    input wire                        credit_hold,
     // bitmap stream
-    input wire                                 stream_mode,
-    input wire                                 stream_flush,
-    input wire                                 tvalid,
-    input wire                                 tready,
-    input wire [            `SMB_BITMAP_W-1:0] tdata,
-    input wire                                 tlast
+    input wire                        stream_mode,
+    input wire                        stream_flush,
+    input wire                        tvalid,
+    input wire                        tready,
+    input wire [   `SMB_BITMAP_W-1:0] tdata,
+    input wire                        tlast
 );
 
   localparam DEPTH = `SMB_LOG_DEPTH;
@@ -49,11 +49,11 @@ module smb_log_checker #(
     end
   endfunction
 
-  reg [ TREE_LATENCY-1:0] rst_hist_reg;
-  reg [        NUM_W-1:0] fails_pipe_reg [0:TREE_LATENCY-1];
-  reg [ TREE_LATENCY-1:0] elig_any_reg;
-  reg [ TREE_LATENCY-1:0] diag_fail_reg;
-  reg [       INST_W-1:0] first_pipe_reg [0:TREE_LATENCY-1];
+  reg [TREE_LATENCY-1:0] rst_hist_reg;
+  reg [       NUM_W-1:0] fails_pipe_reg[0:TREE_LATENCY-1];
+  reg [TREE_LATENCY-1:0] elig_any_reg;
+  reg [TREE_LATENCY-1:0] diag_fail_reg;
+  reg [      INST_W-1:0] first_pipe_reg[0:TREE_LATENCY-1];
 
   always @(posedge clk) begin : reference
     integer s;
@@ -75,10 +75,10 @@ module smb_log_checker #(
 
   // Overflow count kept from the checker's own fail count. It starts from
   // zero with the log, so it holds from reset on.
-  reg [NUM_W-1:0] model_add_reg;
-  reg [OVF_W-1:0] model_ovf_reg;
+  reg  [NUM_W-1:0] model_add_reg;
+  reg  [OVF_W-1:0] model_ovf_reg;
 
-  wire [OVF_W:0] model_sum = {1'b0, model_ovf_reg} + (OVF_W + 1)'(model_add_reg);
+  wire [  OVF_W:0] model_sum = {1'b0, model_ovf_reg} + (OVF_W + 1)'(model_add_reg);
 
   always @(posedge clk) begin
     if (!rst_n || clear_now) begin
@@ -137,12 +137,20 @@ module smb_log_checker #(
 
   // one write per cycle, at the tail
   a_one_write :
-  assert property (disable iff (!rst_n)
-      !clear_now |=> tail_ptr == $past(tail_ptr) + 5'($past(wr_en)));
+  assert property (disable iff (!rst_n) !clear_now |=> tail_ptr == $past(
+      tail_ptr
+  ) + 5'($past(
+      wr_en
+  )));
 
   a_count_update :
-  assert property (disable iff (!rst_n)
-      !clear_now |=> count == $past(count) + 6'($past(wr_en)) - 6'($past(pop_now)));
+  assert property (disable iff (!rst_n) !clear_now |=> count == $past(
+      count
+  ) + 6'($past(
+      wr_en
+  )) - 6'($past(
+      pop_now
+  )));
 
   a_clear_empties :
   assert property (disable iff (!rst_n) clear_now |=> count == 0 && overflow == 0);
@@ -163,14 +171,17 @@ module smb_log_checker #(
   a_stream_hold :
   assert property (disable iff (!rst_n)
       (tvalid && !tready && stream_mode && !stream_flush) |=>
-      tvalid && $stable(tdata) && $stable(tlast));
+      tvalid && $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ));
 
   a_stream_off :
   assert property (disable iff (!rst_n) !stream_mode |=> !tvalid);
 
   a_stream_last :
-  assert property (disable iff (!rst_n)
-      tvalid |-> tlast == (beat_reg == `SMB_BITMAP_BEATS - 1));
+  assert property (disable iff (!rst_n) tvalid |-> tlast == (beat_reg == `SMB_BITMAP_BEATS - 1));
 
   a_stream_pop_on_last :
   assert property (disable iff (!rst_n)
