@@ -181,7 +181,7 @@ module smb_diag_log #(
       for (s = 0; s < NS; s = s + 1) begin
         lane_sel_reg[s*NC+:NC] <= {NC{diag_shape[s]}} & ({{(NC - 1) {1'b0}}, 1'b1} << owner_next);
       end
-      credit_on_reg <= diag_mode & (|(inst_test_sel & diag_onehot));
+      credit_on_reg <= diag_mode & (|(inst_test_sel & diag_onehot)) & ~run_abort;
     end
   end
 

@@ -62,21 +62,18 @@ module smb_rom_misr (
   reg  [MISR_W-1:0] diff_reg;
   reg               dyn_fail_reg;
   reg               fail_sticky_reg;
-  reg               busy_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sig_reg         <= {MISR_W{1'b0}};
       dyn_fail_reg    <= 1'b0;
       fail_sticky_reg <= 1'b0;
-      busy_reg        <= 1'b0;
     end else begin
       if (compare) begin
         sig_reg <= misr_reg;
       end
       dyn_fail_reg    <= compare & (|diff);
       fail_sticky_reg <= (compare & (|diff)) | (fail_sticky_reg & ~clear_fail);
-      busy_reg        <= compare;
     end
   end
 
@@ -89,12 +86,14 @@ module smb_rom_misr (
   // ==========================================================================
   // Done wait
   // ==========================================================================
+  // The compare takes only the lanes_end cycle, well inside the fixed done
+  // delay, so this never holds done back.
   wire [NC-1:0] ctrl_onehot = {{(NC - 1) {1'b0}}, 1'b1} << ctrl_sel;
 
   assign sig         = sig_reg;
   assign dyn_fail    = dyn_fail_reg;
   assign fail_sticky = fail_sticky_reg;
   assign fail_vec    = diff_reg;
-  assign final_busy  = {NC{compare | busy_reg}} & ctrl_onehot;
+  assign final_busy  = {NC{compare}} & ctrl_onehot;
 
 endmodule
