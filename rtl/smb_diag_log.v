@@ -76,6 +76,7 @@ module smb_diag_log #(
   localparam [INST_W-1:0] BASE_B = NUM_A[INST_W-1:0];
   localparam [INST_W-1:0] BASE_C = FIRST_C[INST_W-1:0];
   localparam [INST_W-1:0] BASE_D = FIRST_D[INST_W-1:0];
+
   localparam DEPTH = `SMB_LOG_DEPTH;
   localparam PTR_W = 5;
   localparam COUNT_W = `SMB_LOG_COUNT_W;
