@@ -6,6 +6,8 @@
 #include <algorithm>
 #include <set>
 
+#include "../../sw/smb_regs.h"
+
 namespace {
 
 const Shape kShapes[4] = {Shape::A, Shape::B, Shape::C, Shape::D};
@@ -96,6 +98,12 @@ void march_program(Tb& tb, TestCtx& ctx, const V2Group& plan) {
     words.resize(kUcodeDepth, 0u);
     for (int k = 0; k < kUcodeDepth; ++k) apb_write_ok(tb, ctx, reg::ucode(plan.ctrl, k), words[k]);
   }
+
+  for (int inst : plan.members)
+    if (tb.shape_of(inst) == Shape::D)
+      march_write_exp_sig(tb, ctx, inst,
+                          march_golden_signature(march_lane_cfg(plan, Shape::D),
+                                                 tb.mem(inst).init_seed()));
 }
 
 // ============================================================================
@@ -105,6 +113,9 @@ void march_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
   run.before.clear();
   run.result.clear();
   run.lane.clear();
+  run.exp_sig.clear();
+  run.signature.clear();
+  run.end_cycle = 0;
   run.started = false;
   for (int inst : run.plan.members) run.before.emplace(inst, tb.mem(inst));
 
@@ -119,6 +130,10 @@ void march_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
       ctx.check(fetch_exact(cfg), "user program is not fetch-exact on shape %s",
                 shape_name(shape));
   }
+  for (int inst : run.plan.members)
+    if (tb.shape_of(inst) == Shape::D)
+      run.exp_sig[inst] = march_golden_signature(march_lane_cfg(run.plan, Shape::D),
+                                                 run.before.at(inst).init_seed());
 
   tb.clear_monitors();
   run.invoke_cycle = tb.cycle();
@@ -158,12 +173,17 @@ bool march_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
     return false;
   tb.tick(4);
 
+  uint64_t end = 0;
   for (int inst : run.plan.members) {
     LaneCfg cfg = march_lane_cfg(run.plan, tb.shape_of(inst));
     cfg.base_cycle = run.s;
     MacroModel mem = run.before.at(inst);
     run.result[inst] = run_lane(cfg, &mem, run.frozen);
+    end = std::max(end, run.result[inst].end_offset);
+    if (tb.shape_of(inst) == Shape::D)
+      run.signature[inst] = march_rom_signature(run.result[inst], run.before.at(inst), run.s);
   }
+  run.end_cycle = run.s + end;
   return true;
 }
 
@@ -309,33 +329,51 @@ void march_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
 void march_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
   uint64_t inst_fail = 0;
   uint64_t spare_fail = 0;
+  uint64_t sig_fail = 0;
   for (const auto& entry : run.result) {
     if (entry.second.inst_fail()) inst_fail |= 1ull << entry.first;
     if (entry.second.spare_fail()) spare_fail |= 1ull << entry.first;
   }
+  for (const auto& entry : run.signature)
+    if (entry.second != run.exp_sig.at(entry.first)) sig_fail |= 1ull << entry.first;
+  inst_fail |= sig_fail;
 
+  // a ROM never fails a read, only its signature compare at e + 4
   for (int inst = 0; inst < tb.num_inst(); ++inst) {
     std::vector<uint64_t> expected;
     auto found = run.result.find(inst);
     if (found != run.result.end())
       for (const ModelFail& fail : found->second.fails)
         expected.push_back(run.s + fail.dyn_offset());
+    if ((sig_fail >> inst) & 1u) expected.push_back(run.end_cycle + kSigDynDelay);
     const std::vector<uint64_t>& seen = tb.dyn_fail_cycles(inst);
     if (seen != expected) {
       size_t first = 0;
       while (first < seen.size() && first < expected.size() && seen[first] == expected[first])
         ++first;
       std::string detail;
-      if (first < expected.size() && found != run.result.end()) {
+      if (first < expected.size() && found != run.result.end() &&
+          first < found->second.fails.size()) {
         const ModelFail& fail = found->second.fails[first];
         detail = " (first missing: pass " + std::to_string(fail.pass) + " bg " +
                  std::to_string(fail.bg) + " instr " + std::to_string(fail.instr) + " op " +
                  std::to_string(fail.op) + " addr " + std::to_string(fail.addr) + ")";
+      } else if (first < expected.size()) {
+        detail = " (first missing: signature compare, end cycle " +
+                 std::to_string(run.end_cycle) + ")";
       }
       ctx.fail("inst %d dyn_fail cycles %s, model %s, s = %llu%s", inst,
                march_cycles_text(seen).c_str(), march_cycles_text(expected).c_str(),
                static_cast<unsigned long long>(run.s), detail.c_str());
     }
+  }
+
+  for (const auto& entry : run.signature) {
+    const uint64_t sig = march_read_sig(tb, ctx, entry.first);
+    ctx.check(sig == entry.second, "inst %d: SIG 0x%016llx, model 0x%016llx (EXP_SIG 0x%016llx)",
+              entry.first, static_cast<unsigned long long>(sig),
+              static_cast<unsigned long long>(entry.second),
+              static_cast<unsigned long long>(run.exp_sig.at(entry.first)));
   }
 
   const uint64_t seen_inst = apb_read_ok(tb, ctx, reg::INST_FAIL_LO) |
@@ -391,4 +429,31 @@ void march_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks)
   }
   if (checks.fails) march_check_fails(tb, ctx, run);
   if (checks.done) march_check_done(tb, ctx, run);
+}
+
+// ============================================================================
+// ROM signature
+// ============================================================================
+uint64_t march_golden_signature(const LaneCfg& cfg, uint64_t init_seed) {
+  return rom_expected_signature(run_lane(cfg, nullptr), init_seed);
+}
+
+uint64_t march_rom_signature(const LaneResult& lane, const MacroModel& mem, uint64_t base_cycle) {
+  MacroModel copy = mem;
+  return misr_signature(rom_reads(lane, copy, {}, base_cycle));
+}
+
+void march_write_exp_sig(Tb& tb, TestCtx& ctx, int inst, uint64_t value) {
+  const int rom = inst - tb.first_of(Shape::D);
+  apb_write_ok(tb, ctx, static_cast<uint16_t>(SMB_EXP_SIG_LO(rom)), static_cast<uint32_t>(value),
+               "EXP_SIG_LO");
+  apb_write_ok(tb, ctx, static_cast<uint16_t>(SMB_EXP_SIG_HI(rom)),
+               static_cast<uint32_t>(value >> 32), "EXP_SIG_HI");
+}
+
+uint64_t march_read_sig(Tb& tb, TestCtx& ctx, int inst) {
+  const int rom = inst - tb.first_of(Shape::D);
+  return apb_read_ok(tb, ctx, static_cast<uint16_t>(SMB_SIG_LO(rom)), "SIG_LO") |
+         (static_cast<uint64_t>(apb_read_ok(tb, ctx, static_cast<uint16_t>(SMB_SIG_HI(rom)), "SIG_HI"))
+          << 32);
 }

@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../model/log_model.h"
 #include "../model/march_model.h"
 #include "apb_checked.h"
 #include "runner.h"
@@ -50,9 +51,13 @@ struct V2Run {
   std::map<int, LaneResult> result;    // per member instance
   std::map<int, LaneResult> lane;      // per active shape, ops only
   uint64_t cmax = 0;
+  std::map<int, uint64_t> exp_sig;     // per ROM member, as programmed
+  std::map<int, uint64_t> signature;   // per ROM member, from the reads of its macro
+  uint64_t end_cycle = 0;              // e, main-pass END of the slowest lane
 };
 
-// writes every register of the run and replaces nothing else
+// writes every register of the run and replaces nothing else, EXP_SIG of
+// every ROM member included
 void march_program(Tb& tb, TestCtx& ctx, const V2Group& plan);
 
 // snapshots the member macros, clears the monitors and writes CMD.INVOKE
@@ -76,7 +81,7 @@ struct V2Checks {
   bool pins   = true;     // every test op against the model
   bool gaps   = true;     // element gap rules of the built-in program
   bool march  = true;     // 14 ops per word and read-write-read, built-in March C+ only
-  bool fails  = true;     // dyn_fail cycles and fail registers
+  bool fails  = true;     // dyn_fail cycles, fail registers and ROM signatures
   bool done   = true;     // mbist_done at s + Cmax - 1 + 8 + frozen cycles
 };
 
@@ -93,5 +98,18 @@ std::vector<PinOp> march_test_ops(const Tb& tb, int inst);
 
 
 std::string march_cycles_text(const std::vector<uint64_t>& cycles, size_t limit = 12);
+
+// ----------------------------------------------------------------------------
+// ROM signature
+// ----------------------------------------------------------------------------
+// MISR over the lane's reads of the golden image, the value software programs
+uint64_t march_golden_signature(const LaneCfg& cfg, uint64_t init_seed);
+
+// MISR over the lane's reads of `mem`, faults included; `lane` holds the ops
+// of a run at base_cycle, frozen cycles included
+uint64_t march_rom_signature(const LaneResult& lane, const MacroModel& mem, uint64_t base_cycle);
+
+void     march_write_exp_sig(Tb& tb, TestCtx& ctx, int inst, uint64_t value);
+uint64_t march_read_sig(Tb& tb, TestCtx& ctx, int inst);
 
 #endif

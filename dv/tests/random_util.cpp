@@ -8,6 +8,8 @@
 #include <set>
 #include <sstream>
 
+#include "march_util.h"
+
 namespace {
 
 const Shape kShapes[4] = {Shape::A, Shape::B, Shape::C, Shape::D};
@@ -480,6 +482,14 @@ void trial_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
     for (int k = 0; k < kUcodeDepth; ++k)
       if (!sparse || words[k] != 0) apb_write_ok(tb, ctx, reg::ucode(group.ctrl, k), words[k]);
   }
+
+  for (const V4Group& group : config.groups)
+    for (int inst : group.members) {
+      if (tb.shape_of(inst) != Shape::D) continue;
+      const uint64_t exp_sig = march_golden_signature(random_lane_cfg(config, group, Shape::D),
+                                                      tb.mem(inst).init_seed());
+      if (!sparse || exp_sig != 0) march_write_exp_sig(tb, ctx, inst, exp_sig);
+    }
 }
 
 std::vector<PinOp> random_test_ops(const Tb& tb, int inst) {
@@ -512,6 +522,10 @@ uint64_t V4Run::invoke() {
       st.exact = st.exact && !waits && fetch_exact(cfg);
       st.plain[static_cast<int>(shape)] = plain;
     }
+    for (int inst : group.members)
+      if (tb.shape_of(inst) == Shape::D)
+        st.exp_sig[inst] = march_golden_signature(random_lane_cfg(config, group, Shape::D),
+                                                  st.before.at(inst).init_seed());
   }
 
   tb.clear_monitors();
@@ -695,8 +709,12 @@ void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_lo
   // window bounds its done.
   if (!st.started) {
     ctx.check(visible_total == 0, "group %d: no test op at the pins of any member", group.group);
-    for (int inst : group.members)
+    for (int inst : group.members) {
       ctx.check(tb.dyn_fail_cycles(inst).empty(), "inst %d: dyn_fail without a visible op", inst);
+      if (tb.shape_of(inst) == Shape::D)
+        st.signature[inst] =
+            march_rom_signature(st.plain.at(static_cast<int>(Shape::D)), st.before.at(inst), 0);
+    }
     *done_high = invoke_edge + tb.num_inst() + 16 + 2 * (config.groups.size() - 1) + st.cmax +
                  kDoneDelay + (st.exact ? 0 : 8 * st.executed);
     return;
@@ -814,6 +832,11 @@ void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_lo
                                                  pins[count].spare, pins[count].addr)).c_str()
                    : "");
 
+    if (shape == Shape::D) {
+      st.signature[inst] = march_rom_signature(result, st.before.at(inst), s);
+      continue;
+    }
+
     // dyn_fail cycles
     std::vector<uint64_t> expected;
     for (const ModelFail& fail : result.fails) expected.push_back(s + fail.dyn_offset());
@@ -835,6 +858,33 @@ void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_lo
     if (result.inst_fail()) group_fail = 1;
     if (result.inst_fail()) inst_fail_ |= 1ull << inst;
     if (result.spare_fail()) spare_fail_ |= 1ull << inst;
+  }
+
+  // ROM signature compare in e + 3, its dyn_fail in e + 4. A fetch stall after
+  // the last op is not seen at the pins, so without exact timing e is only
+  // bounded by the last op and by done in e + 8.
+  for (const auto& entry : st.signature) {
+    const int inst = entry.first;
+    const bool mismatch = entry.second != st.exp_sig.at(inst);
+    const std::vector<uint64_t>& seen = tb.dyn_fail_cycles(inst);
+    const uint64_t earliest = s + end + kSigDynDelay;
+    if (!mismatch) {
+      ctx.check(seen.empty(), "group %d inst %d dyn_fail cycles %s with a good signature",
+                group.group, inst, cycles_text(seen).c_str());
+      continue;
+    }
+    group_fail = 1;
+    inst_fail_ |= 1ull << inst;
+    if (st.exact) {
+      ctx.check(seen.size() == 1 && seen[0] == earliest,
+                "group %d inst %d dyn_fail cycles %s, signature compare expects %llu, s = %llu",
+                group.group, inst, cycles_text(seen).c_str(), ull(earliest), ull(s));
+    } else {
+      const uint64_t latest = done_cycle - (kDoneDelay - kSigDynDelay);
+      ctx.check(seen.size() == 1 && seen[0] >= earliest && seen[0] <= latest,
+                "group %d inst %d dyn_fail cycles %s, signature compare expects one in %llu..%llu",
+                group.group, inst, cycles_text(seen).c_str(), ull(earliest), ull(latest));
+    }
   }
   if (group_fail) group_fail_ |= 1u << group.group;
 
@@ -965,6 +1015,12 @@ void V4Run::check() {
             ull(inst_fail_));
   ctx.check(seen_spare == spare_fail_, "SPARE_FAIL 0x%llx, model 0x%llx", ull(seen_spare),
             ull(spare_fail_));
+  for (const V4GroupState& st : state)
+    for (const auto& entry : st.signature) {
+      const uint64_t sig = march_read_sig(tb, ctx, entry.first);
+      ctx.check(sig == entry.second, "inst %d: SIG 0x%016llx, model 0x%016llx (EXP_SIG 0x%016llx)",
+                entry.first, ull(sig), ull(entry.second), ull(st.exp_sig.at(entry.first)));
+    }
   const uint32_t group_fail = apb_read_ok(tb, ctx, reg::GROUP_FAIL);
   const uint32_t group_done = apb_read_ok(tb, ctx, reg::GROUP_DONE);
   const uint32_t group_started = apb_read_ok(tb, ctx, reg::GROUP_STARTED);

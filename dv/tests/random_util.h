@@ -94,9 +94,9 @@ std::string random_config_text(const Tb& tb, const V4Config& config);
 void random_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config,
                const std::vector<std::string>& faults);
 
-// Full programming writes every register a run reads. Sparse programming
-// writes only values that differ from the reset values, so the run relies on
-// them.
+// Full programming writes every register a run reads, EXP_SIG of every ROM
+// member included. Sparse programming writes only values that differ from the
+// reset values, so the run relies on them.
 void trial_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse = false);
 
 // ----------------------------------------------------------------------------
@@ -119,6 +119,8 @@ struct V4GroupState {
   uint64_t executed = 0;                  // instructions executed by all lanes
   bool     started  = false;
   uint64_t s        = 0;
+  std::map<int, uint64_t> exp_sig;        // per ROM member, as programmed
+  std::map<int, uint64_t> signature;      // per ROM member, from the reads of its macro
 };
 
 class V4Run {

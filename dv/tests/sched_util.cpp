@@ -6,6 +6,8 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "march_util.h"
+
 // ============================================================================
 // Run configuration
 // ============================================================================
@@ -61,6 +63,21 @@ uint64_t group_cmax(const Tb& tb, const RunConfig& config, int group) {
   return cmax;
 }
 
+LaneCfg rom_lane_cfg(const RunConfig& config, int group) {
+  const int ctrl = config.group_ctrl[group];
+  LaneCfg cfg;
+  cfg.shape = Shape::D;
+  cfg.topo = default_topo(Shape::D);
+  cfg.topo.row_bits = config.row_bits[SMB_SHAPE_D];
+  cfg.bg_count = config.bg_count[ctrl];
+  for (int k = 0; k < kMaxBg; ++k)
+    cfg.bg_kind[k] = static_cast<int>((config.bg_list[ctrl] >> (4 * k)) & 7u);
+  cfg.seed = config.lfsr_seed[ctrl];
+  const bool rom_read = config.group_prog[group] == static_cast<int>(SMB_PROG_ROM_READ);
+  cfg.program = rom_read ? rom_read_program() : march_cp_program();
+  return cfg;
+}
+
 std::vector<SchedGroup> sched_groups(const Tb& tb, const RunConfig& config) {
   std::vector<SchedGroup> groups(kSchedGroups);
   for (int g = 0; g < kSchedGroups; ++g) {
@@ -106,6 +123,18 @@ void program_run(Tb& tb, TestCtx& ctx, const RunConfig& config) {
     apb_write_ok(tb, ctx, SMB_INST_CFG(i), value, "INST_CFG");
   }
   apb_write_ok(tb, ctx, SMB_BUDGET, config.budget, "BUDGET");
+
+  // EXP_SIG of the ROM members
+  for (int i = 0; i < tb.num_inst(); ++i) {
+    const int g = config.inst_group[i];
+    if (g == kNoGroup || !config.group_enabled[g] || tb.shape_of(i) != Shape::D) continue;
+    if (!ctx.check(config.group_prog[g] != static_cast<int>(SMB_PROG_USER),
+                   "group %d: no EXP_SIG for ROM instance %d, the user program is not known here",
+                   g, i))
+      continue;
+    march_write_exp_sig(tb, ctx, i, march_golden_signature(rom_lane_cfg(config, g),
+                                                           tb.mem(i).init_seed()));
+  }
 }
 
 uint64_t write_edge(Tb& tb, uint16_t addr, uint32_t value, bool* err) {

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "../../sw/smb_regs.h"
+#include "../model/march_model.h"
 #include "../model/sched_model.h"
 #include "apb_checked.h"
 #include "runner.h"
@@ -45,11 +46,15 @@ bool     group_has_shape(const Tb& tb, const RunConfig& config, int group, int s
 uint64_t group_cmax(const Tb& tb, const RunConfig& config, int group);
 std::vector<SchedGroup> sched_groups(const Tb& tb, const RunConfig& config);
 
+// ROM lane of a group with a built-in program, as the March model runs it
+LaneCfg rom_lane_cfg(const RunConfig& config, int group);
+
 // ----------------------------------------------------------------------------
 // Register access
 // ----------------------------------------------------------------------------
 
-// Programs every register of the run, including the unused entries.
+// Programs every register of the run, including the unused entries, and
+// EXP_SIG of every ROM member of an enabled group.
 void program_run(Tb& tb, TestCtx& ctx, const RunConfig& config);
 
 // Writes without idle cycles and returns the rising edge at which the write

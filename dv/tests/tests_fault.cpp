@@ -395,3 +395,54 @@ SMB_TEST(fault_row_boundary_scrambled, CFG_REDUCED) {
   run_row_boundary(tb, ctx, Shape::B, both_scrambles, 3, 2);
   run_row_boundary(tb, ctx, Shape::C, row_scramble, 3, 3);
 }
+
+// ============================================================================
+// ROM signature
+// ============================================================================
+// One ROM carries a stuck cell that flips a tested word and the other is
+// clean. The shape A member makes the group end later than the ROM lane, so
+// the signature fail is placed from the group's end and not the ROM's.
+SMB_TEST(fault_rom_signature, CFG_REDUCED) {
+  std::mt19937_64 random(ctx.seed * 2654435761u + 5);
+  const std::vector<int> roms = march_members_of(tb, Shape::D);
+  const int good = roms.at(0);
+  const int bad = roms.at(1);
+  const int probe = tb.first_of(Shape::A);
+
+  const int progs[2] = {reg::PROG_MARCH_CP, reg::PROG_ROM_READ};
+  for (int k = 0; k < 2; ++k) {
+    V2Group plan = march_group(k + 1, 5 + k, {probe, good, bad}, 3);
+    plan.prog = progs[k];
+    plan.bg_count = 2;
+    plan.bg_kind[1] = 1;
+
+    for (int inst : plan.members) tb.mem(inst).clear_faults();
+    MacroModel& mem = tb.mem(bad);
+    const uint32_t words = lane_passes(Shape::D, plan.topo[static_cast<int>(Shape::D)]).back().words;
+    const uint32_t addr = static_cast<uint32_t>(random() % words);
+    const int bit = static_cast<int>(random() % mem.data_w());
+    Fault fault;
+    fault.kind = Fault::StuckAt;
+    fault.prow = mem.prow_of(addr, false);
+    fault.pcol = mem.pcol_of(addr, bit);
+    fault.value = !mem.cell(fault.prow, fault.pcol);
+    mem.add_fault(fault);
+
+    V2Run run;
+    run.plan = plan;
+    if (!march_run(tb, ctx, run)) return;
+    march_check(tb, ctx, run);
+
+    ctx.check(run.signature.at(bad) != run.exp_sig.at(bad),
+              "program %d: model misses the stuck cell at ROM word %u bit %d", plan.prog, addr, bit);
+    ctx.check(run.signature.at(good) == run.exp_sig.at(good),
+              "program %d: model fails the clean ROM", plan.prog);
+    ctx.check(run.end_cycle > run.s + run.result.at(bad).end_offset,
+              "program %d: the ROM lane does not end first", plan.prog);
+    if (ctx.failures()) {
+      ctx.note("program %d: stuck-at-%d at ROM word %u bit %d", plan.prog, fault.value, addr, bit);
+      return;
+    }
+  }
+  tb.mem(bad).clear_faults();
+}

@@ -37,15 +37,17 @@ SMB_TEST(lock_refusals, CFG_REDUCED) {
 
   const uint32_t topo_b = apb_read_ok(tb, ctx, SMB_TOPO(SMB_SHAPE_B), "TOPO[B]");
   const std::vector<Probe> probes = {
-      {SMB_BUDGET,                0x1234,                              "BUDGET",       true},
-      {SMB_GROUP_ENABLE,          0x00F0,                              "GROUP_ENABLE", true},
-      {SMB_GROUP_CFG(5),          SMB_GCFG(2, SMB_PROG_ROM_READ),      "GROUP_CFG[5]", true},
-      {SMB_INST_CFG(1),           SMB_ICFG(9, 77),                     "INST_CFG[1]",  true},
-      {SMB_BG_COUNT(2),           5,                                   "BG_COUNT[2]",  true},
-      {SMB_LFSR_SEED(1),          0xDEADBEEF,                          "LFSR_SEED[1]", true},
-      {SMB_BG_LIST(3),            0x00043210,                          "BG_LIST[3]",   true},
-      {SMB_TOPO(SMB_SHAPE_B),     (topo_b & ~0xFu) | 5u,               "TOPO[B]",      true},
-      {SMB_UCODE(1, 7),           0x12345678,                          "UCODE[1][7]",  false},
+      {SMB_BUDGET,                0x1234,                              "BUDGET",        true},
+      {SMB_GROUP_ENABLE,          0x00F0,                              "GROUP_ENABLE",  true},
+      {SMB_GROUP_CFG(5),          SMB_GCFG(2, SMB_PROG_ROM_READ),      "GROUP_CFG[5]",  true},
+      {SMB_INST_CFG(1),           SMB_ICFG(9, 77),                     "INST_CFG[1]",   true},
+      {SMB_BG_COUNT(2),           5,                                   "BG_COUNT[2]",   true},
+      {SMB_LFSR_SEED(1),          0xDEADBEEF,                          "LFSR_SEED[1]",  true},
+      {SMB_BG_LIST(3),            0x00043210,                          "BG_LIST[3]",    true},
+      {SMB_TOPO(SMB_SHAPE_B),     (topo_b & ~0xFu) | 5u,               "TOPO[B]",       true},
+      {SMB_EXP_SIG_LO(1),         0x89ABCDEF,                          "EXP_SIG_LO[1]", true},
+      {SMB_EXP_SIG_HI(0),         0x01234567,                          "EXP_SIG_HI[0]", true},
+      {SMB_UCODE(1, 7),           0x12345678,                          "UCODE[1][7]",   false},
   };
 
   // every probe is writable while idle, so a later refusal comes from the lock

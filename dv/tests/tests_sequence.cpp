@@ -192,6 +192,9 @@ void check_reset_values(Tb& tb, TestCtx& ctx, const std::vector<int>& ctrls,
   for (Shape shape : kShapes)
     list.push_back({reg::topo(static_cast<int>(shape)), reg::topo_value(default_topo(shape))});
   for (int inst = 0; inst < tb.num_inst(); ++inst) list.push_back({reg::inst_cfg(inst), 0});
+  for (int rom = 0; rom < NUM_D; ++rom)
+    for (uint16_t offset = 0; offset < 0x10; offset += 4)
+      list.push_back({static_cast<uint16_t>(reg::ROM_BASE + 0x10 * rom + offset), 0});
   for (int group : groups) list.push_back({reg::group_cfg(group), 0});
   for (int c = 0; c < NUM_CTRL; ++c) {
     list.push_back({reg::bg_count(c), 1});
