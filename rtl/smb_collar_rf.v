@@ -12,6 +12,8 @@ module smb_collar_rf #(
     input  wire                                 test_sel,
     input  wire [              `SMB_CTRL_W-1:0] ctrl_sel,
     input  wire                                 repair_ready,
+    input  wire                                 scan_mode,
+    input  wire [                          1:0] scan_iso_mode,
     input  wire                                 clear_fail,
     // lane buses of the four controllers
     input  wire [            `SMB_NUM_CTRL-1:0] s_lane_valid,
@@ -99,7 +101,10 @@ module smb_collar_rf #(
   reg [ADDR_W-1:0] mem_raddr_next;
 
   // A test op uses one port only. For a test read the expected word rides on
-  // the idle write port's data.
+  // the idle write port's data. In scan mode the register loads every
+  // functional request for the scan chain to observe.
+  wire func_enable = repair_ready | scan_mode;
+
   always @(*) begin
     if (test_sel) begin
       mem_wen_next     = lane_valid & lane_we;
@@ -110,8 +115,8 @@ module smb_collar_rf #(
       mem_wdata_next   = lane_data;
       mem_raddr_next   = lane_addr;
     end else begin
-      mem_wen_next     = repair_ready & s_func_wen;
-      mem_ren_next     = repair_ready & s_func_ren;
+      mem_wen_next     = func_enable & s_func_wen;
+      mem_ren_next     = func_enable & s_func_ren;
       mem_test_rd_next = 1'b0;
       mem_waddr_next   = s_func_waddr;
       mem_wmask_next   = s_func_wmask;
@@ -139,14 +144,56 @@ module smb_collar_rf #(
     mem_raddr_reg <= mem_raddr_next;
   end
 
-  assign m_mem_wen    = mem_wen_reg;
-  assign m_mem_waddr  = mem_waddr_reg;
-  assign m_mem_wmask  = mem_wmask_reg;
-  assign m_mem_wdata  = mem_wdata_reg;
-  assign m_mem_ren    = mem_ren_reg;
-  assign m_mem_raddr  = mem_raddr_reg;
+  // The enables are gated after the register because scan shifting loads
+  // it with arbitrary values.
+  assign m_mem_wen   = mem_wen_reg & ~scan_mode;
+  assign m_mem_waddr = mem_waddr_reg;
+  assign m_mem_wmask = mem_wmask_reg;
+  assign m_mem_wdata = mem_wdata_reg;
+  assign m_mem_ren   = mem_ren_reg & ~scan_mode;
+  assign m_mem_raddr = mem_raddr_reg;
 
-  assign s_func_rdata = m_mem_rdata;
+  // ==========================================================================
+  // Scan isolation
+  // ==========================================================================
+  // A functional write and read loaded together return the new fake word,
+  // because the word has no address to hold the old value apart.
+  reg  [DATA_W-1:0] fake_word_reg;
+  reg  [DATA_W-1:0] fake_rdata_reg;
+  reg  [DATA_W-1:0] func_rdata;
+
+  wire              fake_write = scan_mode & ~test_sel & s_func_wen;
+  wire              fake_read = scan_mode & mem_ren_reg & ~mem_test_rd_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fake_word_reg <= {DATA_W{1'b0}};
+    end else if (fake_write) begin
+      fake_word_reg <= (fake_word_reg & ~s_func_wmask) | (s_func_wdata & s_func_wmask);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fake_rdata_reg <= {DATA_W{1'b0}};
+    end else if (fake_read) begin
+      fake_rdata_reg <= fake_word_reg;
+    end
+  end
+
+  always @(*) begin
+    if (!scan_mode) begin
+      func_rdata = m_mem_rdata;
+    end else begin
+      case (scan_iso_mode)
+        `SMB_ISO_TRANSPARENT: func_rdata = mem_wdata_reg;
+        `SMB_ISO_FAKE_WORD:   func_rdata = fake_rdata_reg;
+        default:              func_rdata = {DATA_W{1'b0}};
+      endcase
+    end
+  end
+
+  assign s_func_rdata = func_rdata;
 
   // ==========================================================================
   // Read tracking

@@ -12,6 +12,7 @@ module smb_collar_rom #(
     input  wire                            test_sel,
     input  wire [         `SMB_CTRL_W-1:0] ctrl_sel,
     input  wire                            repair_ready,
+    input  wire                            scan_mode,
     // lane buses of the four controllers
     input  wire [       `SMB_NUM_CTRL-1:0] s_lane_valid,
     input  wire [       `SMB_NUM_CTRL-1:0] s_lane_we,
@@ -51,14 +52,17 @@ module smb_collar_rom #(
   reg              mem_test_rd_next;
   reg [ADDR_W-1:0] mem_addr_next;
 
-  // Test writes leave the ROM idle.
+  // Test writes leave the ROM idle. In scan mode the register loads every
+  // functional request for the scan chain to observe.
+  wire func_enable = repair_ready | scan_mode;
+
   always @(*) begin
     if (test_sel) begin
       mem_ce_next      = lane_valid & ~lane_we;
       mem_test_rd_next = lane_valid & ~lane_we;
       mem_addr_next    = lane_addr;
     end else begin
-      mem_ce_next      = repair_ready & s_func_ce;
+      mem_ce_next      = func_enable & s_func_ce;
       mem_test_rd_next = 1'b0;
       mem_addr_next    = s_func_addr;
     end
@@ -78,10 +82,13 @@ module smb_collar_rom #(
     mem_addr_reg <= mem_addr_next;
   end
 
-  assign m_mem_ce     = mem_ce_reg;
+  // The enable is gated after the register because scan shifting loads it
+  // with arbitrary values. A ROM has no write data, so every isolation mode
+  // returns zero.
+  assign m_mem_ce     = mem_ce_reg & ~scan_mode;
   assign m_mem_addr   = mem_addr_reg;
 
-  assign s_func_rdata = m_mem_rdata;
+  assign s_func_rdata = scan_mode ? {DATA_W{1'b0}} : m_mem_rdata;
 
   // ==========================================================================
   // Test read data

@@ -22,6 +22,8 @@ module smb_collar_sram #(
     input  wire                                 test_sel,
     input  wire [              `SMB_CTRL_W-1:0] ctrl_sel,
     input  wire                                 repair_ready,
+    input  wire                                 scan_mode,
+    input  wire [                          1:0] scan_iso_mode,
     input  wire                                 clear_fail,
     // lane buses of the four controllers
     input  wire [            `SMB_NUM_CTRL-1:0] s_lane_valid,
@@ -149,7 +151,10 @@ module smb_collar_sram #(
   reg [MACRO_W-1:0] mem_wdata_next;
 
   // Functional requests are dropped while testing and before repair_ready.
-  // For a test read the expected word rides on wdata.
+  // For a test read the expected word rides on wdata. In scan mode the
+  // register loads every functional request for the scan chain to observe.
+  wire func_enable = repair_ready | scan_mode;
+
   always @(*) begin
     if (test_sel) begin
       mem_ce_next      = lane_valid;
@@ -160,8 +165,8 @@ module smb_collar_sram #(
       mem_addr_next    = lane_addr;
       mem_wdata_next   = lane_data;
     end else begin
-      mem_ce_next      = repair_ready & s_func_ce;
-      mem_we_next      = repair_ready & s_func_we;
+      mem_ce_next      = func_enable & s_func_ce;
+      mem_we_next      = func_enable & s_func_we;
       mem_spare_next   = 1'b0;
       mem_test_rd_next = 1'b0;
       mem_wmask_next   = {{SPARE_IO{1'b0}}, s_func_wmask};
@@ -190,14 +195,54 @@ module smb_collar_sram #(
     mem_wdata_reg <= mem_wdata_next;
   end
 
-  assign m_mem_ce     = mem_ce_reg;
-  assign m_mem_we     = mem_we_reg;
-  assign m_mem_wmask  = mem_wmask_reg;
-  assign m_mem_addr   = mem_addr_reg;
-  assign m_mem_wdata  = mem_wdata_reg;
-  assign m_mem_spare  = mem_spare_reg;
+  // The enables are gated after the register because scan shifting loads
+  // it with arbitrary values.
+  assign m_mem_ce    = mem_ce_reg & ~scan_mode;
+  assign m_mem_we    = mem_we_reg & ~scan_mode;
+  assign m_mem_wmask = mem_wmask_reg;
+  assign m_mem_addr  = mem_addr_reg;
+  assign m_mem_wdata = mem_wdata_reg;
+  assign m_mem_spare = mem_spare_reg;
 
-  assign s_func_rdata = m_mem_rdata[DATA_W-1:0];
+  // ==========================================================================
+  // Scan isolation
+  // ==========================================================================
+  reg  [DATA_W-1:0] fake_word_reg;
+  reg  [DATA_W-1:0] fake_rdata_reg;
+  reg  [DATA_W-1:0] func_rdata;
+
+  wire              fake_write = scan_mode & ~test_sel & s_func_ce & s_func_we;
+  wire              fake_read = scan_mode & mem_ce_reg & ~mem_we_reg & ~mem_test_rd_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fake_word_reg <= {DATA_W{1'b0}};
+    end else if (fake_write) begin
+      fake_word_reg <= (fake_word_reg & ~s_func_wmask) | (s_func_wdata & s_func_wmask);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fake_rdata_reg <= {DATA_W{1'b0}};
+    end else if (fake_read) begin
+      fake_rdata_reg <= fake_word_reg;
+    end
+  end
+
+  always @(*) begin
+    if (!scan_mode) begin
+      func_rdata = m_mem_rdata[DATA_W-1:0];
+    end else begin
+      case (scan_iso_mode)
+        `SMB_ISO_TRANSPARENT: func_rdata = mem_wdata_reg[DATA_W-1:0];
+        `SMB_ISO_FAKE_WORD:   func_rdata = fake_rdata_reg;
+        default:              func_rdata = {DATA_W{1'b0}};
+      endcase
+    end
+  end
+
+  assign s_func_rdata = func_rdata;
 
   // ==========================================================================
   // Read tracking

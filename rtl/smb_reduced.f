@@ -19,6 +19,8 @@ rtl/smb_reset_sync.v
 rtl/smb_scheduler.v
 rtl/smb_sequencer.v
 rtl/smb_sync.v
+rtl/smb_tap.v
+rtl/smb_tap_cdc.v
 rtl/smb_top.v
 -GNUM_A=4
 -GNUM_B=2

@@ -9,22 +9,15 @@ module smb_top #(
     parameter NUM_B  = `SMB_FULL_NUM_B,
     parameter NUM_C  = `SMB_FULL_NUM_C,
     parameter NUM_D  = `SMB_FULL_NUM_D,
-    // IDCODE is read through the TAP, which is not built in this release
-    /* verilator lint_off UNUSEDPARAM */
     parameter IDCODE = `SMB_IDCODE_DEFAULT
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     // ------------------------------------------------------------------------
     // clocks, resets, APB, JTAG
     // ------------------------------------------------------------------------
     input  wire                    clk,
     input  wire                    rst_n,
-    // TAP, scan isolation, bitmap stream and fuse units are not built in
-    // this release, so their inputs are not read.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    tck,
     input  wire                    trst_n,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                    s_apb_psel,
     input  wire                    s_apb_penable,
     input  wire                    s_apb_pwrite,
@@ -35,10 +28,8 @@ module smb_top #(
     output wire                    s_apb_pready,
     output wire [            31:0] s_apb_prdata,
     output wire                    s_apb_pslverr,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    tms,
     input  wire                    tdi,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                    tdo,
     output wire                    tdo_en,
 
@@ -53,11 +44,11 @@ module smb_top #(
     output wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] mbist_dyn_fail,
     output wire                               repair_ready,
     output wire                               repair_error,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                               scan_mode,
     input  wire [                        1:0] scan_iso_mode,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                               m_bitmap_tvalid,
+    // The bitmap stream and fuse units are not built in this release, so
+    // their inputs are not read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                               m_bitmap_tready,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -214,8 +205,6 @@ module smb_top #(
   // ==========================================================================
   // Units not built in this release
   // ==========================================================================
-  assign tdo             = 1'b0;
-  assign tdo_en          = 1'b0;
   assign m_bitmap_tvalid = 1'b0;
   assign m_bitmap_tdata  = {`SMB_BITMAP_W{1'b0}};
   assign m_bitmap_tlast  = 1'b0;
@@ -223,6 +212,65 @@ module smb_top #(
   assign m_fuse_rd       = 1'b0;
   assign m_fuse_prog     = 1'b0;
   assign m_fuse_wdata    = 32'd0;
+
+  // ==========================================================================
+  // TAP and command crossing
+  // ==========================================================================
+  wire                      tap_reset;
+  wire                      tap_access_capture;
+  wire                      tap_access_update;
+  wire                      tap_access_status;
+  wire [`SMB_TAP_REQ_W-1:0] tap_access_request;
+  wire [`SMB_TAP_RSP_W-1:0] tap_access_response;
+
+  wire                      tap_cmd_valid;
+  wire                      tap_cmd_ready;
+  wire                      tap_cmd_write;
+  wire [  `SMB_PADDR_W-1:0] tap_cmd_addr;
+  wire [              31:0] tap_cmd_wdata;
+  wire [               3:0] tap_cmd_wstrb;
+  wire                      tap_cmd_rvalid;
+  wire [              31:0] tap_cmd_rdata;
+  wire                      tap_cmd_rerr;
+
+  smb_tap #(
+      .IDCODE(IDCODE)
+  ) u_tap (
+      .tck            (tck),
+      .trst_n         (trst_n),
+      .tms            (tms),
+      .tdi            (tdi),
+      .tdo            (tdo),
+      .tdo_en         (tdo_en),
+      .tap_reset      (tap_reset),
+      .access_capture (tap_access_capture),
+      .access_update  (tap_access_update),
+      .access_status  (tap_access_status),
+      .access_request (tap_access_request),
+      .access_response(tap_access_response)
+  );
+
+  smb_tap_cdc u_tap_cdc (
+      .tck            (tck),
+      .trst_n         (trst_n),
+      .tap_reset      (tap_reset),
+      .access_capture (tap_access_capture),
+      .access_update  (tap_access_update),
+      .access_status  (tap_access_status),
+      .access_request (tap_access_request),
+      .access_response(tap_access_response),
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .m_cmd_valid    (tap_cmd_valid),
+      .m_cmd_ready    (tap_cmd_ready),
+      .m_cmd_write    (tap_cmd_write),
+      .m_cmd_addr     (tap_cmd_addr),
+      .m_cmd_wdata    (tap_cmd_wdata),
+      .m_cmd_wstrb    (tap_cmd_wstrb),
+      .m_cmd_rvalid   (tap_cmd_rvalid),
+      .m_cmd_rdata    (tap_cmd_rdata),
+      .m_cmd_rerr     (tap_cmd_rerr)
+  );
 
   // ==========================================================================
   // Command path
@@ -271,8 +319,6 @@ module smb_top #(
       .m_cmd_rerr   (apb_cmd_rerr)
   );
 
-  // The TAP side stays idle until the TAP crossing is built
-  /* verilator lint_off PINCONNECTEMPTY */
   smb_cmd_arbiter u_cmd_arbiter (
       .clk             (clk),
       .rst_n           (rst_n_sync),
@@ -285,15 +331,15 @@ module smb_top #(
       .s_apb_cmd_rvalid(apb_cmd_rvalid),
       .s_apb_cmd_rdata (apb_cmd_rdata),
       .s_apb_cmd_rerr  (apb_cmd_rerr),
-      .s_tap_cmd_valid (1'b0),
-      .s_tap_cmd_ready (),
-      .s_tap_cmd_write (1'b0),
-      .s_tap_cmd_addr  ({`SMB_PADDR_W{1'b0}}),
-      .s_tap_cmd_wdata (32'd0),
-      .s_tap_cmd_wstrb (4'd0),
-      .s_tap_cmd_rvalid(),
-      .s_tap_cmd_rdata (),
-      .s_tap_cmd_rerr  (),
+      .s_tap_cmd_valid (tap_cmd_valid),
+      .s_tap_cmd_ready (tap_cmd_ready),
+      .s_tap_cmd_write (tap_cmd_write),
+      .s_tap_cmd_addr  (tap_cmd_addr),
+      .s_tap_cmd_wdata (tap_cmd_wdata),
+      .s_tap_cmd_wstrb (tap_cmd_wstrb),
+      .s_tap_cmd_rvalid(tap_cmd_rvalid),
+      .s_tap_cmd_rdata (tap_cmd_rdata),
+      .s_tap_cmd_rerr  (tap_cmd_rerr),
       .m_cmd_valid     (csr_cmd_valid),
       .m_cmd_ready     (csr_cmd_ready),
       .m_cmd_write     (csr_cmd_write),
@@ -304,7 +350,6 @@ module smb_top #(
       .m_cmd_rdata     (csr_cmd_rdata),
       .m_cmd_rerr      (csr_cmd_rerr)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Registers
@@ -728,6 +773,8 @@ module smb_top #(
           .test_sel         (inst_test_sel[i]),
           .ctrl_sel         (inst_ctrl_sel[i*`SMB_CTRL_W+:`SMB_CTRL_W]),
           .repair_ready     (repair_ready_reg),
+          .scan_mode        (scan_mode),
+          .scan_iso_mode    (scan_iso_mode),
           .clear_fail       (clear_fail),
           .s_lane_valid     (lane_a_valid),
           .s_lane_we        (lane_a_we),
@@ -794,6 +841,8 @@ module smb_top #(
           .test_sel         (inst_test_sel[BASE_B+i]),
           .ctrl_sel         (inst_ctrl_sel[(BASE_B+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
           .repair_ready     (repair_ready_reg),
+          .scan_mode        (scan_mode),
+          .scan_iso_mode    (scan_iso_mode),
           .clear_fail       (clear_fail),
           .s_lane_valid     (lane_b_valid),
           .s_lane_we        (lane_b_we),
@@ -853,6 +902,8 @@ module smb_top #(
           .test_sel       (inst_test_sel[BASE_C+i]),
           .ctrl_sel       (inst_ctrl_sel[(BASE_C+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
           .repair_ready   (repair_ready_reg),
+          .scan_mode      (scan_mode),
+          .scan_iso_mode  (scan_iso_mode),
           .clear_fail     (clear_fail),
           .s_lane_valid   (lane_c_valid),
           .s_lane_we      (lane_c_we),
@@ -903,6 +954,7 @@ module smb_top #(
           .test_sel     (inst_test_sel[BASE_D+i]),
           .ctrl_sel     (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
           .repair_ready (repair_ready_reg),
+          .scan_mode    (scan_mode),
           .s_lane_valid (lane_d_valid),
           .s_lane_we    (lane_d_we),
           .s_lane_addr  (lane_d_addr),
