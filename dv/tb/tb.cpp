@@ -698,8 +698,9 @@ void Tb::check_func_path(Inst& inst, int index) {
             error("instance " + std::to_string(index) + " functional path: " + what);
     };
 
-    // pins of this cycle against the request of the previous cycle
-    if (checks_armed_ && cycle_ >= 1) {
+    // pins of this cycle against the request of the previous cycle. Scan mode
+    // holds the macro pins idle, so the pipeline rule is skipped while it is on.
+    if (checks_armed_ && cycle_ >= 1 && !scan_mode_) {
         uint64_t prev = cycle_ - 1;
         if (internal_reset_low(prev)) {
             if (!idle) mismatch("macro operation after a reset edge");
