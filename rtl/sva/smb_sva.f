@@ -4,3 +4,4 @@ rtl/sva/smb_controller_checker.sv
 rtl/sva/smb_csr_checker.sv
 rtl/sva/smb_scheduler_checker.sv
 rtl/sva/smb_top_checker.sv
+rtl/sva/smb_tap_checker.sv

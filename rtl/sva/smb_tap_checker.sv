@@ -1,0 +1,206 @@
+// ============================================================================
+// smb_tap_checker.sv : bound assertions for the TAP, crossing and scan pins
+// ============================================================================
+`include "smb_defs.vh"
+`include "smb_regs.vh"
+
+module smb_tap_checker #(
+    parameter NUM_A  = `SMB_FULL_NUM_A,
+    parameter NUM_B  = `SMB_FULL_NUM_B,
+    parameter NUM_C  = `SMB_FULL_NUM_C,
+    parameter NUM_D  = `SMB_FULL_NUM_D,
+    parameter IDCODE = `SMB_IDCODE_DEFAULT
+) (
+    // TCK side
+    input wire                    tck,
+    input wire [             3:0] tap_state,
+    input wire                    tdo_en,
+    input wire                    tap_reset,
+    input wire                    access_status,
+    input wire                    req,
+    input wire                    launch,
+    input wire                    ack_sync,
+    input wire                    req_write,
+    input wire [`SMB_PADDR_W-1:0] req_addr,
+    input wire [            31:0] req_wdata,
+    // clk side
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire                    req_sync,
+    input wire                    ack,
+    input wire                    cmd_valid,
+    input wire                    cmd_ready,
+    input wire                    cmd_write,
+    input wire [`SMB_PADDR_W-1:0] cmd_addr,
+    input wire [            31:0] cmd_wdata,
+    input wire [             3:0] cmd_wstrb,
+    input wire                    cmd_rvalid,
+    // scan isolation and macro enables
+    input wire                    scan_mode,
+    input wire [       NUM_A-1:0] mem_a_ce,
+    input wire [       NUM_B-1:0] mem_b_ce,
+    input wire [       NUM_C-1:0] mem_c_wen,
+    input wire [       NUM_C-1:0] mem_c_ren,
+    input wire [       NUM_D-1:0] mem_d_ce
+);
+
+  localparam [3:0] ST_SHIFT_DR = 4'h2;
+  localparam [3:0] ST_SHIFT_IR = 4'ha;
+
+  localparam [31:0] IDCODE_WORD = IDCODE;
+
+  initial begin
+    a_idcode_lsb : assert (IDCODE_WORD[0]);
+  end
+
+  // ==========================================================================
+  // TAP
+  // ==========================================================================
+  // tdo_en follows the state at the falling edge, so at a rising edge it
+  // reflects the state of the cycle that edge ends. The flops hold their
+  // power-up value until the first falling edge, which the checks wait for.
+  reg  falling_seen;
+
+  initial falling_seen = 1'b0;
+
+  always @(negedge tck) begin
+    falling_seen <= 1'b1;
+  end
+
+  wire shifting = (tap_state == ST_SHIFT_IR) || (tap_state == ST_SHIFT_DR);
+
+  a_tdo_en_in_shift :
+  assert property (@(posedge tck) disable iff (!falling_seen) tdo_en |-> shifting);
+
+  a_tdo_en_while_shifting :
+  assert property (@(posedge tck) disable iff (!falling_seen) shifting |-> tdo_en);
+
+  // ==========================================================================
+  // Crossing, TCK side
+  // ==========================================================================
+  a_fields_stable :
+  assert property (@(posedge tck) disable iff (tap_reset)
+      req |-> $stable({req_write, req_addr, req_wdata}));
+
+  a_req_after_launch :
+  assert property (@(posedge tck) disable iff (tap_reset)
+      $rose(req) |-> $past(launch));
+
+  a_req_drops_on_ack :
+  assert property (@(posedge tck) disable iff (tap_reset)
+      (req && ack_sync) |=> !req);
+
+  a_status_reads_status :
+  assert property (@(posedge tck) disable iff (tap_reset)
+      ($rose(launch) && $past(access_status)) |-> !req_write && req_addr == `SMB_REG_STATUS);
+
+  // ==========================================================================
+  // Crossing, clk side
+  // ==========================================================================
+  // A request is new once the synchronized line has been seen low and then
+  // high. Every access needs one, and every acknowledge answers one.
+  reg  req_low_seen_reg;
+  reg  armed_reg;
+  reg  answered_reg;
+  reg  accepted_reg;
+  reg  ack_reg;
+
+  wire accepted = cmd_valid & cmd_ready;
+  wire ack_rise = ack & ~ack_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_low_seen_reg <= 1'b0;
+      armed_reg        <= 1'b0;
+      answered_reg     <= 1'b0;
+    end else begin
+      if (!req_sync) begin
+        req_low_seen_reg <= 1'b1;
+        armed_reg        <= 1'b0;
+      end else if (req_low_seen_reg) begin
+        req_low_seen_reg <= 1'b0;
+        armed_reg        <= 1'b1;
+      end
+      if (accepted) begin
+        armed_reg <= 1'b0;
+      end
+      if (!req_sync) begin
+        answered_reg <= 1'b0;
+      end else if (ack_rise) begin
+        answered_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    accepted_reg <= rst_n & accepted;
+    ack_reg      <= rst_n & ack;
+  end
+
+  a_access_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) accepted |-> armed_reg);
+
+  a_one_ack_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_rise |-> $past(req_sync) && !answered_reg);
+
+  a_ack_needs_response :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_rise |-> $past(cmd_rvalid));
+
+  a_response_after_two :
+  assert property (@(posedge clk) disable iff (!rst_n) accepted_reg |=> cmd_rvalid);
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_valid && !cmd_ready) |=> cmd_valid && $stable({cmd_write, cmd_addr, cmd_wdata}));
+
+  a_all_strobes :
+  assert property (@(posedge clk) cmd_valid |-> cmd_wstrb == 4'hf);
+
+  // ==========================================================================
+  // Scan isolation
+  // ==========================================================================
+  a_scan_no_macro_op :
+  assert property (@(posedge clk)
+      scan_mode |-> !(|{mem_a_ce, mem_b_ce, mem_c_wen, mem_c_ren, mem_d_ce}));
+
+endmodule
+
+// ============================================================================
+// Binding
+// ============================================================================
+bind smb_top smb_tap_checker #(
+    .NUM_A (NUM_A),
+    .NUM_B (NUM_B),
+    .NUM_C (NUM_C),
+    .NUM_D (NUM_D),
+    .IDCODE(IDCODE)
+) u_tap_checker (
+    .tck          (tck),
+    .tap_state    (u_tap.state_reg),
+    .tdo_en       (tdo_en),
+    .tap_reset    (tap_reset),
+    .access_status(tap_access_status),
+    .req          (u_tap_cdc.req_reg),
+    .launch       (u_tap_cdc.launch_reg),
+    .ack_sync     (u_tap_cdc.ack_sync),
+    .req_write    (u_tap_cdc.req_write_reg),
+    .req_addr     (u_tap_cdc.req_addr_reg),
+    .req_wdata    (u_tap_cdc.req_wdata_reg),
+    .clk          (clk),
+    .rst_n        (rst_n_sync),
+    .req_sync     (u_tap_cdc.req_sync),
+    .ack          (u_tap_cdc.ack_reg),
+    .cmd_valid    (tap_cmd_valid),
+    .cmd_ready    (tap_cmd_ready),
+    .cmd_write    (tap_cmd_write),
+    .cmd_addr     (tap_cmd_addr),
+    .cmd_wdata    (tap_cmd_wdata),
+    .cmd_wstrb    (tap_cmd_wstrb),
+    .cmd_rvalid   (tap_cmd_rvalid),
+    .scan_mode    (scan_mode),
+    .mem_a_ce     (m_mem_a_ce),
+    .mem_b_ce     (m_mem_b_ce),
+    .mem_c_wen    (m_mem_c_wen),
+    .mem_c_ren    (m_mem_c_ren),
+    .mem_d_ce     (m_mem_d_ce)
+);
