@@ -15,20 +15,29 @@ module smb_collar_checker #(
     input wire              rst_n,
     input wire              test_sel,
     input wire              repair_ready,
+    input wire              scan_mode,
     // Some inputs only feed the checks of one collar kind and are tied off
     // on the others.
     /* verilator lint_off UNUSEDSIGNAL */
+    input wire [       1:0] scan_iso_mode,
     input wire              clear_fail,
     input wire              lane_rd,
     input wire              lane_wr,
     input wire [ REQ_W-1:0] func_req,
+    input wire              func_rd,
+    input wire              func_wr,
+    input wire [DATA_W-1:0] func_wmask,
+    input wire [DATA_W-1:0] func_wdata,
     input wire [ REQ_W-1:0] mem_req,
+    input wire [ REQ_W-1:0] reg_req,
+    input wire [DATA_W-1:0] reg_wdata,
     input wire [DATA_W-1:0] func_rdata,
     input wire [DATA_W-1:0] mem_rdata,
     input wire              mem_active,
-    input wire              mem_rd,
-    input wire              mem_wr,
-    input wire              mem_dual,
+    input wire              reg_active,
+    input wire              reg_rd,
+    input wire              reg_wr,
+    input wire              reg_dual,
     input wire              result_valid,
     input wire              dyn_fail,
     input wire              fail_sticky
@@ -67,11 +76,12 @@ module smb_collar_checker #(
   endgenerate
 
   // A reset inside the compare pipeline flushes the read, so a result is due
-  // only when rst_n stayed high since the read.
-  assign test_rd_at_pins = test_rd_req_reg & mem_rd;
+  // only when rst_n stayed high since the read. In scan mode a test read
+  // still compares, against the macro's held read data.
+  assign test_rd_at_pins = test_rd_req_reg & reg_rd;
   assign read_due        = rd_hist_reg[RESULT_DELAY-1] & (&rst_hist_reg);
-  assign func_cycle      = rst_n & ~test_sel & repair_ready;
-  assign drop_cycle      = rst_n & ~test_sel & ~repair_ready;
+  assign func_cycle      = rst_n & ~test_sel & (repair_ready | scan_mode);
+  assign drop_cycle      = rst_n & ~test_sel & ~repair_ready & ~scan_mode;
   assign test_cycle      = rst_n & test_sel;
 
   default clocking cb @(posedge clk);
@@ -80,36 +90,95 @@ module smb_collar_checker #(
   // ==========================================================================
   // Functional path
   // ==========================================================================
+  // reg_* is the macro input register and mem_* the macro pins
   a_func_pipeline :
-  assert property (func_cycle |=> mem_req == $past(func_req));
+  assert property (func_cycle |=> reg_req == $past(func_req));
+
+  a_pins_follow_register :
+  assert property (!scan_mode |-> mem_req == reg_req);
 
   a_func_rdata :
-  assert property ((!test_sel && repair_ready) |-> func_rdata == mem_rdata);
+  assert property (!scan_mode |-> func_rdata == mem_rdata);
 
   a_idle_in_reset :
-  assert property (!rst_n |=> !mem_active);
+  assert property (!rst_n |=> !reg_active);
 
   a_idle_before_ready :
-  assert property (drop_cycle |=> !mem_active);
+  assert property (drop_cycle |=> !reg_active);
+
+  // ==========================================================================
+  // Scan isolation
+  // ==========================================================================
+  a_scan_pins_idle :
+  assert property (scan_mode |-> !mem_active);
+
+  generate
+    if (WRITABLE != 0) begin : g_scan_data
+      // Fake word register and the read data it returns. Both hold their
+      // power-up value until the first reset, which the check waits for.
+      reg              reset_seen;
+      reg              func_rd_reg;
+      reg [DATA_W-1:0] fake_word_reg;
+      reg [DATA_W-1:0] fake_rdata_reg;
+
+      initial reset_seen = 1'b0;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          reset_seen <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        func_rd_reg <= func_cycle & func_rd;
+        if (!rst_n) begin
+          fake_word_reg  <= {DATA_W{1'b0}};
+          fake_rdata_reg <= {DATA_W{1'b0}};
+        end else if (scan_mode) begin
+          if (!test_sel && func_wr) begin
+            fake_word_reg <= (fake_word_reg & ~func_wmask) | (func_wdata & func_wmask);
+          end
+          if (func_rd_reg) begin
+            fake_rdata_reg <= fake_word_reg;
+          end
+        end
+      end
+
+      a_scan_black_box :
+      assert property ((scan_mode && scan_iso_mode[0] == scan_iso_mode[1]) |->
+          func_rdata == {DATA_W{1'b0}});
+
+      a_scan_transparent :
+      assert property ((scan_mode && scan_iso_mode == `SMB_ISO_TRANSPARENT) |->
+          func_rdata == reg_wdata);
+
+      a_scan_fake_word :
+      assert property (disable iff (!reset_seen)
+          (scan_mode && scan_iso_mode == `SMB_ISO_FAKE_WORD) |-> func_rdata == fake_rdata_reg);
+    end else begin : g_scan_zero
+      a_scan_zero :
+      assert property (scan_mode |-> func_rdata == {DATA_W{1'b0}});
+    end
+  endgenerate
 
   // ==========================================================================
   // Test path
   // ==========================================================================
   a_test_read :
-  assert property (test_cycle |=> mem_rd == $past(lane_rd));
+  assert property (test_cycle |=> reg_rd == $past(lane_rd));
 
   generate
     if (WRITABLE != 0) begin : g_writable
       a_test_write :
-      assert property (test_cycle |=> mem_wr == $past(lane_wr));
+      assert property (test_cycle |=> reg_wr == $past(lane_wr));
     end else begin : g_read_only
       a_test_write_idle :
-      assert property ((test_cycle && lane_wr) |=> !mem_active);
+      assert property ((test_cycle && lane_wr) |=> !reg_active);
     end
 
     if (DUAL_PORT != 0) begin : g_dual_port
       a_one_port :
-      assert property (test_cycle |=> !mem_dual);
+      assert property (test_cycle |=> !reg_dual);
     end
   endgenerate
 
@@ -152,6 +221,8 @@ bind smb_collar_sram smb_collar_checker #(
     .rst_n(rst_n),
     .test_sel(test_sel),
     .repair_ready(repair_ready),
+    .scan_mode(scan_mode),
+    .scan_iso_mode(scan_iso_mode),
     .clear_fail(clear_fail),
     .lane_rd(s_lane_valid[ctrl_sel] & ~s_lane_we[ctrl_sel]),
     .lane_wr(s_lane_valid[ctrl_sel] & s_lane_we[ctrl_sel]),
@@ -165,13 +236,20 @@ bind smb_collar_sram smb_collar_checker #(
       s_func_wdata,
       1'b0
     }),
+    .func_rd(s_func_ce & ~s_func_we),
+    .func_wr(s_func_ce & s_func_we),
+    .func_wmask(s_func_wmask),
+    .func_wdata(s_func_wdata),
     .mem_req({m_mem_ce, m_mem_we, m_mem_wmask, m_mem_addr, m_mem_wdata, m_mem_spare}),
+    .reg_req({mem_ce_reg, mem_we_reg, mem_wmask_reg, mem_addr_reg, mem_wdata_reg, mem_spare_reg}),
+    .reg_wdata(mem_wdata_reg[DATA_W-1:0]),
     .func_rdata(s_func_rdata),
     .mem_rdata(m_mem_rdata[DATA_W-1:0]),
     .mem_active(m_mem_ce),
-    .mem_rd(m_mem_ce & ~m_mem_we),
-    .mem_wr(m_mem_ce & m_mem_we),
-    .mem_dual(1'b0),
+    .reg_active(mem_ce_reg),
+    .reg_rd(mem_ce_reg & ~mem_we_reg),
+    .reg_wr(mem_ce_reg & mem_we_reg),
+    .reg_dual(1'b0),
     .result_valid(fail_valid),
     .dyn_fail(dyn_fail),
     .fail_sticky(fail_sticky)
@@ -187,19 +265,28 @@ bind smb_collar_rf smb_collar_checker #(
 ) u_collar_checker (
     .clk         (clk),
     .rst_n       (rst_n),
-    .test_sel    (test_sel),
-    .repair_ready(repair_ready),
-    .clear_fail  (clear_fail),
-    .lane_rd     (s_lane_valid[ctrl_sel] & ~s_lane_we[ctrl_sel]),
-    .lane_wr     (s_lane_valid[ctrl_sel] & s_lane_we[ctrl_sel]),
-    .func_req    ({s_func_wen, s_func_waddr, s_func_wmask, s_func_wdata, s_func_ren, s_func_raddr}),
-    .mem_req     ({m_mem_wen, m_mem_waddr, m_mem_wmask, m_mem_wdata, m_mem_ren, m_mem_raddr}),
-    .func_rdata  (s_func_rdata),
-    .mem_rdata   (m_mem_rdata),
-    .mem_active  (m_mem_wen | m_mem_ren),
-    .mem_rd      (m_mem_ren),
-    .mem_wr      (m_mem_wen),
-    .mem_dual    (m_mem_wen & m_mem_ren),
+    .test_sel     (test_sel),
+    .repair_ready (repair_ready),
+    .scan_mode    (scan_mode),
+    .scan_iso_mode(scan_iso_mode),
+    .clear_fail   (clear_fail),
+    .lane_rd      (s_lane_valid[ctrl_sel] & ~s_lane_we[ctrl_sel]),
+    .lane_wr      (s_lane_valid[ctrl_sel] & s_lane_we[ctrl_sel]),
+    .func_req     ({s_func_wen, s_func_waddr, s_func_wmask, s_func_wdata, s_func_ren, s_func_raddr}),
+    .func_rd      (s_func_ren),
+    .func_wr      (s_func_wen),
+    .func_wmask   (s_func_wmask),
+    .func_wdata   (s_func_wdata),
+    .mem_req      ({m_mem_wen, m_mem_waddr, m_mem_wmask, m_mem_wdata, m_mem_ren, m_mem_raddr}),
+    .reg_req      ({mem_wen_reg, mem_waddr_reg, mem_wmask_reg, mem_wdata_reg, mem_ren_reg, mem_raddr_reg}),
+    .reg_wdata    (mem_wdata_reg),
+    .func_rdata   (s_func_rdata),
+    .mem_rdata    (m_mem_rdata),
+    .mem_active   (m_mem_wen | m_mem_ren),
+    .reg_active   (mem_wen_reg | mem_ren_reg),
+    .reg_rd       (mem_ren_reg),
+    .reg_wr       (mem_wen_reg),
+    .reg_dual     (mem_wen_reg & mem_ren_reg),
     .result_valid(fail_valid),
     .dyn_fail    (dyn_fail),
     .fail_sticky (fail_sticky)
@@ -215,19 +302,28 @@ bind smb_collar_rom smb_collar_checker #(
 ) u_collar_checker (
     .clk         (clk),
     .rst_n       (rst_n),
-    .test_sel    (test_sel),
-    .repair_ready(repair_ready),
-    .clear_fail  (1'b0),
-    .lane_rd     (s_lane_valid[ctrl_sel] & ~s_lane_we[ctrl_sel]),
-    .lane_wr     (s_lane_valid[ctrl_sel] & s_lane_we[ctrl_sel]),
-    .func_req    ({s_func_ce, s_func_addr}),
-    .mem_req     ({m_mem_ce, m_mem_addr}),
-    .func_rdata  (s_func_rdata),
-    .mem_rdata   (m_mem_rdata),
-    .mem_active  (m_mem_ce),
-    .mem_rd      (m_mem_ce),
-    .mem_wr      (1'b0),
-    .mem_dual    (1'b0),
+    .test_sel     (test_sel),
+    .repair_ready (repair_ready),
+    .scan_mode    (scan_mode),
+    .scan_iso_mode(2'd0),
+    .clear_fail   (1'b0),
+    .lane_rd      (s_lane_valid[ctrl_sel] & ~s_lane_we[ctrl_sel]),
+    .lane_wr      (s_lane_valid[ctrl_sel] & s_lane_we[ctrl_sel]),
+    .func_req     ({s_func_ce, s_func_addr}),
+    .func_rd      (s_func_ce),
+    .func_wr      (1'b0),
+    .func_wmask   ({DATA_W{1'b0}}),
+    .func_wdata   ({DATA_W{1'b0}}),
+    .mem_req      ({m_mem_ce, m_mem_addr}),
+    .reg_req      ({mem_ce_reg, mem_addr_reg}),
+    .reg_wdata    ({DATA_W{1'b0}}),
+    .func_rdata   (s_func_rdata),
+    .mem_rdata    (m_mem_rdata),
+    .mem_active   (m_mem_ce),
+    .reg_active   (mem_ce_reg),
+    .reg_rd       (mem_ce_reg),
+    .reg_wr       (1'b0),
+    .reg_dual     (1'b0),
     .result_valid(test_rd_valid),
     .dyn_fail    (1'b0),
     .fail_sticky (1'b0)

@@ -64,6 +64,16 @@ struct Word {
     for (int i = 0; i < 3; i++) r.w[i] = w[i] & o.w[i];
     return r;
   }
+  Word operator|(const Word& o) const {
+    Word r;
+    for (int i = 0; i < 3; i++) r.w[i] = w[i] | o.w[i];
+    return r;
+  }
+  Word operator~() const {
+    Word r;
+    for (int i = 0; i < 3; i++) r.w[i] = ~w[i];
+    return r;
+  }
   bool operator==(const Word& o) const {
     return w[0] == o.w[0] && w[1] == o.w[1] && w[2] == o.w[2];
   }
@@ -169,6 +179,8 @@ struct Stim {
   bool test_sel = false;
   int ctrl_sel = 0;
   bool repair_ready = true;
+  bool scan_mode = false;
+  int scan_iso_mode = 0;
   bool clear_fail = false;
   LaneOp lane[kNumCtrl];
   FuncReq func;
@@ -211,6 +223,33 @@ static FuncReq random_func(std::mt19937_64& rng, uint32_t addr_span) {
   f.wdata = random_word(rng, DATA_W);
   return f;
 }
+
+// functional read and write of the request, by collar kind
+static bool func_read(const FuncReq& f) {
+#ifdef KIND_RF
+  return f.ren;
+#elif defined(KIND_SRAM)
+  return f.ce && !f.we;
+#else
+  return f.ce;
+#endif
+}
+
+static bool func_write(const FuncReq& f) {
+#ifdef KIND_RF
+  return f.wen;
+#elif defined(KIND_SRAM)
+  return f.ce && f.we;
+#else
+  (void)f;
+  return false;
+#endif
+}
+
+// scan isolation modes
+static constexpr int kIsoBlackBox = 0;
+static constexpr int kIsoTransparent = 1;
+static constexpr int kIsoFakeWord = 2;
 
 // ============================================================================
 // Macro models
@@ -352,6 +391,11 @@ class Bench {
   uint64_t func_ops = 0;
   uint64_t dyn_fails = 0;
   uint64_t results = 0;
+  uint64_t scan_cycles = 0;
+  uint64_t scan_func_reqs = 0;
+  uint64_t scan_test_reads = 0;
+  uint64_t scan_rdata_checks = 0;
+  uint64_t fake_word_reads = 0;
 
   int errors = 0;
   std::string first_error;
@@ -403,6 +447,8 @@ class Bench {
   std::map<uint64_t, Result> pending_;
   bool exp_fail_ = false;
   bool exp_spare_fail_ = false;
+  Word fake_word_;
+  Word fake_rdata_;
 
   void drive(const Stim& s);
   void expect_results(const Stim& s);
@@ -413,6 +459,10 @@ void Bench::drive(const Stim& s) {
   dut->PORT(test_sel) = s.test_sel;
   dut->PORT(ctrl_sel) = s.ctrl_sel;
   dut->PORT(repair_ready) = s.repair_ready;
+  dut->PORT(scan_mode) = s.scan_mode;
+#ifndef KIND_ROM
+  dut->PORT(scan_iso_mode) = s.scan_iso_mode & 3;
+#endif
 
   uint8_t valid = 0;
   uint8_t we = 0;
@@ -548,6 +598,9 @@ void Bench::step(const Stim& s) {
   const Stim& p = prev_;
   bool prev_func = have_prev_ && p.rst_n && !p.test_sel && p.repair_ready;
   bool prev_test = have_prev_ && p.rst_n && p.test_sel;
+  // the macro input register loads functional requests in scan mode too
+  bool prev_load = have_prev_ && p.rst_n && !p.test_sel && (p.repair_ready || p.scan_mode);
+  bool scan = s.scan_mode;
   const LaneOp& op = p.lane[p.ctrl_sel];
   bool test_rd = prev_test && op.valid && !op.we;
   bool test_wr = prev_test && op.valid && op.we;
@@ -555,12 +608,30 @@ void Bench::step(const Stim& s) {
   Word expected = expand(op, MACRO_W);
 #endif
 
-  // functional read data passes straight through
-#ifdef KIND_SRAM
-  check(take(dut->PORT(s_func_rdata)) == (macro.rdata & span(0, DATA_W)), "s_func_rdata mismatch");
-#else
-  check(take(dut->PORT(s_func_rdata)) == macro.rdata, "s_func_rdata mismatch");
+  // functional read data passes straight through, or is replaced in scan mode
+  Word func_rdata = take(dut->PORT(s_func_rdata));
+  if (!scan) {
+    check(func_rdata == (macro.rdata & span(0, DATA_W)), "s_func_rdata mismatch");
+  } else {
+    scan_cycles++;
+    bool known = true;
+    Word want;
+#ifndef KIND_ROM
+    int mode = s.scan_iso_mode & 3;
+    if (mode == kIsoTransparent) {
+      // data bits of the write data in the macro input register
+      known = have_prev_;
+      want = (p.test_sel ? expand(op, DATA_W) : p.func.wdata) & span(0, DATA_W);
+    } else if (mode == kIsoFakeWord) {
+      want = fake_rdata_;
+    }
 #endif
+    if (known) {
+      check(func_rdata == want, "scan s_func_rdata %s, expected %s", func_rdata.hex().c_str(),
+            want.hex().c_str());
+      if (want.any() || macro.rdata.any()) scan_rdata_checks++;
+    }
+  }
 
   // macro input register
 #ifdef KIND_SRAM
@@ -571,11 +642,12 @@ void Bench::step(const Stim& s) {
   Word wmask = take(dut->PORT(m_mem_wmask));
   Word wdata = take(dut->PORT(m_mem_wdata));
   if (have_prev_) {
+    if (scan) check(!ce && !we, "macro op in scan mode");
     if (!p.rst_n) {
       check(!ce && !we, "macro op after a reset cycle");
     } else if (p.test_sel) {
-      check(ce == op.valid && we == (op.valid && op.we), "test ce/we %d/%d, lane %d/%d", ce, we,
-            op.valid, op.we);
+      check(ce == (op.valid && !scan) && we == (op.valid && op.we && !scan),
+            "test ce/we %d/%d, lane %d/%d", ce, we, op.valid, op.we);
       if (op.valid) {
         check(spare == op.spare, "test spare %d, expected %d", spare, op.spare);
         check(addr == op.addr, "test addr %x, expected %x", addr, op.addr);
@@ -588,8 +660,9 @@ void Bench::step(const Stim& s) {
         check(wmask == mask, "test wmask %s, expected %s", wmask.hex().c_str(),
               mask.hex().c_str());
       }
-    } else if (p.repair_ready) {
-      check(ce == p.func.ce && we == p.func.we && !spare, "functional ce/we/spare");
+    } else if (prev_load) {
+      check(ce == (p.func.ce && !scan) && we == (p.func.we && !scan) && !spare,
+            "functional ce/we/spare");
       check(addr == p.func.addr, "functional addr %x, expected %x", addr, p.func.addr);
       check(wmask == p.func.wmask, "functional wmask %s", wmask.hex().c_str());
       check(wdata == p.func.wdata, "functional wdata %s", wdata.hex().c_str());
@@ -618,11 +691,12 @@ void Bench::step(const Stim& s) {
   Word wmask = take(dut->PORT(m_mem_wmask));
   Word wdata = take(dut->PORT(m_mem_wdata));
   if (have_prev_) {
+    if (scan) check(!wen && !ren, "macro op in scan mode");
     if (!p.rst_n) {
       check(!wen && !ren, "macro op after a reset cycle");
     } else if (p.test_sel) {
-      check(wen == test_wr && ren == test_rd, "test wen/ren %d/%d, lane %d/%d", wen, ren,
-            op.valid, op.we);
+      check(wen == (test_wr && !scan) && ren == (test_rd && !scan),
+            "test wen/ren %d/%d, lane %d/%d", wen, ren, op.valid, op.we);
       if (test_wr) {
         check(waddr == op.addr, "test waddr %x, expected %x", waddr, op.addr);
         check(wmask == span(0, DATA_W), "test wmask not all ones");
@@ -630,8 +704,8 @@ void Bench::step(const Stim& s) {
               expected.hex().c_str());
       }
       if (test_rd) check(raddr == op.addr, "test raddr %x, expected %x", raddr, op.addr);
-    } else if (p.repair_ready) {
-      check(wen == p.func.wen && ren == p.func.ren, "functional wen/ren");
+    } else if (prev_load) {
+      check(wen == (p.func.wen && !scan) && ren == (p.func.ren && !scan), "functional wen/ren");
       check(waddr == p.func.addr && raddr == p.func.raddr, "functional addresses");
       check(wmask == p.func.wmask, "functional wmask %s", wmask.hex().c_str());
       check(wdata == p.func.wdata, "functional wdata %s", wdata.hex().c_str());
@@ -648,13 +722,14 @@ void Bench::step(const Stim& s) {
   bool ce = dut->PORT(m_mem_ce);
   uint32_t addr = dut->PORT(m_mem_addr);
   if (have_prev_) {
+    if (scan) check(!ce, "macro op in scan mode");
     if (!p.rst_n) {
       check(!ce, "macro op after a reset cycle");
     } else if (p.test_sel) {
-      check(ce == test_rd, "test ce %d, lane %d/%d", ce, op.valid, op.we);
+      check(ce == (test_rd && !scan), "test ce %d, lane %d/%d", ce, op.valid, op.we);
       if (test_rd) check(addr == op.addr, "test addr %x, expected %x", addr, op.addr);
-    } else if (p.repair_ready) {
-      check(ce == p.func.ce, "functional ce");
+    } else if (prev_load) {
+      check(ce == (p.func.ce && !scan), "functional ce");
       check(addr == p.func.addr, "functional addr %x, expected %x", addr, p.func.addr);
     } else {
       check(!ce, "functional op before repair_ready");
@@ -677,9 +752,13 @@ void Bench::step(const Stim& s) {
   macro.edge(ce, addr);
 #endif
 
-  // read result due after the compare pipeline
-  if (test_rd && read_at_pins) {
+  // read result due after the compare pipeline, also in scan mode where the
+  // read compares against the macro's held read data
+  check(scan || !prev_test || read_at_pins == test_rd, "test read %d at the pins %d", test_rd,
+        read_at_pins);
+  if (test_rd) {
     test_reads++;
+    if (scan) scan_test_reads++;
     Result r;
     r.addr = addr;
 #ifdef KIND_ROM
@@ -698,6 +777,22 @@ void Bench::step(const Stim& s) {
   // a reset cycle flushes every result still in the pipeline
   if (!s.rst_n) {
     for (uint64_t c = cycle_ + 1; c <= cycle_ + kFailDly; c++) pending_.erase(c);
+  }
+
+  // fake word register and its read data
+  if (s.scan_mode && s.rst_n && !s.test_sel && (func_read(s.func) || func_write(s.func)))
+    scan_func_reqs++;
+  bool fake_read = prev_load && func_read(p.func);
+  if (!s.rst_n) {
+    fake_rdata_ = Word();
+  } else if (s.scan_mode && fake_read) {
+    fake_rdata_ = fake_word_;
+    if (fake_word_.any()) fake_word_reads++;
+  }
+  if (!s.rst_n) {
+    fake_word_ = Word();
+  } else if (s.scan_mode && !s.test_sel && func_write(s.func)) {
+    fake_word_ = (fake_word_ & ~s.func.wmask) | (s.func.wdata & s.func.wmask);
   }
 
   rep_prev_ = rep_;
@@ -850,6 +945,112 @@ static void common_tests() {
       for (auto& l : s.lane) l = random_lane(tb.rng, SPARE_ROWS > 0);
     });
     tb.check(tb.results > 20, "no read results around the resets");
+  });
+}
+
+// ============================================================================
+// Scan isolation tests
+// ============================================================================
+// functional traffic on a few addresses, so reads return written words
+static void func_traffic(Bench& tb, int n) {
+  tb.run(n, [&](int, Stim& s) {
+    s.func = random_func(tb.rng, 4);
+    noise_lanes(tb, s);
+  });
+}
+
+static void scan_run(Bench& tb, int n, int mode, bool ready) {
+  tb.run(n, [&](int, Stim& s) {
+    s.scan_mode = true;
+    s.scan_iso_mode = mode;
+    s.repair_ready = ready;
+    s.func = random_func(tb.rng, 4);
+    noise_lanes(tb, s);
+  });
+}
+
+static void scan_tests() {
+  add("scan_pins_idle", [](Bench& tb) {
+    tb.reset();
+    func_traffic(tb, 200);
+    tb.run(3000, [&](int i, Stim& s) {
+      s.scan_mode = true;
+      s.scan_iso_mode = static_cast<int>(tb.rng() % 4);
+      s.test_sel = (i / 60) % 3 == 1;
+      s.ctrl_sel = static_cast<int>(tb.rng() % kNumCtrl);
+      s.repair_ready = (i / 500) % 2 == 0;
+      s.func = random_func(tb.rng, kWords);
+      for (auto& l : s.lane) l = random_lane(tb.rng, SPARE_ROWS > 0);
+    });
+    tb.check(tb.scan_cycles == 3000 && tb.scan_func_reqs > 600 && tb.scan_test_reads > 100,
+             "scan traffic too thin: %llu requests, %llu test reads",
+             (unsigned long long)tb.scan_func_reqs, (unsigned long long)tb.scan_test_reads);
+  });
+
+  for (int mode = 0; mode < 4; mode++) {
+    static const char* names[4] = {"scan_black_box", "scan_transparency", "scan_fake_word",
+                                   "scan_mode_3"};
+    add(names[mode], [mode](Bench& tb) {
+      tb.reset();
+      func_traffic(tb, 300);
+      scan_run(tb, 2000, mode, true);
+      tb.check(tb.scan_rdata_checks > 1000, "only %llu read data checks with nonzero data",
+               (unsigned long long)tb.scan_rdata_checks);
+#ifndef KIND_ROM
+      if (mode == kIsoFakeWord)
+        tb.check(tb.fake_word_reads > 100, "only %llu fake word reads",
+                 (unsigned long long)tb.fake_word_reads);
+#endif
+    });
+  }
+
+  add("scan_before_ready", [](Bench& tb) {
+    tb.reset();
+    tb.run(2000, [&](int i, Stim& s) {
+      s.scan_mode = true;
+      s.scan_iso_mode = (i / 250) % 4;
+      s.repair_ready = false;
+      s.func = random_func(tb.rng, 4);
+      noise_lanes(tb, s);
+    });
+#ifndef KIND_ROM
+    tb.check(tb.fake_word_reads > 50, "fake word not used before repair_ready");
+#endif
+    tb.check(tb.scan_rdata_checks > 500, "scan read data barely checked");
+  });
+
+  add("scan_mode_toggles", [](Bench& tb) {
+    tb.reset();
+    tb.run(4000, [&](int i, Stim& s) {
+      s.rst_n = (i % 1000) != 999;
+      s.scan_mode = (i / 70) % 2 == 1;
+      s.scan_iso_mode = (i / 140) % 4;
+      s.test_sel = (i / 330) % 3 == 2;
+      s.ctrl_sel = (i / 330) % kNumCtrl;
+      s.func = random_func(tb.rng, 4);
+      for (auto& l : s.lane) l = random_lane(tb.rng, SPARE_ROWS > 0);
+      for (auto& l : s.lane) l.addr %= 4;
+    });
+    tb.check(tb.func_ops > 300 && tb.scan_rdata_checks > 300 && tb.test_reads > 100,
+             "toggle traffic too thin");
+  });
+
+  // A run keeps going in scan mode without reaching the macro. Its reads
+  // compare against the read data the macro held when scan mode rose.
+  add("scan_during_test", [](Bench& tb) {
+    tb.reset();
+    func_traffic(tb, 100);
+    tb.run(1500, [&](int i, Stim& s) {
+      s.test_sel = true;
+      s.ctrl_sel = kTestCtrl;
+      s.scan_mode = i >= 500;
+      s.scan_iso_mode = (i / 100) % 4;
+      s.func = random_func(tb.rng, kWords);
+      for (auto& l : s.lane) l = random_lane(tb.rng, SPARE_ROWS > 0);
+      for (auto& l : s.lane) l.addr %= 8;
+    });
+    tb.check(tb.scan_test_reads > 200 && tb.results > 300, "reads %llu in scan, results %llu",
+             (unsigned long long)tb.scan_test_reads, (unsigned long long)tb.results);
   });
 }
 
@@ -1012,6 +1213,8 @@ static void rom_tests() {
       s.ctrl_sel = tb.rng() % kNumCtrl;
       for (auto& l : s.lane) l = random_lane(tb.rng, false);
     });
+    // let the result of a read in the last cycle arrive
+    tb.run(2, [](int, Stim&) {});
     tb.check(tb.test_reads > 200 && tb.results == tb.test_reads, "reads %llu, results %llu",
              (unsigned long long)tb.test_reads, (unsigned long long)tb.results);
   });
@@ -1035,6 +1238,7 @@ static void rom_tests() {
 // ============================================================================
 void register_tests(std::vector<CollarTest>& list) {
   common_tests();
+  scan_tests();
 #ifndef KIND_ROM
   compare_tests();
 #endif
