@@ -588,6 +588,13 @@ void Tb::sample_outputs() {
 
     apb_sample();
 
+    // A run invoked through the TAP shows only as mbist_busy, and the harness
+    // does not know its members, so no instance is checked until it ends.
+    if (out_.busy && !busy_window_) {
+        busy_window_ = true;
+        window_mask_ = NUM_INST >= 64 ? ~0ull : (1ull << NUM_INST) - 1;
+    }
+
     for (int i = 0; i < NUM_INST; ++i) {
         sample_pins(inst_[i], i);
         check_func_path(inst_[i], i);

@@ -320,7 +320,7 @@ SMB_TEST(tap_march_status, CFG_REDUCED) {
     jtag->reset_trst();
 
     const int inst = tb.first_of(Shape::A);
-    const V2Group plan = march_group(0, 0, {inst}, 1);
+    const V2Group plan = march_group(0, 0, {inst}, 5);
     inject_stuck_at(tb, inst, 5, 3);
     const bool expect_fail = model_fails(tb, plan, inst);
 
@@ -471,15 +471,16 @@ SMB_TEST(tap_overrun, CFG_REDUCED) {
 // MBIST_STATUS coherence
 // ============================================================================
 // The only fail of the run is its last read, so FAIL rises a few cycles
-// before DONE. Polls back to back at several TCK periods must never see DONE
-// without FAIL.
+// before DONE. A calibration run gives the cycle in which DONE rises after
+// the invoke, and every later run places the Update-DR of one MBIST_STATUS
+// request at an offset from it. No capture may show DONE without FAIL.
 SMB_TEST(tap_status_coherent, CFG_REDUCED) {
     auto jtag = attach(tb, TCK_100MHZ);
     TapAccess access(*jtag);
     jtag->reset_trst();
 
     const int inst = tb.first_of(Shape::A);
-    V2Group plan = march_group(0, 0, {inst}, 2);
+    V2Group plan = march_group(0, 0, {inst}, 1);
     plan.prog = reg::PROG_USER;
     plan.ucode = {encode_element(AddrOrder::ColumnFast, false, parse_ops("w0"), true),
                   encode_element(AddrOrder::ColumnFast, false, parse_ops("r0")), encode_end()};
@@ -487,6 +488,7 @@ SMB_TEST(tap_status_coherent, CFG_REDUCED) {
     const LaneResult clean = run_lane(march_lane_cfg(plan, Shape::A), nullptr);
     const ModelOp& last = clean.ops.back();
     if (!ctx.check(!last.we && !last.spare, "the program does not end on a main-array read")) return;
+
     // the stored value of the cell depends on the scramble, so the stuck
     // value is the one the model sees fail
     LaneResult model;
@@ -501,34 +503,47 @@ SMB_TEST(tap_status_coherent, CFG_REDUCED) {
     }
     ctx.check(model.fails.size() == 1 && model.fails[0].offset == last.offset,
               "the model places %zu fails, expected the last read alone", model.fails.size());
-
     march_program(tb, ctx, plan);
+
+    // calibration
+    uint64_t invoke = tb.cycle();
+    tb.apb_start(true, SMB_CMD, SMB_CMD_INVOKE);
+    if (!ctx.check(tb.run_until_done(20000), "calibration run did not finish")) return;
+    ctx.check(tb.fail(), "calibration run did not fail");
+    const uint64_t latency = tb.done_rise_cycle() - invoke;
+
     const uint64_t periods[] = {TCK_100MHZ, 10300, 7300, 23000};
+    int busy = 0, done = 0, fail_only = 0;
     for (uint64_t period : periods) {
         jtag->set_period(period);
-        apb_write_ok(tb, ctx, SMB_CMD, SMB_CMD_INVOKE, "CMD.INVOKE");
+        access.select(tap::IR_STATUS);
+        for (int offset = -24; offset <= 0; offset += 2) {
+            const uint64_t lead = jtag->dr_update_delay_ps(tap::ACCESS_BITS) / tap::CLK_PERIOD_PS + 40;
+            invoke = tb.cycle() + lead;
+            const uint64_t update = uint64_t(int64_t(invoke + latency) + offset);
+            jtag->queue_until(update * tap::CLK_PERIOD_PS + 900 - jtag->dr_update_delay_ps(tap::ACCESS_BITS));
+            const int handle = access.queue(tap::IR_STATUS, tap_request(true, false, 0, 0));
+            tick_until(tb, invoke);
+            tb.apb_start(true, SMB_CMD, SMB_CMD_INVOKE);
+            while (tb.apb_busy() || !jtag->scan(handle).complete) tb.tick();
 
-        int snapshots = 0, busy = 0, done = 0, fail_only = 0;
-        for (int k = 0; k < 400 && done < 3; ++k) {
-            const TapResponse r = access.launch_status();
-            jtag->idle(k % 9);
-            if (r.state != tap::ST_DONE) continue;
-            ++snapshots;
-            const uint32_t s = r.rdata;
-            busy += (s & SMB_ST_BUSY) != 0;
-            done += (s & SMB_ST_DONE) != 0;
-            fail_only += (s & SMB_ST_FAIL) && !(s & SMB_ST_DONE);
-            ctx.check(!(s & SMB_ST_DONE) || (s & SMB_ST_FAIL), "TCK %llu ps: STATUS 0x%08x shows DONE without FAIL",
-                      (unsigned long long)period, s);
-            ctx.check(!((s & SMB_ST_DONE) && (s & SMB_ST_BUSY)), "TCK %llu ps: STATUS 0x%08x shows DONE and BUSY",
-                      (unsigned long long)period, s);
+            const TapResponse r = access.collect();
+            char what[64];
+            std::snprintf(what, sizeof what, "TCK %llu ps, DONE %+d", (unsigned long long)period, offset);
+            if (!expect_state(ctx, r, tap::ST_DONE, what)) continue;
+            const uint32_t st = r.rdata;
+            busy += (st & SMB_ST_BUSY) != 0;
+            done += (st & SMB_ST_DONE) != 0;
+            fail_only += (st & SMB_ST_FAIL) && !(st & SMB_ST_DONE);
+            ctx.check(!(st & SMB_ST_DONE) || (st & SMB_ST_FAIL), "%s: STATUS 0x%08x shows DONE without FAIL", what,
+                      st);
+            ctx.check(!((st & SMB_ST_DONE) && (st & SMB_ST_BUSY)), "%s: STATUS 0x%08x shows DONE and BUSY", what, st);
+            ctx.check(tb.run_until_done(20000), "%s: run did not finish", what);
         }
-        ctx.check(busy > 0 && done > 0, "TCK %llu ps: %d snapshots, %d busy, %d done", (unsigned long long)period,
-                  snapshots, busy, done);
-        ctx.note("TCK %llu ps: %d snapshots, %d busy, %d with FAIL before DONE", (unsigned long long)period,
-                 snapshots, busy, fail_only);
-        access.collect();
     }
+    ctx.check(busy > 0 && done > 0, "%d captures with BUSY, %d with DONE", busy, done);
+    ctx.note("latency %llu cycles, %d captures with BUSY, %d with DONE, %d with FAIL before DONE",
+             (unsigned long long)latency, busy, done, fail_only);
     check_tdo_en(ctx, *jtag);
 }
 
@@ -567,43 +582,77 @@ SMB_TEST(tap_tck_ratios, CFG_REDUCED) {
 }
 
 // ============================================================================
+// Launch with TCK stopped
+// ============================================================================
+// A host may stop TCK in Run-Test/Idle right after the Update-DR that
+// launches a write. The write must still reach the register.
+SMB_TEST(tap_launch_tck_stopped, CFG_REDUCED) {
+    auto jtag = attach(tb, TCK_100MHZ);
+    TapAccess access(*jtag);
+    jtag->reset_trst();
+
+    for (int round = 0; round < 3; ++round) {
+        const uint32_t value = 0x0F00u + uint32_t(round);
+        expect_state(ctx, access.launch_write(SMB_BUDGET, value), tap::ST_IDLE, "launch");
+        tb.tick(200);
+        const uint32_t seen = apb_read_ok(tb, ctx, SMB_BUDGET);
+        ctx.check(seen == value, "round %d: BUDGET 0x%08x 200 cycles after Update-DR with TCK stopped, written 0x%08x",
+                  round, seen, value);
+        const TapResponse r = access.collect();
+        expect_state(ctx, r, tap::ST_DONE, "collection");
+    }
+    check_tdo_en(ctx, *jtag);
+}
+
+// ============================================================================
 // rst_n alone
 // ============================================================================
-// A write is launched and rst_n pulses d cycles after its Update-DR while TCK
-// is stopped. When TCK runs again the access must end as refused, and the
-// next access must work.
+// A write to BUDGET is launched, TCK runs `run` more Run-Test/Idle cycles and
+// stops, and rst_n pulses d cycles after the Update-DR. When TCK runs again
+// the access must end as refused, BUDGET must hold its reset value and the
+// next access must work. LFSR_SEED[3] shows that the reset took place.
+void rst_n_with_tck_stopped(Tb& tb, TestCtx& ctx, JtagDriver& jtag, TapAccess& access, int run, int width,
+                            int delay, uint32_t value) {
+    char what[80];
+    std::snprintf(what, sizeof what, "%d RTI cycles, rst_n %d cycles at update + %d", run, width, delay);
+    apb_write_ok(tb, ctx, uint16_t(SMB_LFSR_SEED(3)), 0xA5A5A5A5u);
+
+    const int handle = access.queue(tap::IR_ACCESS, tap_request(true, true, SMB_BUDGET, value));
+    if (run > 0) jtag.queue_idle(run);
+    while (jtag.scan(handle).update_cycle < 0) tb.tick();
+    tick_until(tb, uint64_t(jtag.scan(handle).update_cycle) + uint64_t(delay));
+    tb.set_rst_n(false);
+    tb.tick(width);
+    tb.set_rst_n(true);
+    jtag.flush();
+    tb.tick(80);
+
+    const TapResponse r = access.collect();
+    expect_state(ctx, r, tap::ST_REFUSED, what);
+    ctx.check(apb_read_ok(tb, ctx, uint16_t(SMB_LFSR_SEED(3))) == 1u, "%s: LFSR_SEED[3] not reset", what);
+    const uint32_t budget = apb_read_ok(tb, ctx, SMB_BUDGET);
+    ctx.check(budget == BUDGET_RESET, "%s: BUDGET 0x%08x after the reset, the refused write was 0x%08x", what, budget,
+              value);
+
+    tap_write_ok(ctx, access, SMB_BUDGET, value + 0x1000, what);
+    ctx.check(apb_read_ok(tb, ctx, SMB_BUDGET) == value + 0x1000, "%s: the next TAP write did not land", what);
+}
+
 SMB_TEST(tap_rst_n_tck_stopped, CFG_REDUCED) {
     auto jtag = attach(tb, TCK_100MHZ);
     TapAccess access(*jtag);
     jtag->reset_trst();
     access.select(tap::IR_ACCESS);
 
-    const int delays[] = {0, 1, 3, 6, 12, 40};
+    // Without a further cycle the request may still wait at the TCK side. With
+    // one, TCK stops before the acknowledge can have come back, and from
+    // update + 20 the clk side has served the write.
     const int widths[] = {1, 5};
+    const int delays[] = {0, 3, 12, 60};
     uint32_t value = 0x1100;
     for (int width : widths) {
-        for (int delay : delays) {
-            ++value;
-            char what[64];
-            std::snprintf(what, sizeof what, "rst_n %d cycles at update + %d", width, delay);
-
-            const int handle = access.queue(tap::IR_ACCESS, tap_request(true, true, SMB_BUDGET, value));
-            while (jtag->scan(handle).update_cycle < 0) tb.tick();
-            tick_until(tb, uint64_t(jtag->scan(handle).update_cycle) + uint64_t(delay));
-            tb.set_rst_n(false);
-            tb.tick(width);
-            tb.set_rst_n(true);
-            tick_until_complete(tb, *jtag, handle);
-            tb.tick(80);
-
-            const TapResponse r = access.collect();
-            expect_state(ctx, r, tap::ST_REFUSED, what);
-            ctx.check(apb_read_ok(tb, ctx, SMB_BUDGET) == BUDGET_RESET, "%s: BUDGET not at its reset value", what);
-
-            tap_write_ok(ctx, access, SMB_BUDGET, value + 0x1000, what);
-            ctx.check(apb_read_ok(tb, ctx, SMB_BUDGET) == value + 0x1000, "%s: the next TAP write did not land",
-                      what);
-        }
+        for (int delay : delays) rst_n_with_tck_stopped(tb, ctx, *jtag, access, 0, width, delay, ++value);
+        for (int delay : {20, 60}) rst_n_with_tck_stopped(tb, ctx, *jtag, access, 1, width, delay, ++value);
     }
     check_tdo_en(ctx, *jtag);
 }
@@ -617,12 +666,13 @@ SMB_TEST(tap_rst_n_slow_tck, CFG_REDUCED) {
     jtag->reset_trst();
     access.select(tap::IR_ACCESS);
 
-    const int delays[] = {0, 2, 5, 9};
+    const int delays[] = {0, 5, 60, 150};
     uint32_t value = 0x2200;
     for (int delay : delays) {
         ++value;
         char what[64];
         std::snprintf(what, sizeof what, "one-cycle rst_n at update + %d", delay);
+        apb_write_ok(tb, ctx, uint16_t(SMB_LFSR_SEED(3)), 0xA5A5A5A5u);
 
         const int handle = access.queue(tap::IR_ACCESS, tap_request(true, true, SMB_BUDGET, value));
         while (jtag->scan(handle).update_cycle < 0) tb.tick();
@@ -636,7 +686,10 @@ SMB_TEST(tap_rst_n_slow_tck, CFG_REDUCED) {
 
         const TapResponse r = access.collect();
         expect_state(ctx, r, tap::ST_REFUSED, what);
-        ctx.check(apb_read_ok(tb, ctx, SMB_BUDGET) == BUDGET_RESET, "%s: BUDGET not at its reset value", what);
+        ctx.check(apb_read_ok(tb, ctx, uint16_t(SMB_LFSR_SEED(3))) == 1u, "%s: LFSR_SEED[3] not reset", what);
+        const uint32_t budget = apb_read_ok(tb, ctx, SMB_BUDGET);
+        ctx.check(budget == BUDGET_RESET, "%s: BUDGET 0x%08x after the reset, the refused write was 0x%08x", what,
+                  budget, value);
 
         tap_write_ok(ctx, access, SMB_BUDGET, value + 0x1000, what);
         ctx.check(apb_read_ok(tb, ctx, SMB_BUDGET) == value + 0x1000, "%s: the next TAP write did not land", what);
@@ -648,10 +701,11 @@ SMB_TEST(tap_rst_n_slow_tck, CFG_REDUCED) {
 // trst_n alone
 // ============================================================================
 // CMD.INVOKE of an enabled group with no member is done within a few cycles,
-// so an invoke that ran twice shows as a second rise of mbist_busy. trst_n
-// falls d cycles after the Update-DR of the invoke. Once the request has
-// crossed (d of 6 or more) the invoke must act exactly once, before that at
-// most once, and the TAP must come back idle.
+// so an invoke that ran twice shows as a second rise of mbist_busy. TCK runs
+// on in Run-Test/Idle after the Update-DR of the invoke, and trst_n falls d
+// cycles after it. The invoke may act at most once, and exactly once when the
+// request had the 8 Run-Test/Idle cycles of a complete access (d of 50 or
+// more). The TAP must then come back idle and serve the next access.
 SMB_TEST(tap_trst_mid_access, CFG_REDUCED) {
     auto jtag = attach(tb, TCK_100MHZ);
     auto runs = std::make_shared<RunCounter>();
@@ -662,7 +716,7 @@ SMB_TEST(tap_trst_mid_access, CFG_REDUCED) {
     apb_write_ok(tb, ctx, uint16_t(SMB_GROUP_CFG(0)), SMB_GCFG(0, SMB_PROG_MARCH_CP));
     apb_write_ok(tb, ctx, SMB_GROUP_ENABLE, 1u);
 
-    const int delays[] = {1, 2, 3, 4, 6, 10, 30};
+    const int delays[] = {1, 3, 6, 10, 15, 20, 30, 50, 80};
     for (int delay : delays) {
         char what[64];
         std::snprintf(what, sizeof what, "trst_n at update + %d", delay);
@@ -670,7 +724,9 @@ SMB_TEST(tap_trst_mid_access, CFG_REDUCED) {
 
         const int handle = access.queue(tap::IR_ACCESS, tap_request(true, true, SMB_CMD, SMB_CMD_INVOKE));
         while (jtag->scan(handle).update_cycle < 0) tb.tick();
+        jtag->set_free_run(true);
         tick_until(tb, uint64_t(jtag->scan(handle).update_cycle) + uint64_t(delay));
+        jtag->set_free_run(false);
         jtag->trst_now(20000);
         jtag->flush();
         tb.tick(400);
@@ -683,7 +739,7 @@ SMB_TEST(tap_trst_mid_access, CFG_REDUCED) {
         tb.tick(400);
 
         const int invokes = runs->busy_rises - before;
-        if (delay >= 6)
+        if (delay >= 50)
             ctx.check(invokes == 1, "%s: the invoke acted %d times", what, invokes);
         else
             ctx.check(invokes <= 1, "%s: the invoke acted %d times", what, invokes);
@@ -706,7 +762,7 @@ SMB_TEST(tap_access_at_reset_exit, CFG_REDUCED) {
     jtag->reset_trst();
     access.select(tap::IR_ACCESS);
 
-    const int offsets[] = {-6, -3, -2, -1, 0, 1, 2, 5};
+    const int offsets[] = {-6, -3, -1, 0, 1, 2, 4, 8, 16, 32};
     uint32_t value = 0x3300;
     for (int offset : offsets) {
         ++value;
@@ -738,8 +794,8 @@ SMB_TEST(tap_access_at_reset_exit, CFG_REDUCED) {
             const bool done = r.state == tap::ST_DONE && !r.error && budget == value;
             const bool refused = r.state == tap::ST_REFUSED && budget == BUDGET_RESET;
             ctx.check(done || refused, "%s: state %s with BUDGET 0x%08x", what, tap::state_name(r.state), budget);
-            ctx.note("%s: %s", what, tap::state_name(r.state));
         }
+        ctx.note("%s: %s", what, tap::state_name(r.state));
     }
 
     // trst_n: the access right after release
