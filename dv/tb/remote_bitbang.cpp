@@ -163,17 +163,21 @@ bool RemoteBitbang::serve(std::chrono::steady_clock::time_point deadline, const 
             error_ = "time-out while serving the client";
             return false;
         }
-        if (!hook()) {
-            error_ = "stopped while serving the client";
-            return false;
-        }
         pollfd p{client_fd_, POLLIN, 0};
         int ready = ::poll(&p, 1, kPollMs);
         if (ready < 0 && errno != EINTR) {
             error_ = errno_text("poll");
             return false;
         }
-        if (ready <= 0) continue;
+        // the hook only runs when nothing is waiting, so a client that sent
+        // 'Q' and exited is still read to the end
+        if (ready <= 0) {
+            if (!hook()) {
+                error_ = "stopped while serving the client";
+                return false;
+            }
+            continue;
+        }
 
         ssize_t n = ::recv(client_fd_, buffer, sizeof buffer, 0);
         if (n < 0) {

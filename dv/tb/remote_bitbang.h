@@ -35,7 +35,8 @@ class RemoteBitbang {
     int listen(uint16_t port = 0);
 
     // Serves one client until it sends 'Q' or closes the connection. `hook`
-    // runs at least every 50 ms and ends the service when it returns false.
+    // runs after every 50 ms without a request and ends the service when it
+    // returns false.
     // Returns false on a time-out, a socket error, an unknown character or a
     // stop by the hook.
     bool serve(std::chrono::steady_clock::time_point deadline, const std::function<bool()>& hook);

@@ -15,7 +15,6 @@ telnet_port disabled
 adapter driver remote_bitbang
 remote_bitbang host 127.0.0.1
 remote_bitbang port $smb_port
-transport select jtag
 reset_config none
 
 jtag newtap smb tap -irlen 5 -ircapture 0x01 -irmask 0x1f -expected-id $smb_idcode
