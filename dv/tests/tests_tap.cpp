@@ -5,7 +5,6 @@
 #include <poll.h>
 #include <signal.h>
 #include <spawn.h>
-#include <sys/stat.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
@@ -51,7 +50,7 @@ bool expect_state(TestCtx& ctx, const TapResponse& r, int state, const char* wha
     bool ok = ctx.check(r.state == state, "%s: state %s, expected %s (response 0x%013llx)", what,
                         tap::state_name(r.state), tap::state_name(state), raw(r));
     ok &= ctx.check(r.high_zero(), "%s: response bits 49:36 set (0x%013llx)", what, raw(r));
-    if (state != tap::ST_DONE)
+    if (ok && state != tap::ST_DONE)
         ok &= ctx.check(r.rdata == 0 && !r.error, "%s: %s response carries data (0x%013llx)", what,
                         tap::state_name(state), raw(r));
     return ok;
@@ -658,7 +657,8 @@ SMB_TEST(tap_rst_n_tck_stopped, CFG_REDUCED) {
 }
 
 // TCK runs slowly and freely in Run-Test/Idle while rst_n pulses for one clk
-// cycle, far shorter than a TCK period.
+// cycle, far shorter than a TCK period. A write to BUDGET and a read of
+// LFSR_SEED[3] are each cut this way.
 SMB_TEST(tap_rst_n_slow_tck, CFG_REDUCED) {
     const uint64_t period = 97300;
     auto jtag = attach(tb, period);
@@ -669,30 +669,35 @@ SMB_TEST(tap_rst_n_slow_tck, CFG_REDUCED) {
     const int delays[] = {0, 5, 60, 150};
     uint32_t value = 0x2200;
     for (int delay : delays) {
-        ++value;
-        char what[64];
-        std::snprintf(what, sizeof what, "one-cycle rst_n at update + %d", delay);
-        apb_write_ok(tb, ctx, uint16_t(SMB_LFSR_SEED(3)), 0xA5A5A5A5u);
+        for (bool write : {true, false}) {
+            ++value;
+            char what[64];
+            std::snprintf(what, sizeof what, "one-cycle rst_n at update + %d, %s", delay, write ? "write" : "read");
+            apb_write_ok(tb, ctx, uint16_t(SMB_LFSR_SEED(3)), 0xA5A5A5A5u);
 
-        const int handle = access.queue(tap::IR_ACCESS, tap_request(true, true, SMB_BUDGET, value));
-        while (jtag->scan(handle).update_cycle < 0) tb.tick();
-        jtag->set_free_run(true);
-        tick_until(tb, uint64_t(jtag->scan(handle).update_cycle) + uint64_t(delay));
-        tb.set_rst_n(false);
-        tb.tick();
-        tb.set_rst_n(true);
-        tb.tick(int(8 * period / tap::CLK_PERIOD_PS));
-        jtag->set_free_run(false);
+            const uint64_t request = write ? tap_request(true, true, SMB_BUDGET, value)
+                                           : tap_request(true, false, uint16_t(SMB_LFSR_SEED(3)), 0);
+            const int handle = access.queue(tap::IR_ACCESS, request);
+            while (jtag->scan(handle).update_cycle < 0) tb.tick();
+            jtag->set_free_run(true);
+            tick_until(tb, uint64_t(jtag->scan(handle).update_cycle) + uint64_t(delay));
+            tb.set_rst_n(false);
+            tb.tick();
+            tb.set_rst_n(true);
+            tb.tick(int(8 * period / tap::CLK_PERIOD_PS));
+            jtag->set_free_run(false);
 
-        const TapResponse r = access.collect();
-        expect_state(ctx, r, tap::ST_REFUSED, what);
-        ctx.check(apb_read_ok(tb, ctx, uint16_t(SMB_LFSR_SEED(3))) == 1u, "%s: LFSR_SEED[3] not reset", what);
-        const uint32_t budget = apb_read_ok(tb, ctx, SMB_BUDGET);
-        ctx.check(budget == BUDGET_RESET, "%s: BUDGET 0x%08x after the reset, the refused write was 0x%08x", what,
-                  budget, value);
+            const TapResponse r = access.collect();
+            expect_state(ctx, r, tap::ST_REFUSED, what);
+            ctx.check(apb_read_ok(tb, ctx, uint16_t(SMB_LFSR_SEED(3))) == 1u, "%s: LFSR_SEED[3] not reset", what);
+            const uint32_t budget = apb_read_ok(tb, ctx, SMB_BUDGET);
+            ctx.check(budget == BUDGET_RESET, "%s: BUDGET 0x%08x after the reset, the refused write was 0x%08x",
+                      what, budget, value);
 
-        tap_write_ok(ctx, access, SMB_BUDGET, value + 0x1000, what);
-        ctx.check(apb_read_ok(tb, ctx, SMB_BUDGET) == value + 0x1000, "%s: the next TAP write did not land", what);
+            tap_write_ok(ctx, access, SMB_BUDGET, value + 0x1000, what);
+            ctx.check(apb_read_ok(tb, ctx, SMB_BUDGET) == value + 0x1000, "%s: the next TAP write did not land",
+                      what);
+        }
     }
     check_tdo_en(ctx, *jtag);
 }
