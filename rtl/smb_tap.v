@@ -14,7 +14,7 @@ module smb_tap #(
     output wire                      tdo_en,
     // access register of the command crossing
     output wire                      tap_reset,
-    output wire                      access_capture,
+    output wire                      access_captured,
     output wire                      access_update,
     output wire                      access_status,
     output wire [`SMB_TAP_REQ_W-1:0] access_request,
@@ -171,11 +171,24 @@ module smb_tap #(
 
   wire access_selected = (dr_sel == SEL_ACCESS);
 
-  assign tap_reset      = in_reset;
-  assign access_capture = access_selected & capture_dr;
-  assign access_update  = access_selected & update_dr;
-  assign access_status  = (ir_reg == `SMB_IR_MBIST_STATUS);
-  assign access_request = dr_shift_reg;
+  // The crossing acts on the falling edge, as the update latches of the
+  // standard do, so it learns of a capture from this flag one half cycle
+  // after the capturing edge.
+  reg  access_captured_reg;
+
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      access_captured_reg <= 1'b0;
+    end else begin
+      access_captured_reg <= access_selected & capture_dr;
+    end
+  end
+
+  assign tap_reset       = in_reset;
+  assign access_captured = access_captured_reg;
+  assign access_update   = access_selected & update_dr;
+  assign access_status   = (ir_reg == `SMB_IR_MBIST_STATUS);
+  assign access_request  = dr_shift_reg;
 
   // ==========================================================================
   // TDO

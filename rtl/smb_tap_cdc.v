@@ -9,7 +9,7 @@ module smb_tap_cdc (
     input  wire                      tck,
     input  wire                      trst_n,
     input  wire                      tap_reset,
-    input  wire                      access_capture,
+    input  wire                      access_captured,
     input  wire                      access_update,
     input  wire                      access_status,
     input  wire [`SMB_TAP_REQ_W-1:0] access_request,
@@ -48,41 +48,55 @@ module smb_tap_cdc (
   // ==========================================================================
   // Synchronizers
   // ==========================================================================
-  // Both directions reset to the busy value, so neither side acts on a
-  // synchronizer before it has sampled the far side's real level.
+  // The request synchronizer is never reset, so right after a clk reset it
+  // shows the level the request line really had, and the reset flag below
+  // never acts on a reset value. The acknowledge synchronizer resets to one,
+  // so the TCK side raises no request before it has sampled the real level.
   reg  req_reg;
   reg  ack_reg;
-  reg  rst_flag_reg;
+  reg  ack_seen_reg;
 
   wire req_sync;
   wire ack_sync;
-  wire rst_flag_sync;
 
   smb_sync #(
       .WIDTH      (1),
       .RESET_VALUE(1)
   ) u_req_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(1'b1),
       .d    (req_reg),
       .q    (req_sync)
   );
 
   smb_sync #(
-      .WIDTH      (2),
-      .RESET_VALUE(3)
+      .WIDTH      (1),
+      .RESET_VALUE(1)
   ) u_ack_sync (
       .clk  (tck),
       .rst_n(~tap_reset),
-      .d    ({rst_flag_reg, ack_reg}),
-      .q    ({rst_flag_sync, ack_sync})
+      .d    (ack_reg),
+      .q    (ack_sync)
   );
+
+  // The acknowledge takes one more register after the synchronizer, so a
+  // capture that follows its launch with no Run-Test/Idle cycle at 100 MHz
+  // still returns busy.
+  always @(posedge tck) begin
+    if (tap_reset) begin
+      ack_seen_reg <= 1'b1;
+    end else begin
+      ack_seen_reg <= ack_sync;
+    end
+  end
 
   // ==========================================================================
   // TCK side, request holder
   // ==========================================================================
-  // The request fields carry no reset and load only when the crossing is
-  // idle, so they are stable whenever the clk side samples them.
+  // The TCK side runs on the falling edge, so a request leaves at the
+  // falling edge in Update-DR and needs no further TCK edge. The request
+  // fields carry no reset and load only when the crossing is idle, so they
+  // are stable whenever the clk side samples them.
   reg               req_write_reg;
   reg  [ADDR_W-1:0] req_addr_reg;
   reg  [      31:0] req_wdata_reg;
@@ -100,11 +114,14 @@ module smb_tap_cdc (
   reg               refused_next;
   reg               overrun_next;
 
+  reg               rsp_refused_clk_reg;
+
   wire              outstanding = launch_reg | req_reg;
   wire              idle        = ~outstanding & ~done_reg & ~refused_reg;
   wire              new_request = access_update & access_request[REQ_VALID];
   wire              launch      = new_request & idle;
-  wire              response    = req_reg & ack_sync;
+  wire              response    = req_reg & ack_seen_reg;
+  wire              line_free   = ~req_reg & ~rtz_reg & ~ack_seen_reg;
 
   always @(*) begin
     launch_next  = launch_reg;
@@ -114,8 +131,8 @@ module smb_tap_cdc (
     refused_next = refused_reg;
     overrun_next = overrun_reg;
 
-    // a capture returns the oldest news first
-    if (access_capture) begin
+    // a capture has returned the oldest news
+    if (access_captured) begin
       if (overrun_reg) begin
         overrun_next = 1'b0;
       end else if (refused_reg) begin
@@ -126,38 +143,31 @@ module smb_tap_cdc (
     end
 
     // four-phase handshake
-    if (req_reg) begin
-      if (ack_sync) begin
-        req_next  = 1'b0;
-        rtz_next  = 1'b1;
-        done_next = 1'b1;
-      end else if (rst_flag_sync) begin
-        req_next     = 1'b0;
-        rtz_next     = 1'b1;
-        refused_next = 1'b1;
-      end
-    end else if (rtz_reg) begin
-      if (!ack_sync) begin
-        rtz_next = 1'b0;
-      end
-    end else if (launch_reg) begin
-      if (rst_flag_sync) begin
-        launch_next  = 1'b0;
-        refused_next = 1'b1;
-      end else if (!ack_sync) begin
-        launch_next = 1'b0;
-        req_next    = 1'b1;
-      end
+    if (response) begin
+      req_next     = 1'b0;
+      rtz_next     = 1'b1;
+      done_next    = ~rsp_refused_clk_reg;
+      refused_next = rsp_refused_clk_reg;
+    end else if (rtz_reg && !ack_seen_reg) begin
+      rtz_next = 1'b0;
+    end else if (launch_reg && line_free) begin
+      launch_next = 1'b0;
+      req_next    = 1'b1;
     end
 
     if (launch) begin
-      launch_next = 1'b1;
+      if (line_free) begin
+        req_next = 1'b1;
+      end else begin
+        launch_next = 1'b1;
+      end
     end else if (new_request) begin
       overrun_next = 1'b1;
     end
   end
 
-  always @(posedge tck or negedge trst_n) begin
+  // TRST* must act without TCK, so these flops take trst_n asynchronously
+  always @(negedge tck or negedge trst_n) begin
     if (!trst_n) begin
       launch_reg  <= 1'b0;
       req_reg     <= 1'b0;
@@ -183,7 +193,7 @@ module smb_tap_cdc (
   end
 
   // MBIST_STATUS reads STATUS whatever the other fields hold
-  always @(posedge tck) begin
+  always @(negedge tck) begin
     if (launch) begin
       req_write_reg <= ~access_status & access_request[REQ_WRITE];
       req_addr_reg  <= access_status ? `SMB_REG_STATUS : access_request[REQ_ADDR_LO+:ADDR_W];
@@ -200,7 +210,7 @@ module smb_tap_cdc (
   reg [31:0] rsp_rdata_reg;
 
   // the clk side holds its response while ack is high
-  always @(posedge tck) begin
+  always @(negedge tck) begin
     if (response) begin
       rsp_err_reg   <= rsp_err_clk_reg;
       rsp_rdata_reg <= rsp_rdata_clk_reg;
@@ -235,12 +245,14 @@ module smb_tap_cdc (
   // ==========================================================================
   // clk side
   // ==========================================================================
-  // After a reset the flag stays up until the request line is seen low, so
-  // the TCK side learns of every reset that met an outstanding request and
-  // a request raised before the reset is never executed.
+  // A reset raises the reset flag, which stays up until the request line is
+  // seen low. A request seen high under the flag was raised before or during
+  // the reset, so it is answered as refused without an access. The flag
+  // reaches the TCK side as the status of that answer.
   reg               cmd_valid_reg;
   reg               wait_reg;
   reg               withdrawn_reg;
+  reg               rst_flag_reg;
   reg               cmd_write_reg;
   reg  [ADDR_W-1:0] cmd_addr_reg;
   reg  [      31:0] cmd_wdata_reg;
@@ -251,8 +263,11 @@ module smb_tap_cdc (
   reg               ack_next;
   reg               rst_flag_next;
 
-  wire              take      = req_sync & ~rst_flag_reg & ~cmd_valid_reg & ~wait_reg & ~ack_reg;
+  wire              busy      = cmd_valid_reg | wait_reg | ack_reg;
+  wire              take      = req_sync & ~rst_flag_reg & ~busy;
+  wire              refuse    = req_sync & rst_flag_reg & ~ack_reg;
   wire              accepted  = cmd_valid_reg & m_cmd_ready;
+  wire              answer    = m_cmd_rvalid & wait_reg;
   wire              in_flight = cmd_valid_reg | wait_reg;
 
   // A request dropped by the TCK side while in flight still completes here,
@@ -280,9 +295,11 @@ module smb_tap_cdc (
       wait_next      = 1'b1;
     end
 
-    if (m_cmd_rvalid && wait_reg) begin
+    if (answer) begin
       wait_next = 1'b0;
       ack_next  = req_sync & ~withdrawn_reg;
+    end else if (refuse) begin
+      ack_next = 1'b1;
     end else if (!req_sync) begin
       ack_next = 1'b0;
     end
@@ -304,7 +321,7 @@ module smb_tap_cdc (
     end
   end
 
-  // The fields have been stable since before req_reg rose, which the two
+  // The fields have been stable since req_reg rose, which the two
   // synchronizer stages delay, so they are sampled as plain data.
   always @(posedge clk) begin
     if (take) begin
@@ -314,10 +331,14 @@ module smb_tap_cdc (
     end
   end
 
+  // response, held while ack is high
   always @(posedge clk) begin
-    if (m_cmd_rvalid && wait_reg) begin
-      rsp_err_clk_reg   <= m_cmd_rerr;
-      rsp_rdata_clk_reg <= m_cmd_rdata;
+    if (answer) begin
+      rsp_err_clk_reg     <= m_cmd_rerr;
+      rsp_rdata_clk_reg   <= m_cmd_rdata;
+      rsp_refused_clk_reg <= 1'b0;
+    end else if (refuse) begin
+      rsp_refused_clk_reg <= 1'b1;
     end
   end
 

@@ -217,7 +217,7 @@ module smb_top #(
   // TAP and command crossing
   // ==========================================================================
   wire                      tap_reset;
-  wire                      tap_access_capture;
+  wire                      tap_access_captured;
   wire                      tap_access_update;
   wire                      tap_access_status;
   wire [`SMB_TAP_REQ_W-1:0] tap_access_request;
@@ -243,7 +243,7 @@ module smb_top #(
       .tdo            (tdo),
       .tdo_en         (tdo_en),
       .tap_reset      (tap_reset),
-      .access_capture (tap_access_capture),
+      .access_captured(tap_access_captured),
       .access_update  (tap_access_update),
       .access_status  (tap_access_status),
       .access_request (tap_access_request),
@@ -254,7 +254,7 @@ module smb_top #(
       .tck            (tck),
       .trst_n         (trst_n),
       .tap_reset      (tap_reset),
-      .access_capture (tap_access_capture),
+      .access_captured(tap_access_captured),
       .access_update  (tap_access_update),
       .access_status  (tap_access_status),
       .access_request (tap_access_request),

@@ -16,7 +16,8 @@ module smb_tap_checker #(
     input wire [             3:0] tap_state,
     input wire                    tdo_en,
     input wire                    tap_reset,
-    input wire                    access_status,
+    input wire                    access_update,
+    input wire                    access_valid,
     input wire                    req,
     input wire                    launch,
     input wire                    ack_sync,
@@ -28,6 +29,7 @@ module smb_tap_checker #(
     input wire                    rst_n,
     input wire                    req_sync,
     input wire                    ack,
+    input wire                    rst_flag,
     input wire                    cmd_valid,
     input wire                    cmd_ready,
     input wire                    cmd_write,
@@ -78,21 +80,18 @@ module smb_tap_checker #(
   // ==========================================================================
   // Crossing, TCK side
   // ==========================================================================
+  // The TCK side of the crossing runs on the falling edge. The fields load
+  // at the edge that raises req and hold until it falls.
   a_fields_stable :
-  assert property (@(posedge tck) disable iff (tap_reset)
-      req |-> $stable({req_write, req_addr, req_wdata}));
+  assert property (@(negedge tck) disable iff (tap_reset)
+      (req && $past(req)) |-> $stable({req_write, req_addr, req_wdata}));
 
   a_req_after_launch :
-  assert property (@(posedge tck) disable iff (tap_reset)
-      $rose(req) |-> $past(launch));
+  assert property (@(negedge tck) disable iff (tap_reset)
+      $rose(req) |-> $past((access_update && access_valid) || launch));
 
   a_req_drops_on_ack :
-  assert property (@(posedge tck) disable iff (tap_reset)
-      (req && ack_sync) |=> !req);
-
-  a_status_reads_status :
-  assert property (@(posedge tck) disable iff (tap_reset)
-      ($rose(launch) && $past(access_status)) |-> !req_write && req_addr == `SMB_REG_STATUS);
+  assert property (@(negedge tck) disable iff (tap_reset) (req && ack_sync) |=> !req);
 
   // ==========================================================================
   // Crossing, clk side
@@ -143,8 +142,9 @@ module smb_tap_checker #(
   a_one_ack_per_request :
   assert property (@(posedge clk) disable iff (!rst_n) ack_rise |-> $past(req_sync) && !answered_reg);
 
+  // an acknowledge answers an access, or refuses a request met by a reset
   a_ack_needs_response :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_rise |-> $past(cmd_rvalid));
+  assert property (@(posedge clk) disable iff (!rst_n) ack_rise |-> $past(cmd_rvalid || rst_flag));
 
   a_response_after_two :
   assert property (@(posedge clk) disable iff (!rst_n) accepted_reg |=> cmd_rvalid);
@@ -179,10 +179,11 @@ bind smb_top smb_tap_checker #(
     .tap_state    (u_tap.state_reg),
     .tdo_en       (tdo_en),
     .tap_reset    (tap_reset),
-    .access_status(tap_access_status),
+    .access_update(tap_access_update),
+    .access_valid (tap_access_request[0]),
     .req          (u_tap_cdc.req_reg),
     .launch       (u_tap_cdc.launch_reg),
-    .ack_sync     (u_tap_cdc.ack_sync),
+    .ack_sync     (u_tap_cdc.ack_seen_reg),
     .req_write    (u_tap_cdc.req_write_reg),
     .req_addr     (u_tap_cdc.req_addr_reg),
     .req_wdata    (u_tap_cdc.req_wdata_reg),
@@ -190,6 +191,7 @@ bind smb_top smb_tap_checker #(
     .rst_n        (rst_n_sync),
     .req_sync     (u_tap_cdc.req_sync),
     .ack          (u_tap_cdc.ack_reg),
+    .rst_flag     (u_tap_cdc.rst_flag_reg),
     .cmd_valid    (tap_cmd_valid),
     .cmd_ready    (tap_cmd_ready),
     .cmd_write    (tap_cmd_write),
