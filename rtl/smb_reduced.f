@@ -25,6 +25,8 @@ rtl/smb_rom_sig_regs.v
 rtl/smb_scheduler.v
 rtl/smb_sequencer.v
 rtl/smb_sync.v
+rtl/smb_tap.v
+rtl/smb_tap_cdc.v
 rtl/smb_top.v
 -GNUM_A=4
 -GNUM_B=2

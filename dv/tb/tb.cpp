@@ -590,6 +590,13 @@ void Tb::sample_outputs() {
 
     apb_sample();
 
+    // A run invoked through the TAP shows only as mbist_busy, and the harness
+    // does not know its members, so no instance is checked until it ends.
+    if (out_.busy && !busy_window_) {
+        busy_window_ = true;
+        window_mask_ = NUM_INST >= 64 ? ~0ull : (1ull << NUM_INST) - 1;
+    }
+
     for (int i = 0; i < NUM_INST; ++i) {
         sample_pins(inst_[i], i);
         check_func_path(inst_[i], i);
@@ -701,8 +708,9 @@ void Tb::check_func_path(Inst& inst, int index) {
             error("instance " + std::to_string(index) + " functional path: " + what);
     };
 
-    // pins of this cycle against the request of the previous cycle
-    if (checks_armed_ && cycle_ >= 1) {
+    // pins of this cycle against the request of the previous cycle. Scan mode
+    // holds the macro pins idle, so the pipeline rule is skipped while it is on.
+    if (checks_armed_ && cycle_ >= 1 && !scan_mode_) {
         uint64_t prev = cycle_ - 1;
         if (internal_reset_low(prev)) {
             if (!idle) mismatch("macro operation after a reset edge");
