@@ -1073,8 +1073,14 @@ launches before that, so a response is never overwritten.
 
 At 100 MHz TCK and 533 MHz ``clk`` a response is ready at the next capture
 when at least 8 TCK cycles are spent in Run-Test/Idle between the Update-DR
-that launches it and the following Capture-DR. With fewer, the capture
-returns busy and a later scan with VALID clear collects the response.
+that launches it and the following Capture-DR. With fewer the capture may
+return busy, and a later scan with VALID clear then collects the response.
+With no Run-Test/Idle cycle at all it returns busy.
+
+A request is launched at the falling edge of TCK in Update-DR, so it goes
+out even when TCK stops there. Update-DR launches nothing unless at least
+one bit was shifted since the last Capture-DR, because the captured response
+would otherwise be taken as a request.
 
 16.3 Crossing
 -------------
@@ -1089,9 +1095,11 @@ than a TCK period, or one that arrives while TCK is stopped, still reaches
 the TCK side, and the access ends as refused instead of locking up. A TAP
 access during a clk domain reset ends as refused and has no effect.
 
-A ``trst_n`` reset returns the TCK side to idle with no request. An access
-already taken by the clk side completes exactly once there and its response
-is discarded. The clk side sees no new request until the TCK side launches
+A request launched while the clk domain is in reset reads busy until the
+reset ends and then refused. A ``trst_n`` reset, or Test-Logic-Reset reached
+by TMS, returns the TCK side to idle with no request. An access already
+taken by the clk side completes exactly once there and its response is
+discarded. The clk side sees no new request until the TCK side launches
 one.
 
 17 Scan isolation
@@ -1121,9 +1129,16 @@ register is reset to zero. In transparency a register file collar returns
 its write port's registered data. A ROM collar returns zero in every mode,
 because a ROM has no write data.
 
+The enables are gated after the macro input register, so the pins are idle
+from the cycle ``scan_mode`` rises, while address, data, write mask and
+``spare`` still show the register. The fake word register changes only in
+scan mode outside a run. In the register file a write and a read loaded in
+the same cycle return the new word.
+
 Scan isolation does not depend on ``repair_ready``. A run in progress when
-``scan_mode`` rises continues at the collars without reaching the macros, so
-its reads compare against the macros' held read data, and DONE still rises.
+``scan_mode`` rises continues at the collars without reaching the macros
+(the macro input register keeps loading the lane bus), so its reads compare
+against the macros' held read data, and DONE still rises.
 
 18 Diagnostic log and bitmap stream
 ===================================
@@ -1409,7 +1424,10 @@ means no image: no repair is applied and ``repair_ready`` rises without
 ``repair_error``. Otherwise it reads the records and the check word. A valid
 image is shifted through the chain and every repair register is updated once
 (instances without a record get zero), every RA slice is cleared, and then
-``repair_ready`` rises. An invalid image applies no repair, sets
+``repair_ready`` rises. The load ends within 32 + W x (L + 4) + S + NUM_A +
+NUM_B + 16 cycles of the domain leaving reset, where W is the number of words
+read, L the read latency and S the chain length (38 bits per instance of
+shape A, 28 per instance of shape B). An invalid image applies no repair, sets
 ``repair_error`` and ``repair_ready`` still rises. A read that returns no
 ``m_fuse_rvalid`` within 64 cycles makes the image invalid. A reset during the
 load restarts it after release. ``repair_ready`` falls only in reset.
