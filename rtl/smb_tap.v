@@ -184,9 +184,23 @@ module smb_tap #(
     end
   end
 
+  // Without a shift the register still holds the captured response, whose
+  // state bit would read as VALID, so such an Update-DR launches nothing.
+  reg shifted_reg;
+
+  always @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      shifted_reg <= 1'b0;
+    end else if (capture_dr) begin
+      shifted_reg <= 1'b0;
+    end else if (shift_dr) begin
+      shifted_reg <= 1'b1;
+    end
+  end
+
   assign tap_reset       = in_reset;
   assign access_captured = access_captured_reg;
-  assign access_update   = access_selected & update_dr;
+  assign access_update   = access_selected & update_dr & shifted_reg;
   assign access_status   = (ir_reg == `SMB_IR_MBIST_STATUS);
   assign access_request  = dr_shift_reg;
 

@@ -466,6 +466,33 @@ SMB_TEST(tap_overrun, CFG_REDUCED) {
     check_tdo_en(ctx, *jtag);
 }
 
+// A capture that is not shifted leaves the response in the register, and its
+// done state reads as VALID. Update-DR after such a scan must launch nothing.
+SMB_TEST(tap_update_without_shift, CFG_REDUCED) {
+    auto jtag = attach(tb, TCK_100MHZ);
+    TapAccess access(*jtag);
+    jtag->reset_trst();
+
+    const uint16_t seed = uint16_t(SMB_LFSR_SEED(1));
+    expect_state(ctx, access.launch_write(seed, 0x0BADF00Du), tap::ST_IDLE, "launch");
+    jtag->idle(4 * tap::RTI_FOR_READY);
+
+    // Select-DR, Capture-DR, Exit1-DR, Update-DR, Run-Test/Idle with no shift
+    const uint64_t half = jtag->period() / 2;
+    for (bool tms : {true, false, true, true, false}) {
+        jtag->queue_pins(false, tms, false, half);
+        jtag->queue_pins(true, tms, false, half);
+    }
+    jtag->queue_pins(false, false, false, half);
+    jtag->flush();
+    jtag->idle(4 * tap::RTI_FOR_READY);
+
+    // the capture above returned the write as done, so nothing is left
+    expect_state(ctx, access.poll(), tap::ST_IDLE, "poll after the unshifted scan");
+    ctx.check(apb_read_ok(tb, ctx, seed, "LFSR_SEED[1]") == 0x0BADF00Du, "the launched write did not land");
+    check_tdo_en(ctx, *jtag);
+}
+
 // ============================================================================
 // MBIST_STATUS coherence
 // ============================================================================
