@@ -184,23 +184,28 @@ module smb_tap #(
     end
   end
 
-  // Without a shift the register still holds the captured response, whose
-  // state bit would read as VALID, so such an Update-DR launches nothing.
-  reg shifted_reg;
+  // A scan of any other length leaves captured response bits in the request
+  // fields, and the done state would read as VALID, so only a scan of exactly
+  // the register's length launches a request.
+  localparam SHIFT_COUNT_W = 6;
+  localparam [SHIFT_COUNT_W-1:0] SHIFT_FULL = `SMB_TAP_REQ_W;
+  localparam [SHIFT_COUNT_W-1:0] SHIFT_MAX = {SHIFT_COUNT_W{1'b1}};
+
+  reg [SHIFT_COUNT_W-1:0] shift_count_reg;
 
   always @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
-      shifted_reg <= 1'b0;
+      shift_count_reg <= {SHIFT_COUNT_W{1'b0}};
     end else if (capture_dr) begin
-      shifted_reg <= 1'b0;
-    end else if (shift_dr) begin
-      shifted_reg <= 1'b1;
+      shift_count_reg <= {SHIFT_COUNT_W{1'b0}};
+    end else if (shift_dr && shift_count_reg != SHIFT_MAX) begin
+      shift_count_reg <= shift_count_reg + 1'b1;
     end
   end
 
   assign tap_reset       = in_reset;
   assign access_captured = access_captured_reg;
-  assign access_update   = access_selected & update_dr & shifted_reg;
+  assign access_update   = access_selected & update_dr & (shift_count_reg == SHIFT_FULL);
   assign access_status   = (ir_reg == `SMB_IR_MBIST_STATUS);
   assign access_request  = dr_shift_reg;
 

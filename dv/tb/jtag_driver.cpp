@@ -182,6 +182,35 @@ int JtagDriver::queue_shift(bool ir, const std::vector<bool>& bits) {
     return handle;
 }
 
+int JtagDriver::queue_dr_unshifted() {
+    start_cursor();
+    to_idle_from_reset();
+
+    const int handle = int(scans_.size());
+    scans_.emplace_back();
+
+    push_cycle(Cycle{true});
+    push_cycle(Cycle{false});
+
+    // Capture-DR straight to Exit1-DR
+    Cycle capture{true};
+    capture.rise_mark = Mark::Capture;
+    capture.scan = handle;
+    push_cycle(capture);
+
+    Cycle update{true};
+    update.fall_mark = Mark::Update;
+    update.scan = handle;
+    push_cycle(update);
+
+    Cycle to_idle{false};
+    to_idle.complete_scan = handle;
+    push_cycle(to_idle);
+
+    state_ = TapState::Idle;
+    return handle;
+}
+
 int JtagDriver::queue_ir(uint32_t code) {
     std::vector<bool> bits;
     for (int i = 0; i < tap::IR_BITS; ++i) bits.push_back((code >> i) & 1u);

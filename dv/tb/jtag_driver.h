@@ -73,6 +73,8 @@ class JtagDriver : public PinAgent {
     int queue_ir(uint32_t code);
     int queue_dr(const std::vector<bool>& bits);
     int queue_dr(uint64_t value, int bits);
+    // Capture-DR, Exit1-DR and Update-DR with no Shift-DR
+    int queue_dr_unshifted();
     void queue_idle(int cycles);
     void queue_stop(uint64_t ps);
     void queue_until(uint64_t time_ps);

@@ -466,8 +466,8 @@ SMB_TEST(tap_overrun, CFG_REDUCED) {
     check_tdo_en(ctx, *jtag);
 }
 
-// A capture that is not shifted leaves the response in the register, and its
-// done state reads as VALID. Update-DR after such a scan must launch nothing.
+// A capture that is not shifted, or shifted short of 50 bits, leaves response
+// bits in the request fields. Update-DR after such a scan must launch nothing.
 SMB_TEST(tap_update_without_shift, CFG_REDUCED) {
     auto jtag = attach(tb, TCK_100MHZ);
     TapAccess access(*jtag);
@@ -477,19 +477,23 @@ SMB_TEST(tap_update_without_shift, CFG_REDUCED) {
     expect_state(ctx, access.launch_write(seed, 0x0BADF00Du), tap::ST_IDLE, "launch");
     jtag->idle(4 * tap::RTI_FOR_READY);
 
-    // Select-DR, Capture-DR, Exit1-DR, Update-DR, Run-Test/Idle with no shift
-    const uint64_t half = jtag->period() / 2;
-    for (bool tms : {true, false, true, true, false}) {
-        jtag->queue_pins(false, tms, false, half);
-        jtag->queue_pins(true, tms, false, half);
-    }
-    jtag->queue_pins(false, false, false, half);
+    jtag->queue_dr_unshifted();
     jtag->flush();
     jtag->idle(4 * tap::RTI_FOR_READY);
 
-    // the capture above returned the write as done, so nothing is left
+    // the unshifted capture returned the write as done, so nothing is left
     expect_state(ctx, access.poll(), tap::ST_IDLE, "poll after the unshifted scan");
     ctx.check(apb_read_ok(tb, ctx, seed, "LFSR_SEED[1]") == 0x0BADF00Du, "the launched write did not land");
+
+    // A read whose RDATA ends in binary 11, then a 4-bit scan: the fields
+    // would hold a write built from RDATA if a short scan could launch.
+    apb_write_ok(tb, ctx, seed, 0x0BADF00Fu, "LFSR_SEED[1]");
+    expect_state(ctx, access.launch_read(seed), tap::ST_IDLE, "read launch");
+    jtag->idle(4 * tap::RTI_FOR_READY);
+    jtag->dr_scan(0xF, 4);
+    jtag->idle(4 * tap::RTI_FOR_READY);
+    expect_state(ctx, access.poll(), tap::ST_IDLE, "poll after the short scan");
+    ctx.check(apb_read_ok(tb, ctx, seed, "LFSR_SEED[1]") == 0x0BADF00Fu, "a short scan changed LFSR_SEED[1]");
     check_tdo_en(ctx, *jtag);
 }
 
