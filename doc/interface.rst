@@ -264,7 +264,8 @@ The APB4 slave turns each transfer into one access on the command port. The
 access is presented in the first cycle of the access phase. When the command
 port grants it at once, PREADY is asserted in the third cycle of the access
 phase, so every transfer has two wait states. When a TAP access is granted
-first, the transfer has three. A write takes effect at the rising edge that
+first, the transfer has three, or four when that access is a microcode
+write. A write takes effect at the rising edge that
 ends the cycle in which the command port grants it. PRDATA is zero for a
 write and for a refused read.
 
@@ -375,8 +376,9 @@ Bits     Field      Action, and when the write is refused
 0        INVOKE     start a run. Refused while BUSY, or with ABORT set.
 1        ABORT      abort the run. No effect when not BUSY.
 11:8     RELEASE    free controller c from a wait for release. Refused when
-                    any set bit names a controller whose ``mbist_paused``
-                    bit is low.
+                    any set bit names a controller whose lanes are not all
+                    waiting (controller STATUS.PAUSED low), so a log stop,
+                    which also sets ``mbist_paused``, never admits it.
 15:12    RESUME     resume controller c after a log stop (section 18.4).
                     Refused when any set bit names a controller that is
                     not stopped.
@@ -427,7 +429,8 @@ HOLD bits 3:0 are the software hold of each controller.
 
 The microcode store is not reset. It is cleared to zero in the 64 cycles
 after the clk domain leaves reset, and a read of a word not yet cleared
-returns zero.
+returns zero. A microcode write in those 64 cycles is refused, because the
+clear owns the store's write port and would otherwise overwrite it.
 
 7.5 Log block
 -------------
@@ -724,7 +727,9 @@ Otherwise each executed instruction may add up to 8 stall cycles
 (SMB_FETCH_STALL_MAX).
 
 Every cycle in which the controller's freeze is set between s and the end
-cycle adds exactly one cycle to the count (section 11.1). A log hold
+cycle adds exactly one cycle to the count (section 11.1). A group with a
+wait for release has no exact count, and its frozen cycles during a wait are
+part of W in section 10.4. A log hold
 (section 18.4) is a freeze. A group whose redundancy analysis has work left
 at the lanes' end raises done later, as section 20.3 states.
 
@@ -1078,9 +1083,9 @@ return busy, and a later scan with VALID clear then collects the response.
 With no Run-Test/Idle cycle at all it returns busy.
 
 A request is launched at the falling edge of TCK in Update-DR, so it goes
-out even when TCK stops there. Update-DR launches nothing unless at least
-one bit was shifted since the last Capture-DR, because the captured response
-would otherwise be taken as a request.
+out even when TCK stops there. Update-DR launches nothing unless exactly
+50 bits were shifted since the last Capture-DR, because a shorter or longer
+scan leaves captured response bits in the request fields.
 
 16.3 Crossing
 -------------
@@ -1191,9 +1196,12 @@ at bits DATA_W and DATA_W+1, and zero above the width. The tag fields (pass,
 background, instruction, operation and address) are those of the read's
 operation. A ROM signature record has the fixed tag of section 19.
 
-A record is in the log within 8 cycles of its ``mbist_dyn_fail`` pulse. The
+A record is in the log within 3 cycles of its ``mbist_dyn_fail`` pulse. The
 log holds 32 records in order of arrival and is written at most once per
-cycle.
+cycle. ``mbist_done`` and STATUS.DONE rise only when no fail of the run is
+still on its way to the log or the overflow count, so an invoke accepted in
+the cycle DONE rises never empties a record of the previous run. With the
+short record latency this does not change the count of section 10.3.
 
 18.3 Reading the log
 --------------------
@@ -1224,12 +1232,15 @@ When STOP_COUNT is N (not zero), the Nth diagnosis fail logged since the
 invoke or the last resume stops the owning controller. Operations already
 past the freeze complete, so the log may hold fails after the Nth. A stopped
 controller is held as by ``mbist_hold``. LOG_STATUS.STOPPED[c] and
-``mbist_paused[c]`` are set from the third cycle after the Nth fail is
-logged, when no operation of the controller reaches the pins any more, and
-stay set until CMD.RESUME bit c. RESUME is refused when a set bit names a
-controller that is not stopped. It clears the stop and restarts the count,
-and the next operation reaches the pins within 4 cycles, exactly the one
-after the last operation before the stop.
+``mbist_paused[c]`` are set once no operation of the controller reaches the
+pins any more and every diagnosis read issued before the stop has been
+logged or has passed, so no fail of the stopped stretch arrives after
+RESUME. They stay set until CMD.RESUME bit c. RESUME is refused when a set
+bit names a controller that is not stopped. It clears the stop and restarts
+the count, and when no other freeze is set the next operation reaches the
+pins within 4 cycles, exactly the one after the last operation before the
+stop. A stop raised by a fail of a group whose lanes have ended holds the
+owning controller's next group until RESUME.
 
 In count mode the log never holds a controller and STOP_COUNT has no effect.
 
@@ -1237,12 +1248,17 @@ In count mode the log never holds a controller and STOP_COUNT has no effect.
 ------------------
 
 In stream mode the log drains to the bitmap stream instead of register
-reads. Each record goes out as three beats in order with ``m_bitmap_tlast``
-on beat 2. A beat is transferred at a rising edge where ``m_bitmap_tvalid``
-and ``m_bitmap_tready`` are both high. While valid is high and ready low,
-valid and data hold. A record leaves the log when its last beat is
-transferred, so stream backpressure holds issue through the credits and
-loses nothing. In count and stop mode ``m_bitmap_tvalid`` is low.
+reads. The stream has a buffer of one record. In stream mode the oldest
+record moves from the log to the empty buffer, and the buffer sends it as
+three beats in order with ``m_bitmap_tlast`` on beat 2. A beat is
+transferred at a rising edge where ``m_bitmap_tvalid`` and
+``m_bitmap_tready`` are both high. While valid is high and ready low, valid
+and data hold. Stream backpressure fills the log and holds issue through the
+credits, and loses nothing. An invoke, LOG_CMD.CLEAR or a LOG_MODE write
+empties or changes the log but never the buffer, so a record that has
+started is always sent whole. Only ``rst_n`` empties the buffer, and the
+stream sink must be reset with it. Outside stream mode no record enters the
+buffer, and ``m_bitmap_tvalid`` is low once the buffer is empty.
 
 18.6 Abort, hold and reset
 --------------------------
@@ -1251,9 +1267,8 @@ A hold during a credit stall or a stop adds to it, and neither ends the
 other. Abort ends a stop and a credit stall at once, like a hold
 (section 11.4), and leaves the log and overflow count as they are, so the
 fails of the aborted run can still be read. An ``rst_n`` reset empties the
-log, clears the overflow count, every stop and the stream, and drops
-``m_bitmap_tvalid`` in the cycle the domain enters reset. A stream record
-cut by the reset is lost whole.
+log, clears the overflow count, every stop and the stream buffer, and drops
+``m_bitmap_tvalid`` in the cycle the domain enters reset.
 
 19 ROM signature test
 =====================
@@ -1325,7 +1340,11 @@ columns and ignores the read when its row is committed. Then:
 
 The instance becomes unrepairable when the table would overflow after these
 commits, when committed rows exceed the candidate spare rows, or when
-committed columns exceed the good columns. State accumulates over
+committed columns exceed the good columns. It also becomes unrepairable when
+a main-pass read of a row that an enabled repair register entry replaces
+fails in its data bits, or when a main-pass read fails in an I/O that an
+enabled column entry replaces. Such a fail sits in a spare already in use,
+and a second entry for the same line would not take effect (section 5). State accumulates over
 invocations until RA_CMD.CLEAR.
 
 20.3 Final allocation
@@ -1356,8 +1375,9 @@ The result is clean when no new line is needed, repaired when new lines are
 allocated, and unrepairable when no candidate is valid or the slice became
 unrepairable during the test. The result fields are the repair register's
 entries as the slice took them at its last clear, plus the new allocations.
-For an unrepairable slice they are those entries alone. The values of
-disabled entries, and the fields of an incomplete result, are undefined.
+For an unrepairable or incomplete slice they are those entries alone. The
+values of disabled entries are undefined in RA_ROWS and RA_COLS, and the
+fuse image carries zero in them.
 
 Group done waits for every slice of the group to finish. A group whose
 slices hold no fail cell and no committed line at the lanes' end keeps the
@@ -1411,8 +1431,9 @@ Word         Content
 ===========  ==============================================================
 
 There is one record per instance of shapes A and B whose fields have any
-enabled line, in ascending instance order. Unused fields of shape B (row 1
-and its enable) are zero. An image is valid when the magic matches, bits 15:8
+enabled line, in ascending instance order. The row or I/O field of every
+disabled entry is zero, and so are the unused fields of shape B (row 1 and
+its enable). An image is valid when the magic matches, bits 15:8
 are zero, n is at most NUM_A+NUM_B, the instances ascend and are of shape A
 or B, unused fields are zero and the check word matches.
 
@@ -1446,7 +1467,8 @@ A word is programmed by holding ``m_fuse_prog`` high for FUSE_PULSE cycles
 with ``m_fuse_addr`` and ``m_fuse_wdata`` stable from one cycle before the
 strobe rises to one cycle after it falls. The word is then read back. When
 it differs from the written word it is programmed again, up to FUSE_RETRY
-more times. A word still wrong after the last retry ends the programming with
+more times. A read-back with no ``m_fuse_rvalid`` within 64 cycles counts as
+a wrong word. A word still wrong after the last retry ends the programming with
 FUSE_STATUS.VERIFY_ERR and the header unwritten. FUSE_STATUS reports the
 outcome, as section 7.7 shows.
 
