@@ -429,8 +429,8 @@ HOLD bits 3:0 are the software hold of each controller.
 
 The microcode store is not reset. It is cleared to zero in the 64 cycles
 after the clk domain leaves reset, and a read of a word not yet cleared
-returns zero. A microcode write in those 64 cycles is refused, because the
-clear owns the store's write port and would otherwise overwrite it.
+returns zero. A write to a word that the clear has not reached yet merges
+its strobed bytes into zero, and the clear then skips that word.
 
 7.5 Log block
 -------------

@@ -78,6 +78,7 @@ module smb_csr #(
     input wire                               st_repair_error,
     input wire                               st_spare_fail,
     input wire [          `SMB_NUM_CTRL-1:0] st_paused,
+    input wire [          `SMB_NUM_CTRL-1:0] st_waiting,
     input wire [          `SMB_NUM_CTRL-1:0] st_stopped,
     input wire [          `SMB_NUM_CTRL-1:0] st_ctrl_busy,
     input wire [          `SMB_BUDGET_W-1:0] st_active_weight,
@@ -317,7 +318,7 @@ module smb_csr #(
                                      {NUM_CTRL{strb[1]}};
 
   wire bad_cmd = is_cmd & ((cmd_inv_bit & (lock_now | cmd_abt_bit)) |
-                           (|(cmd_rel_bits & ~st_paused)) |
+                           (|(cmd_rel_bits & ~st_waiting)) |
                            (|(cmd_res_bits & ~st_stopped)));
 
   wire accepted = s_cmd_valid & s_cmd_ready;

@@ -503,6 +503,7 @@ module smb_top #(
       .st_repair_error   (1'b0),
       .st_spare_fail     (spare_fail_any),
       .st_paused         (paused),
+      .st_waiting        (ctrl_paused),
       .st_stopped        (log_stopped),
       .st_ctrl_busy      (ctrl_busy),
       .st_active_weight  (active_weight),

@@ -117,6 +117,19 @@ SMB_TEST(apb_ucode_reset_value, CFG_REDUCED) {
 
 // The store itself is not reset, so words written before a reset must read
 // zero from the first access after it, while the clear is still walking.
+// A byte write to a word the clear has not reached yet, in the first cycles
+// after reset, merges into zero and survives the clear.
+SMB_TEST(apb_ucode_write_during_clear, CFG_REDUCED) {
+    for (int k = 48; k < 64; ++k) tb.apb_write(reg::ucode(1, k), 0xA5A5A5A5u);
+    tb.reset();
+    tb.apb_write(reg::ucode(1, 62), 0x11223344u, nullptr, 0x1);
+    tb.apb_write(reg::ucode(1, 63), 0x55667788u, nullptr, 0xC);
+    tb.tick(80);
+    ctx.check(apb_read_ok(tb, ctx, reg::ucode(1, 62)) == 0x00000044u, "UCODE[1][62] after a strobe-0 write in the clear");
+    ctx.check(apb_read_ok(tb, ctx, reg::ucode(1, 63)) == 0x55660000u, "UCODE[1][63] after a strobe-2,3 write in the clear");
+    ctx.check(apb_read_ok(tb, ctx, reg::ucode(1, 61)) == 0u, "UCODE[1][61] cleared");
+}
+
 SMB_TEST(apb_ucode_read_during_clear, CFG_REDUCED) {
     for (int c = 0; c < NUM_CTRL; ++c)
         for (int k = 40; k < 64; ++k) tb.apb_write(reg::ucode(c, k), 0xA5A50000u | (c << 8) | k);
