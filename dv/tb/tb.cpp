@@ -152,6 +152,9 @@ Tb::Tb(const TbOptions& options) : options_(options), rng_(mix_seed(options.seed
     out_.dyn_fail.assign(NUM_INST, false);
     shadow_inst_cfg_.assign(NUM_INST, 0);
 
+    fuse_ = std::make_shared<FuseModel>(*this);
+    add_agent(fuse_);
+
     rst_n_pin_ = false;
     top_->clk = 0;
     drive_inputs();

@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "bits.h"
+#include "fuse_model.h"
 #include "mem_model.h"
 #include "pin_agent.h"
 
@@ -193,6 +194,9 @@ class Tb {
     // cycle, so a repair set directly on a model is overwritten.
     MacroModel& mem(int inst) { return *inst_[inst].model; }
 
+    // fuse array behind the m_fuse_* pins, installed as the first agent
+    FuseModel& fuse() { return *fuse_; }
+
     // monitors
     const std::vector<PinOp>& pin_ops(int inst) const { return inst_[inst].ops; }
     const std::vector<uint64_t>& dyn_fail_cycles(int inst) const { return inst_[inst].dyn_fail_cycles; }
@@ -321,6 +325,7 @@ class Tb {
     uint64_t pending_request_mask_ = 0;
 
     std::vector<std::shared_ptr<PinAgent>> agents_;
+    std::shared_ptr<FuseModel> fuse_;
 
     std::vector<std::string> errors_;
 };
