@@ -13,8 +13,11 @@ rtl/smb_ctrl_lane.v
 rtl/smb_data_expand.v
 rtl/smb_lane_select.v
 rtl/smb_data_gen.v
+rtl/smb_fuse_ctrl.v
 rtl/smb_march_rom.v
 rtl/smb_ram_1r1w.v
+rtl/smb_repair_regs.v
+rtl/smb_repair_seg.v
 rtl/smb_reset_sync.v
 rtl/smb_scheduler.v
 rtl/smb_sequencer.v
