@@ -104,11 +104,11 @@ std::vector<RepairFields> mixed_fields(const Tb& tb) {
     return fields;
 }
 
-// boot reads after `from`: words 0 to 2n+1, each once, in order
-void check_boot_reads(Tb& tb, TestCtx& ctx, size_t from, int words) {
-    const std::vector<FuseModel::Read>& reads = tb.fuse().reads();
+// boot reads from cycle `from` on: words 0 to 2n+1, each once, in order
+void check_boot_reads(Tb& tb, TestCtx& ctx, uint64_t from, int words) {
     std::vector<int> seen;
-    for (size_t k = from; k < reads.size(); ++k) seen.push_back(reads[k].addr);
+    for (const FuseModel::Read& read : tb.fuse().reads())
+        if (read.cycle >= from) seen.push_back(read.addr);
     std::vector<int> want;
     for (int w = 0; w < words; ++w) want.push_back(w);
     std::string text;
@@ -146,7 +146,7 @@ void check_boot_timing(Tb& tb, TestCtx& ctx, const std::vector<uint32_t>& image,
     const std::vector<FuseModel::Read>& reads = tb.fuse().reads();
     ctx.check(!reads.empty() && reads.back().answered && reads.back().answer < rise,
               "repair_ready in cycle %llu before the last boot read was answered", (unsigned long long)rise);
-    check_boot_reads(tb, ctx, 0, words);
+    check_boot_reads(tb, ctx, exit, words);
     ctx.note("%d words, latency %d: repair_ready %llu cycles after reset, bound %llu", words, latency,
              (unsigned long long)(rise - exit), (unsigned long long)bound);
 }
@@ -694,11 +694,12 @@ SMB_TEST(repair_boot_bad_magic, CFG_REDUCED) {
 }
 
 SMB_TEST(repair_boot_blank, CFG_REDUCED) {
-    tb.fuse().clear_activity();
-    if (!reboot(tb, ctx)) return;
+    fuse_reset(tb);
+    const uint64_t exit = tb.cycle() + 2;
+    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready did not rise after the reset");
     check_boot_outcome(tb, ctx, false, false, 0);
     check_pins(tb, ctx, std::vector<RepairFields>(size_t(num_repairable(tb))), "after a blank boot");
-    check_boot_reads(tb, ctx, 0, 1);
+    check_boot_reads(tb, ctx, exit, 1);
 }
 
 SMB_TEST(repair_boot_reset_restart, CFG_REDUCED) {
@@ -713,15 +714,15 @@ SMB_TEST(repair_boot_reset_restart, CFG_REDUCED) {
     while (tb.fuse().read_count() < 3 && tb.cycle() < limit) tb.tick();
     ctx.check(tb.fuse().read_count() >= 3 && !tb.repair_ready(), "boot load not under way (%llu reads)",
               (unsigned long long)tb.fuse().read_count());
-    const size_t before = tb.fuse().read_count();
     tb.set_rst_n(false);
     tb.tick(2);
     tb.set_rst_n(true);
+    const uint64_t exit = tb.cycle() + 2;
     tb.tick(3);
     ctx.check(!tb.repair_ready(), "repair_ready high right after the second reset");
     if (!ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready did not rise after the restart")) return;
 
-    check_boot_reads(tb, ctx, before, int(image.size()));
+    check_boot_reads(tb, ctx, exit, int(image.size()));
     check_boot_outcome(tb, ctx, true, false, int(image.size() / 2) - 1);
     check_pins(tb, ctx, fields, "after the restarted load");
 }
@@ -866,4 +867,28 @@ SMB_TEST(repair_full_bad_check_word, CFG_FULL) {
     if (!reboot(tb, ctx)) return;
     check_boot_outcome(tb, ctx, true, true, 0);
     check_pins(tb, ctx, std::vector<RepairFields>(size_t(num_repairable(tb))), "after a bad check word");
+}
+
+SMB_TEST(repair_full_ra_high_instances, CFG_FULL) {
+    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
+    const int last_a = tb.num_of(Shape::A) - 1;
+    const int last_b = num_repairable(tb) - 1;
+    fault_row(tb.mem(last_a), 3, {0, 35, 71});
+    fault_column(tb.mem(last_b), 100, {0, 4, 7}, 3);
+    RaExpect expect(tb);
+    expect.clear_all(tb);
+
+    V2Run run;
+    run.plan = march_group(0, 0, {last_a, last_b}, kRowBits);
+    if (!repair_run(tb, ctx, run)) return;
+    expect.feed_run(tb, run);
+    model_state(ctx, expect, last_a, ra::RaState::Repaired);
+    model_state(ctx, expect, last_b, ra::RaState::Repaired);
+    check_run_fails(tb, ctx, run, false, "March C+");
+    check_ra(tb, ctx, expect, "March C+");
+
+    const std::vector<RepairFields> want = expect.fields();
+    apb_write_ok(tb, ctx, SMB_RA_CMD, SMB_RA_CMD_APPLY, "RA_CMD");
+    tb.tick(4);
+    check_pins(tb, ctx, want, "after APPLY");
 }
