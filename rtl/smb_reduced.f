@@ -15,6 +15,9 @@ rtl/smb_lane_select.v
 rtl/smb_data_gen.v
 rtl/smb_fuse_ctrl.v
 rtl/smb_march_rom.v
+rtl/smb_ra_final.v
+rtl/smb_ra_slice.v
+rtl/smb_ra_table.v
 rtl/smb_ram_1r1w.v
 rtl/smb_repair_regs.v
 rtl/smb_repair_seg.v

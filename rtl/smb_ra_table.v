@@ -1,0 +1,484 @@
+// ============================================================================
+// smb_ra_table.v : RA fail table, must-repair commits and committed lines
+// ============================================================================
+`include "smb_defs.vh"
+
+module smb_ra_table #(
+    parameter CELLS      = 10,
+    parameter ROW_BITS   = 10,
+    parameter IO_IDX_W   = 7,
+    parameter SPARE_ROWS = 2,
+    parameter SPARE_IO   = 2
+) (
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           clear,
+    input  wire                           freeze,
+    // line budgets, c (good columns not committed) and r (candidate rows)
+    input  wire [                    1:0] col_budget,
+    input  wire [                    1:0] row_budget,
+    // stage 1 result of a main-pass read
+    input  wire                           cell_valid,
+    input  wire [           ROW_BITS-1:0] cell_row,
+    input  wire                           cell_exceed,
+    input  wire                           cell_two,
+    input  wire [           IO_IDX_W-1:0] cell_io_lo,
+    input  wire [           IO_IDX_W-1:0] cell_io_hi,
+    // table and committed lines
+    output wire [              CELLS-1:0] tab_valid,
+    output wire [     CELLS*ROW_BITS-1:0] tab_row,
+    output wire [     CELLS*IO_IDX_W-1:0] tab_io,
+    output wire [        CELLS*CELLS-1:0] row_same,
+    output wire [        CELLS*CELLS-1:0] io_same,
+    output wire [              CELLS-1:0] row_lead,
+    output wire [         SPARE_ROWS-1:0] cr_valid,
+    output wire [SPARE_ROWS*ROW_BITS-1:0] cr_row,
+    output wire [           SPARE_IO-1:0] cc_valid,
+    output wire [  SPARE_IO*IO_IDX_W-1:0] cc_io,
+    output wire                           change,
+    output wire                           overflow
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam ROW_SRC = CELLS + 1;
+  localparam COL_SRC = CELLS + 2;
+  localparam CNT_W = 2;
+  localparam [CNT_W-1:0] CNT_MAX = 2'd3;
+  localparam integer SPARE_ROWS_COUNT = SPARE_ROWS;
+  localparam [2:0] ROWS_MAX = SPARE_ROWS_COUNT[2:0];
+  localparam integer SPARE_IO_COUNT = SPARE_IO;
+  localparam [2:0] COLS_MAX = SPARE_IO_COUNT[2:0];
+
+  // ==========================================================================
+  // Saturating counts
+  // ==========================================================================
+  function automatic [CNT_W-1:0] sat_add;
+    input [CNT_W-1:0] a;
+    input [CNT_W-1:0] b;
+    reg [CNT_W:0] sum;
+    begin
+      sum     = {1'b0, a} + {1'b0, b};
+      sat_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+    end
+  endfunction
+
+  // population count of up to 16 bits, saturated at 3, as a tree
+  function automatic [CNT_W-1:0] count_sat;
+    input [15:0] bits;
+    reg   [15:0] level1;
+    reg   [ 7:0] level2;
+    reg   [ 3:0] level3;
+    integer i;
+    begin
+      for (i = 0; i < 8; i = i + 1) begin
+        level1[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      end
+      for (i = 0; i < 4; i = i + 1) begin
+        level2[2*i+:2] = sat_add(level1[4*i+:2], level1[4*i+2+:2]);
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        level3[2*i+:2] = sat_add(level2[4*i+:2], level2[4*i+2+:2]);
+      end
+      count_sat = sat_add(level3[1:0], level3[3:2]);
+    end
+  endfunction
+
+  function automatic [CNT_W-1:0] count_cells;
+    input [CELLS-1:0] bits;
+    reg [15:0] padded;
+    begin
+      padded              = 16'd0;
+      padded[CELLS-1:0]   = bits;
+      count_cells         = count_sat(padded);
+    end
+  endfunction
+
+  function automatic [CNT_W-1:0] count_row_src;
+    input [CELLS:0] bits;
+    reg [15:0] padded;
+    begin
+      padded              = 16'd0;
+      padded[CELLS:0]     = bits;
+      count_row_src       = count_sat(padded);
+    end
+  endfunction
+
+  function automatic [CNT_W-1:0] count_col_src;
+    input [CELLS+1:0] bits;
+    reg [15:0] padded;
+    begin
+      padded              = 16'd0;
+      padded[CELLS+1:0]   = bits;
+      count_col_src       = count_sat(padded);
+    end
+  endfunction
+
+  function automatic [CNT_W-1:0] count_lines;
+    input [1:0] bits;
+    begin
+      count_lines = {1'b0, bits[0]} + {1'b0, bits[1]};
+    end
+  endfunction
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  reg [         CELLS-1:0] tab_valid_reg;
+  reg [         CELLS-1:0] tab_valid_next;
+  reg [ ROW_BITS-1:0] tab_row_reg    [0:CELLS-1];
+  reg [ IO_IDX_W-1:0] tab_io_reg     [0:CELLS-1];
+
+  reg [    SPARE_ROWS-1:0] cr_valid_reg;
+  reg [    SPARE_ROWS-1:0] cr_valid_next;
+  reg [ ROW_BITS-1:0] cr_row_reg     [0:SPARE_ROWS-1];
+  reg [ ROW_BITS-1:0] cr_row_next    [0:SPARE_ROWS-1];
+  reg [      SPARE_IO-1:0] cc_valid_reg;
+  reg [      SPARE_IO-1:0] cc_valid_next;
+  reg [ IO_IDX_W-1:0] cc_io_reg      [0:SPARE_IO-1];
+  reg [ IO_IDX_W-1:0] cc_io_next     [0:SPARE_IO-1];
+
+  // ==========================================================================
+  // Pairwise matches and leaders
+  // ==========================================================================
+  reg [         CELLS-1:0] same_row    [0:CELLS-1];
+  reg [         CELLS-1:0] same_io     [0:CELLS-1];
+  reg [         CELLS-1:0] lead_row;
+  reg [         CELLS-1:0] lead_io;
+
+  always @(*) begin : pair_match
+    integer s;
+    integer t;
+
+    for (s = 0; s < CELLS; s = s + 1) begin
+      for (t = 0; t < CELLS; t = t + 1) begin
+        same_row[s][t] = (tab_row_reg[s] == tab_row_reg[t]);
+        same_io[s][t]  = (tab_io_reg[s] == tab_io_reg[t]);
+      end
+    end
+    for (s = 0; s < CELLS; s = s + 1) begin
+      lead_row[s] = tab_valid_reg[s];
+      lead_io[s]  = tab_valid_reg[s];
+      for (t = 0; t < s; t = t + 1) begin
+        if (tab_valid_reg[t] && same_row[s][t]) begin
+          lead_row[s] = 1'b0;
+        end
+        if (tab_valid_reg[t] && same_io[s][t]) begin
+          lead_io[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read against the table
+  // ==========================================================================
+  // Stage 1 dropped committed lines one cycle ago. The I/Os and the row are
+  // checked again here, against the lines committed since.
+  reg                  row_done;
+  reg                  lo_done;
+  reg                  hi_done;
+  reg                  read_ok;
+  reg                  lo_want;
+  reg                  hi_want;
+  reg [     CELLS-1:0] row_hit;
+  reg [     CELLS-1:0] lo_hit;
+  reg [     CELLS-1:0] hi_hit;
+  reg                  lo_new;
+  reg                  hi_new;
+  reg [     CNT_W-1:0] read_count;
+  reg                  read_must;
+  reg                  lo_col_must;
+  reg                  hi_col_must;
+
+  always @(*) begin : read_match
+    integer k;
+    integer s;
+
+    row_done = 1'b0;
+    for (k = 0; k < SPARE_ROWS; k = k + 1) begin
+      if (cr_valid_reg[k] && cr_row_reg[k] == cell_row) begin
+        row_done = 1'b1;
+      end
+    end
+    lo_done = 1'b0;
+    hi_done = 1'b0;
+    for (k = 0; k < SPARE_IO; k = k + 1) begin
+      if (cc_valid_reg[k] && cc_io_reg[k] == cell_io_lo) begin
+        lo_done = 1'b1;
+      end
+      if (cc_valid_reg[k] && cc_io_reg[k] == cell_io_hi) begin
+        hi_done = 1'b1;
+      end
+    end
+
+    read_ok = cell_valid & ~row_done & ~freeze;
+    lo_want = ~cell_exceed & ~lo_done;
+    hi_want = ~cell_exceed & cell_two & ~hi_done;
+
+    for (s = 0; s < CELLS; s = s + 1) begin
+      row_hit[s] = read_ok & tab_valid_reg[s] & (tab_row_reg[s] == cell_row);
+      lo_hit[s]  = tab_valid_reg[s] & (tab_io_reg[s] == cell_io_lo);
+      hi_hit[s]  = tab_valid_reg[s] & (tab_io_reg[s] == cell_io_hi);
+    end
+
+    lo_new      = read_ok & lo_want & ~|(row_hit & lo_hit);
+    hi_new      = read_ok & hi_want & ~|(row_hit & hi_hit);
+
+    read_count  = sat_add(count_cells(row_hit), {1'b0, lo_new} + {1'b0, hi_new});
+    read_must   = read_ok & (cell_exceed | (read_count > col_budget));
+    lo_col_must = lo_new & (sat_add(count_cells(lo_hit), {1'b0, lo_new}) > row_budget);
+    hi_col_must = hi_new & (sat_add(count_cells(hi_hit), {1'b0, hi_new}) > row_budget);
+  end
+
+  // ==========================================================================
+  // Must-repair lines
+  // ==========================================================================
+  // Every line of the table is checked against the budgets of this cycle, so
+  // a commit that lowers a budget is followed by its cascade a cycle later.
+  reg [  CELLS-1:0] must_row;
+  reg [  CELLS-1:0] must_col;
+  reg [  CELLS-1:0] remove;
+  reg [ROW_SRC-1:0] row_src;
+  reg [COL_SRC-1:0] col_src;
+  reg [ROW_BITS-1:0] row_src_val[0:ROW_SRC-1];
+  reg [IO_IDX_W-1:0] col_src_val[0:COL_SRC-1];
+
+  always @(*) begin : must_lines
+    integer s;
+    reg [CNT_W-1:0] row_count;
+    reg [CNT_W-1:0] col_count;
+
+    for (s = 0; s < CELLS; s = s + 1) begin
+      row_count = count_cells(tab_valid_reg & same_row[s]);
+      col_count = sat_add(count_cells(tab_valid_reg & same_io[s]),
+                          {1'b0, lo_hit[s] & lo_new} + {1'b0, hi_hit[s] & hi_new});
+      must_row[s] = tab_valid_reg[s] & ~freeze & (row_hit[s] ? read_must : (row_count > col_budget));
+      must_col[s] = tab_valid_reg[s] & ~freeze & (col_count > row_budget);
+    end
+    remove = must_row | must_col;
+
+    row_src[0]     = read_must;
+    row_src_val[0] = cell_row;
+    for (s = 0; s < CELLS; s = s + 1) begin
+      row_src[s+1]     = must_row[s] & lead_row[s] & ~row_hit[s];
+      row_src_val[s+1] = tab_row_reg[s];
+    end
+
+    col_src[0]     = lo_col_must & ~|lo_hit;
+    col_src_val[0] = cell_io_lo;
+    col_src[1]     = hi_col_must & ~|hi_hit;
+    col_src_val[1] = cell_io_hi;
+    for (s = 0; s < CELLS; s = s + 1) begin
+      col_src[s+2]     = must_col[s] & lead_io[s];
+      col_src_val[s+2] = tab_io_reg[s];
+    end
+  end
+
+  // ==========================================================================
+  // Commits
+  // ==========================================================================
+  wire [1:0] cr_valid_pad;
+  wire [1:0] cc_valid_pad;
+
+  generate
+    if (SPARE_ROWS > 1) begin : g_cr_two
+      assign cr_valid_pad = cr_valid_reg[1:0];
+    end else begin : g_cr_one
+      assign cr_valid_pad = {1'b0, cr_valid_reg[0]};
+    end
+    if (SPARE_IO > 1) begin : g_cc_two
+      assign cc_valid_pad = cc_valid_reg[1:0];
+    end else begin : g_cc_one
+      assign cc_valid_pad = {1'b0, cc_valid_reg[0]};
+    end
+  endgenerate
+
+  // At most two lines of each kind fit, so the first and last flagged source
+  // are all that is ever written.
+  reg [    CNT_W-1:0] row_new_count;
+  reg [    CNT_W-1:0] col_new_count;
+  reg [    CNT_W-1:0] cr_count;
+  reg [    CNT_W-1:0] cc_count;
+  reg [ ROW_BITS-1:0] row_first;
+  reg [ ROW_BITS-1:0] row_last;
+  reg [ IO_IDX_W-1:0] col_first;
+  reg [ IO_IDX_W-1:0] col_last;
+  reg                 cr_over;
+  reg                 cc_over;
+
+  always @(*) begin : commit_pick
+    integer i;
+
+    row_new_count = count_row_src(row_src);
+    col_new_count = count_col_src(col_src);
+    cr_count      = count_lines(cr_valid_pad);
+    cc_count      = count_lines(cc_valid_pad);
+
+    row_first     = row_src_val[0];
+    row_last      = row_src_val[0];
+    for (i = ROW_SRC - 1; i >= 0; i = i - 1) begin
+      if (row_src[i]) begin
+        row_first = row_src_val[i];
+      end
+    end
+    for (i = 0; i < ROW_SRC; i = i + 1) begin
+      if (row_src[i]) begin
+        row_last = row_src_val[i];
+      end
+    end
+    col_first = col_src_val[0];
+    col_last  = col_src_val[0];
+    for (i = COL_SRC - 1; i >= 0; i = i - 1) begin
+      if (col_src[i]) begin
+        col_first = col_src_val[i];
+      end
+    end
+    for (i = 0; i < COL_SRC; i = i + 1) begin
+      if (col_src[i]) begin
+        col_last = col_src_val[i];
+      end
+    end
+
+    cr_over = ({1'b0, cr_count} + {1'b0, row_new_count}) > ROWS_MAX;
+    cc_over = ({1'b0, cc_count} + {1'b0, col_new_count}) > COLS_MAX;
+  end
+
+  // ==========================================================================
+  // Insertion
+  // ==========================================================================
+  // New cells go only to slots that were free at the start of the cycle. A
+  // table that cannot take them already holds more than 2 x R x C cells after
+  // the commits of the cycle before, which no spare set covers.
+  reg                  lo_insert;
+  reg                  hi_insert;
+  reg                  free_any;
+  reg                  free_two;
+  reg [ CELLS-1:0]     free_slots;
+  reg [ CELLS-1:0]     lo_slot;
+  reg [ CELLS-1:0]     hi_slot;
+  reg                  insert_over;
+
+  always @(*) begin : insert_pick
+    integer s;
+    reg [CELLS-1:0] first_free;
+    reg [CELLS-1:0] last_free;
+
+    lo_insert  = lo_new & ~read_must & ~lo_col_must;
+    hi_insert  = hi_new & ~read_must & ~hi_col_must;
+    free_slots = ~tab_valid_reg;
+    free_any   = |free_slots;
+    free_two   = count_cells(free_slots) > 2'd1;
+
+    first_free = {CELLS{1'b0}};
+    last_free  = {CELLS{1'b0}};
+    for (s = CELLS - 1; s >= 0; s = s - 1) begin
+      if (free_slots[s]) begin
+        first_free    = {CELLS{1'b0}};
+        first_free[s] = 1'b1;
+      end
+    end
+    for (s = 0; s < CELLS; s = s + 1) begin
+      if (free_slots[s]) begin
+        last_free    = {CELLS{1'b0}};
+        last_free[s] = 1'b1;
+      end
+    end
+
+    lo_slot     = lo_insert ? first_free : {CELLS{1'b0}};
+    hi_slot     = !hi_insert ? {CELLS{1'b0}} : (lo_insert ? last_free : first_free);
+    insert_over = (lo_insert & hi_insert & ~free_two) | ((lo_insert | hi_insert) & ~free_any);
+  end
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  wire update;
+
+  assign update = ~freeze & ~cr_over & ~cc_over & ~insert_over;
+
+  always @(*) begin : next_state
+    integer k;
+    reg [2:0] entry;
+
+    tab_valid_next = (tab_valid_reg & ~remove) | lo_slot | hi_slot;
+
+    cr_valid_next  = cr_valid_reg;
+    for (k = 0; k < SPARE_ROWS; k = k + 1) begin
+      cr_row_next[k] = cr_row_reg[k];
+      entry = k[2:0];
+      if (entry >= {1'b0, cr_count} && entry < {1'b0, cr_count} + {1'b0, row_new_count}) begin
+        cr_valid_next[k] = 1'b1;
+        cr_row_next[k]   = (entry == {1'b0, cr_count}) ? row_first : row_last;
+      end
+    end
+
+    cc_valid_next = cc_valid_reg;
+    for (k = 0; k < SPARE_IO; k = k + 1) begin
+      cc_io_next[k] = cc_io_reg[k];
+      entry = k[2:0];
+      if (entry >= {1'b0, cc_count} && entry < {1'b0, cc_count} + {1'b0, col_new_count}) begin
+        cc_valid_next[k] = 1'b1;
+        cc_io_next[k]    = (entry == {1'b0, cc_count}) ? col_first : col_last;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      tab_valid_reg <= {CELLS{1'b0}};
+      cr_valid_reg  <= {SPARE_ROWS{1'b0}};
+      cc_valid_reg  <= {SPARE_IO{1'b0}};
+    end else if (update) begin
+      tab_valid_reg <= tab_valid_next;
+      cr_valid_reg  <= cr_valid_next;
+      cc_valid_reg  <= cc_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin : data_regs
+    integer k;
+
+    for (k = 0; k < CELLS; k = k + 1) begin
+      if (lo_slot[k] || hi_slot[k]) begin
+        tab_row_reg[k] <= cell_row;
+        tab_io_reg[k]  <= lo_slot[k] ? cell_io_lo : cell_io_hi;
+      end
+    end
+    for (k = 0; k < SPARE_ROWS; k = k + 1) begin
+      cr_row_reg[k] <= cr_row_next[k];
+    end
+    for (k = 0; k < SPARE_IO; k = k + 1) begin
+      cc_io_reg[k] <= cc_io_next[k];
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  genvar gs;
+  generate
+    for (gs = 0; gs < CELLS; gs = gs + 1) begin : g_slot
+      assign tab_row[gs*ROW_BITS+:ROW_BITS] = tab_row_reg[gs];
+      assign tab_io[gs*IO_IDX_W+:IO_IDX_W]  = tab_io_reg[gs];
+      assign row_same[gs*CELLS+:CELLS]      = same_row[gs];
+      assign io_same[gs*CELLS+:CELLS]       = same_io[gs];
+    end
+    for (gs = 0; gs < SPARE_ROWS; gs = gs + 1) begin : g_cr
+      assign cr_row[gs*ROW_BITS+:ROW_BITS] = cr_row_reg[gs];
+    end
+    for (gs = 0; gs < SPARE_IO; gs = gs + 1) begin : g_cc
+      assign cc_io[gs*IO_IDX_W+:IO_IDX_W] = cc_io_reg[gs];
+    end
+  endgenerate
+
+  assign tab_valid = tab_valid_reg;
+  assign row_lead  = lead_row;
+  assign cr_valid  = cr_valid_reg;
+  assign cc_valid  = cc_valid_reg;
+  assign change    = |remove | lo_insert | hi_insert | (row_new_count != 2'd0) |
+                     (col_new_count != 2'd0);
+  assign overflow  = ~freeze & (cr_over | cc_over | insert_over);
+
+endmodule
