@@ -89,21 +89,26 @@ class MapBuilder {
     map_.row_label.assign(labels.begin(), labels.end());
     map_.background = pick(4);
 
-    // fault events
-    const int events = 1 + pick(6);
+    // fault events, a few maps well past the spare limits
+    const bool dense = chance(12);
+    const int events = dense ? 6 + pick(7) : 1 + pick(4);
+    if (dense && chance(50)) {
+      const int scattered = 4 + pick(8);
+      for (int i = 0; i < scattered; ++i) add(false, pick(kMapRows), pick(cols_), data_io());
+    }
     for (int e = 0; e < events; ++e) {
       const int kind = pick(100);
-      if (kind < 35) {
+      if (kind < 32) {
         add(false, pick(kMapRows), pick(cols_), data_io());
-      } else if (kind < 52) {
+      } else if (kind < 48) {
         const int row = pick(kMapRows);
         const int count = 2 + pick(4);
         for (int i = 0; i < count; ++i) add(false, row, pick(cols_), data_io());
-      } else if (kind < 67) {
+      } else if (kind < 62) {
         const int io = data_io();
         const int rows = chance(30) ? kMapRows : 3 + pick(kMapRows - 3);
         for (int i = 0; i < rows; ++i) add(false, pick(kMapRows), pick(cols_), io);
-      } else if (kind < 78) {
+      } else if (kind < 72) {
         const int row = pick(kMapRows - 2);
         const int io = pick(data_w_ - 2);
         const int col = pick(cols_);
@@ -112,11 +117,19 @@ class MapBuilder {
         for (int r = 0; r < height && row + r < kMapRows; ++r)
           for (int b = 0; b < width; ++b)
             if (!io_used(io + b)) add(false, row + r, col, io + b);
-      } else if (kind < 92) {
+      } else if (kind < 84) {
         const int k = pick(s.spare_rows);
         if ((rep.row_en >> k) & 1) continue;
         const int count = 1 + pick(3);
         for (int i = 0; i < count; ++i) add(true, k, pick(cols_), data_io());
+      } else if (kind < 92) {
+        // bit line fault through the main rows and the spare rows
+        const int io = data_io();
+        const int col = pick(cols_);
+        const int rows = 1 + pick(kMapRows);
+        for (int i = 0; i < rows; ++i) add(false, pick(kMapRows), col, io);
+        for (int k = 0; k < s.spare_rows; ++k)
+          if (!((rep.row_en >> k) & 1)) add(true, k, col, io);
       } else {
         const int k = pick(s.spare_cols);
         if ((rep.col_en >> k) & 1) continue;

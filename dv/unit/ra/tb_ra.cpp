@@ -1,6 +1,7 @@
 // ============================================================================
 // tb_ra.cpp : RA slice unit testbench
 // ============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <initializer_list>
@@ -297,6 +298,42 @@ std::string test_table_overflow(RaBench& bench) {
   return t.errors();
 }
 
+// Three single cells fit one row and two columns three ways, and the lowest
+// row wins.
+std::string test_candidate_order(RaBench& bench) {
+  Directed t(bench, Shape::A);
+  const RaShape& s = t.shape();
+  t.reads({main_read(s, 7, 0, {32}), main_read(s, 5, 3, {31}), main_read(s, 2, 6, {30})}, 1);
+  const RaResult want = expect(RaState::Repaired, 1, 2, 0, 3, 31, 32);
+  t.group_end(&want);
+  return t.errors();
+}
+
+// Rows 900 and 1000 come last of six table rows, so the valid pair is the
+// last candidate of its size.
+std::string test_last_candidate(RaBench& bench) {
+  Directed t(bench, Shape::A);
+  const RaShape& s = t.shape();
+  t.reads({main_read(s, 10, 0, {3}), main_read(s, 20, 0, {3}), main_read(s, 30, 0, {4}),
+           main_read(s, 40, 0, {4}), main_read(s, 900, 1, {50, 51}), main_read(s, 1000, 2, {60, 61})});
+  const RaResult want = expect(RaState::Repaired, 3, 900, 1000, 3, 3, 4);
+  t.group_end(&want);
+  return t.errors();
+}
+
+// A full table of ten rows has no cover, so every candidate is tried.
+std::string test_longest_allocation(RaBench& bench) {
+  Directed t(bench, Shape::A);
+  const RaShape& s = t.shape();
+  std::vector<FailRead> reads;
+  for (int i = 0; i < s.cells; ++i) reads.push_back(main_read(s, uint32_t(100 * i + 7), 0, {7 * i}));
+  t.reads(reads);
+  const RaResult want = expect(RaState::Unrepairable, 0, 0, 0, 0, 0, 0);
+  t.group_end(&want);
+  t.require(t.model().verdict() == TestVerdict::Open, "model became unrepairable during the test");
+  return t.errors();
+}
+
 // A stuck I/O over every word, a row fault and a single cell, in March C+
 // order with a fail in every cycle.
 std::string test_fails_every_cycle(RaBench& bench) {
@@ -421,6 +458,16 @@ std::string test_target(RaBench& bench, Shape shape) {
   int rule_repaired = 0;
   int unrepairable_seen = 0;
 
+  // rule paths the maps reach
+  int with_row_commit = 0;
+  int with_col_commit = 0;
+  int with_faulty_spare_row = 0;
+  int with_bad_column = 0;
+  int with_used_spares = 0;
+  int back_to_back_maps = 0;
+  int failed_in_test = 0;
+  int longest_busy = 0;
+
   for (uint64_t seed = 1; seed <= kTargetSeeds; ++seed) {
     FaultMap map = random_map(shape, seed);
     const std::vector<FailRead> stream = march_stream(map);
@@ -428,11 +475,25 @@ std::string test_target(RaBench& bench, Shape shape) {
     for (const FailRead& read : stream) run.model.feed(read.main, read.addr, read.vec);
     run.rule = run.model.finish();
     run.solvable = exhaustive_repairable(map.in, run.fails);
-    if (!(run.model.fails() == run.fails)) errors.push_back("seed " + std::to_string(seed) + ": stream does not show the fault map");
+    if (!(run.model.fails() == run.fails))
+      errors.push_back("seed " + std::to_string(seed) + ": stream does not show the fault map");
+
+    with_row_commit += !run.model.committed_rows().empty();
+    with_col_commit += !run.model.committed_cols().empty();
+    with_bad_column += run.fails.bad_cols != 0;
+    with_used_spares += (map.in.rep.row_en | map.in.rep.col_en) != 0;
+    failed_in_test += run.model.verdict() != TestVerdict::Open;
+    const uint32_t new_rows = run.rule.state == RaState::Repaired ? run.rule.row_en & ~map.in.rep.row_en : 0;
+    for (int k = 0; k < map.in.shape.spare_rows; ++k)
+      if (((new_rows >> k) & 1) && run.fails.spare_row_ios[k].any()) {
+        ++with_faulty_spare_row;
+        break;
+      }
 
     // clear, reads with random gaps, group end
     std::mt19937_64 rng(seed * 7919 + (shape == Shape::A ? 3 : 5));
     const bool back_to_back = rng() % 4 == 0;
+    back_to_back_maps += back_to_back;
     auto gap = [&]() { return back_to_back || rng() % 2 ? 0 : int(1 + rng() % 4); };
     driver.set_rep(map.in.rep);
     driver.cycle(pulse(true, false, false));
@@ -452,6 +513,7 @@ std::string test_target(RaBench& bench, Shape shape) {
       const bool rule_ok = run.rule.state == RaState::Repaired || run.rule.state == RaState::Clean;
 
       if (seen.timed_out) found.push_back("busy longer than " + std::to_string(kFinalMax) + " cycles");
+      longest_busy = std::max(longest_busy, seen.busy_cycles);
       if (run.model.has_work() && run.model.verdict() == TestVerdict::Open && !seen.busy_at_first)
         found.push_back("busy low in the cycle after group_end with work left");
       if (rtl.row_bad != run.rule.row_bad || rtl.col_bad != run.rule.col_bad)
@@ -502,6 +564,11 @@ std::string test_target(RaBench& bench, Shape shape) {
          kTargetSeeds, repairable, rtl_repaired, share, seeds(misses).c_str());
   printf("ra_target shape %s: allocation rule model repairs %d (%.1f%%), RTL misses the rule repairs: %s\n",
          name, rule_repaired, rule_share, seeds(rule_repairs_missed).c_str());
+  printf("ra_target shape %s: maps with a committed row %d, a committed column %d, a faulty spare row "
+         "allocated %d, a bad spare column %d, used spares %d, fails back to back %d, unrepairable "
+         "during the test %d, unrepairable by the RTL %d, longest busy %d cycles\n",
+         name, with_row_commit, with_col_commit, with_faulty_spare_row, with_bad_column,
+         with_used_spares, back_to_back_maps, failed_in_test, unrepairable_seen, longest_busy);
   fflush(stdout);
 
   std::ostringstream out;
@@ -539,6 +606,9 @@ std::vector<RaTest> all_tests() {
       {"ra_unrepairable_a", [](RaBench& b) { return test_unrepairable(b, Shape::A); }},
       {"ra_unrepairable_b", [](RaBench& b) { return test_unrepairable(b, Shape::B); }},
       {"ra_table_overflow", test_table_overflow},
+      {"ra_candidate_order", test_candidate_order},
+      {"ra_last_candidate", test_last_candidate},
+      {"ra_longest_allocation", test_longest_allocation},
       {"ra_fails_every_cycle", test_fails_every_cycle},
       {"ra_cascade", test_cascade},
       {"ra_abort_incomplete", test_abort_incomplete},
