@@ -2,5 +2,6 @@ rtl/sva/smb_apb_checker.sv
 rtl/sva/smb_collar_checker.sv
 rtl/sva/smb_controller_checker.sv
 rtl/sva/smb_csr_checker.sv
+rtl/sva/smb_ra_checker.sv
 rtl/sva/smb_scheduler_checker.sv
 rtl/sva/smb_top_checker.sv

@@ -1,0 +1,197 @@
+// ============================================================================
+// smb_ra_checker.sv : bound assertions for the redundancy analysis slice
+// ============================================================================
+`include "smb_defs.vh"
+`include "smb_regs.vh"
+
+module smb_ra_checker #(
+    parameter CELLS      = 10,
+    parameter ROW_BITS   = 10,
+    parameter IO_IDX_W   = 7,
+    parameter SPARE_ROWS = 2,
+    parameter SPARE_IO   = 2
+) (
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire                           clear,
+    input wire                           group_end,
+    input wire                           group_abort,
+    input wire                           busy,
+    input wire [                    1:0] res_state,
+    input wire [         SPARE_ROWS-1:0] new_row_en,
+    input wire [SPARE_ROWS*ROW_BITS-1:0] new_row,
+    input wire [           SPARE_IO-1:0] new_col_en,
+    input wire [  SPARE_IO*IO_IDX_W-1:0] new_col,
+    input wire [         SPARE_ROWS-1:0] row_bad,
+    input wire [           SPARE_IO-1:0] col_bad,
+    input wire [         SPARE_ROWS-1:0] used_row,
+    input wire [           SPARE_IO-1:0] used_col,
+    input wire                           unrep,
+    input wire [              CELLS-1:0] tab_valid,
+    input wire [     CELLS*ROW_BITS-1:0] tab_row,
+    input wire [     CELLS*IO_IDX_W-1:0] tab_io,
+    input wire [         SPARE_ROWS-1:0] cr_valid,
+    input wire [SPARE_ROWS*ROW_BITS-1:0] cr_row,
+    input wire [           SPARE_IO-1:0] cc_valid,
+    input wire [  SPARE_IO*IO_IDX_W-1:0] cc_io
+);
+
+  localparam COUNT_W = 8;
+  localparam [COUNT_W-1:0] FINAL_MAX = `SMB_RA_FINAL_MAX;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ==========================================================================
+  // Final allocation time
+  // ==========================================================================
+  reg [COUNT_W-1:0] since_end_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear || group_end) begin
+      since_end_reg <= {COUNT_W{1'b0}};
+    end else if (since_end_reg != {COUNT_W{1'b1}}) begin
+      since_end_reg <= since_end_reg + 1'b1;
+    end
+  end
+
+  // since_end_reg counts from 0 in the cycle after group_end
+  a_busy_bound :
+  assert property (disable iff (!rst_n) busy |-> since_end_reg < FINAL_MAX - 1'b1);
+
+  a_busy_rises_after_end :
+  assert property (disable iff (!rst_n) (!busy ##1 busy) |-> $past(group_end));
+
+  a_abort_incomplete :
+  assert property (disable iff (!rst_n) (group_abort && !clear) |=>
+                   (res_state == `SMB_RA_INCOMPLETE) && !busy && new_row_en == '0 &&
+                   new_col_en == '0);
+
+  a_clear_clean :
+  assert property (disable iff (!rst_n) clear |=>
+                   (res_state == `SMB_RA_CLEAN) && !busy && new_row_en == '0 && new_col_en == '0);
+
+  // ==========================================================================
+  // Result
+  // ==========================================================================
+  // The spares are checked when the result is written, because a later run
+  // may find a chosen spare faulty before the next final allocation.
+  a_new_row_on_candidate :
+  assert property (disable iff (!rst_n) $fell(busy) |-> (new_row_en & (row_bad | used_row)) == '0);
+
+  a_new_col_on_good :
+  assert property (disable iff (!rst_n) $fell(busy) |-> (new_col_en & (col_bad | used_col)) == '0);
+
+  a_lines_only_when_repaired :
+  assert property (disable iff (!rst_n)
+                   (res_state == `SMB_RA_REPAIRED) == ((new_row_en != '0) || (new_col_en != '0)));
+
+  a_result_stable :
+  assert property (disable iff (!rst_n) (!busy && !clear && !group_end && !group_abort) |=>
+                   $stable(res_state) && $stable(new_row_en) && $stable(new_col_en) &&
+                   $stable(new_row & row_mask(new_row_en)) &&
+                   $stable(new_col & col_mask(new_col_en)));
+
+  function automatic [SPARE_ROWS*ROW_BITS-1:0] row_mask(input [SPARE_ROWS-1:0] en);
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      row_mask[k*ROW_BITS+:ROW_BITS] = {ROW_BITS{en[k]}};
+    end
+  endfunction
+
+  function automatic [SPARE_IO*IO_IDX_W-1:0] col_mask(input [SPARE_IO-1:0] en);
+    for (int k = 0; k < SPARE_IO; k++) begin
+      col_mask[k*IO_IDX_W+:IO_IDX_W] = {IO_IDX_W{en[k]}};
+    end
+  endfunction
+
+  // ==========================================================================
+  // Fail table
+  // ==========================================================================
+  // Every cell is held once and never in a committed row or column, and
+  // committed lines are distinct.
+  logic table_broken;
+
+  always_comb begin
+    table_broken = 1'b0;
+    for (int s = 0; s < CELLS; s++) begin
+      if (tab_valid[s]) begin
+        for (int t = s + 1; t < CELLS; t++) begin
+          if (tab_valid[t] && tab_row[s*ROW_BITS+:ROW_BITS] == tab_row[t*ROW_BITS+:ROW_BITS] &&
+              tab_io[s*IO_IDX_W+:IO_IDX_W] == tab_io[t*IO_IDX_W+:IO_IDX_W]) begin
+            table_broken = 1'b1;
+          end
+        end
+        for (int k = 0; k < SPARE_ROWS; k++) begin
+          if (cr_valid[k] && cr_row[k*ROW_BITS+:ROW_BITS] == tab_row[s*ROW_BITS+:ROW_BITS]) begin
+            table_broken = 1'b1;
+          end
+        end
+        for (int k = 0; k < SPARE_IO; k++) begin
+          if (cc_valid[k] && cc_io[k*IO_IDX_W+:IO_IDX_W] == tab_io[s*IO_IDX_W+:IO_IDX_W]) begin
+            table_broken = 1'b1;
+          end
+        end
+      end
+    end
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      for (int j = k + 1; j < SPARE_ROWS; j++) begin
+        if (cr_valid[k] && cr_valid[j] &&
+            cr_row[k*ROW_BITS+:ROW_BITS] == cr_row[j*ROW_BITS+:ROW_BITS]) begin
+          table_broken = 1'b1;
+        end
+      end
+    end
+    for (int k = 0; k < SPARE_IO; k++) begin
+      for (int j = k + 1; j < SPARE_IO; j++) begin
+        if (cc_valid[k] && cc_valid[j] &&
+            cc_io[k*IO_IDX_W+:IO_IDX_W] == cc_io[j*IO_IDX_W+:IO_IDX_W]) begin
+          table_broken = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_table_consistent :
+  assert property (disable iff (!rst_n) !unrep |-> !table_broken);
+
+  // An allocation with new lines needs a cell or a committed line behind it.
+  a_repair_needs_work :
+  assert property (disable iff (!rst_n) ($fell(busy) && res_state == `SMB_RA_REPAIRED) |->
+                   (tab_valid != '0) || (cr_valid != '0) || (cc_valid != '0));
+
+endmodule
+
+// ============================================================================
+// Binding
+// ============================================================================
+bind smb_ra_slice smb_ra_checker #(
+    .CELLS     (CELLS),
+    .ROW_BITS  (ROW_BITS),
+    .IO_IDX_W  (IO_IDX_W),
+    .SPARE_ROWS(SPARE_ROWS),
+    .SPARE_IO  (SPARE_IO)
+) u_ra_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .group_end  (group_end),
+    .group_abort(abort),
+    .busy       (busy_reg),
+    .res_state  (res_state_reg),
+    .new_row_en (res_row_en_reg),
+    .new_row    (res_row_reg),
+    .new_col_en (res_col_en_reg),
+    .new_col    (res_col_reg),
+    .row_bad    (row_bad),
+    .col_bad    (col_bad),
+    .used_row   (used_row_reg),
+    .used_col   (used_col_reg),
+    .unrep      (unrep_reg),
+    .tab_valid  (tab_valid),
+    .tab_row    (tab_row),
+    .tab_io     (tab_io),
+    .cr_valid   (cr_valid),
+    .cr_row     (cr_row),
+    .cc_valid   (cc_valid),
+    .cc_io      (cc_io)
+);
