@@ -54,7 +54,7 @@ void SliceDriver::idle(int cycles) {
 }
 
 void SliceDriver::await(std::function<void(const GroupEnd&)> done) {
-  actions_.push_back({true, SliceCycle(), std::move(done)});
+  actions_.push_back({true, SliceCycle(), rep_, std::move(done)});
 }
 
 ra::RaResult SliceDriver::outputs() const {
@@ -78,16 +78,17 @@ void SliceDriver::apply() {
   waiting_ = !actions_.empty() && actions_.front().wait;
   if (!actions_.empty() && !waiting_) {
     now = actions_.front().inputs;
+    pins_rep_ = actions_.front().rep;
     actions_.pop_front();
   }
 
   *p.clear = now.clear;
   *p.group_end = now.group_end;
   *p.abort = now.abort;
-  *p.rep_row_en = CData(rep_.row_en);
-  *p.rep_row = (rep_.row[0] & 0xffff) | ((rep_.row[1] & 0xffff) << 16);
-  *p.rep_col_en = CData(rep_.col_en);
-  *p.rep_col = SData((rep_.col[0] & 0xff) | ((rep_.col[1] & 0xff) << 8));
+  *p.rep_row_en = CData(pins_rep_.row_en);
+  *p.rep_row = (pins_rep_.row[0] & 0xffff) | ((pins_rep_.row[1] & 0xffff) << 16);
+  *p.rep_col_en = CData(pins_rep_.col_en);
+  *p.rep_col = SData((pins_rep_.col[0] & 0xff) | ((pins_rep_.col[1] & 0xff) << 8));
   *p.fail_valid = now.valid;
   *p.fail_pass = now.main;
   *p.fail_addr = SData(now.addr);

@@ -42,10 +42,10 @@ class SliceDriver {
   SliceDriver(RaBench& bench, Shape shape) : bench_(bench), shape_(shape) {}
 
   Shape shape() const { return shape_; }
+  // repair register on the pins from the next queued cycle on
   void set_rep(const ra::RepairRegister& rep) { rep_ = rep; }
-  const ra::RepairRegister& rep() const { return rep_; }
 
-  void cycle(const SliceCycle& c) { actions_.push_back({false, c, nullptr}); }
+  void cycle(const SliceCycle& c) { actions_.push_back({false, c, rep_, nullptr}); }
   void idle(int cycles);
   void await(std::function<void(const GroupEnd&)> done);
   bool done() const { return actions_.empty(); }
@@ -61,12 +61,14 @@ class SliceDriver {
   struct Action {
     bool        wait;
     SliceCycle  inputs;
+    ra::RepairRegister rep;
     std::function<void(const GroupEnd&)> done;
   };
 
   RaBench& bench_;
   Shape    shape_;
   ra::RepairRegister rep_;
+  ra::RepairRegister pins_rep_;
   std::deque<Action> actions_;
   bool     waiting_ = false;
   GroupEnd pending_;

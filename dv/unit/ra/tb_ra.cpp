@@ -126,6 +126,9 @@ class Directed {
     model_.clear(rep);
   }
 
+  // repair register on the pins without a clear, the model keeps its own
+  void set_pins(const RepairRegister& rep) { driver_.set_rep(rep); }
+
   void reads(const std::vector<FailRead>& stream, int gap = 0) {
     for (const FailRead& read : stream) {
       driver_.cycle(read_cycle(read));
@@ -383,6 +386,38 @@ std::string test_abort_incomplete(RaBench& bench) {
   return t.errors();
 }
 
+std::string test_abort_then_clear(RaBench& bench) {
+  Directed t(bench, Shape::B);
+  const RaShape& s = t.shape();
+  t.reads({main_read(s, 3, 0, {20}), main_read(s, 9, 1, {1, 2, 3})});
+  t.abort();
+  RaResult seen = t.sample();
+  t.require(seen.state == RaState::Incomplete,
+            std::string("after abort the state is ") + state_name(seen.state));
+
+  t.clear(RepairRegister());
+  seen = t.sample();
+  const RaResult clean = expect(RaState::Clean, 0, 0, 0, 0, 0, 0);
+  t.require(seen.same_fields(clean), "after clear " + seen.text(s) + ", expected " + clean.text(s));
+
+  t.reads({main_read(s, 4, 1, {21})});
+  const RaResult want = expect(RaState::Repaired, 0, 0, 0, 1, 21, 0);
+  t.group_end(&want);
+  return t.errors();
+}
+
+// The clear takes the repair register of its own cycle. A later change on
+// the pins without a clear has no effect.
+std::string test_clear_takes_register(RaBench& bench) {
+  Directed t(bench, Shape::A, repair(1, 55, 0, 0, 0, 0));
+  const RaShape& s = t.shape();
+  t.set_pins(repair(0, 0, 0, 1, 9, 0));
+  t.reads({main_read(s, 3, 0, {20})}, 1);
+  const RaResult want = expect(RaState::Repaired, 1, 55, 0, 1, 20, 0, 1, 0);
+  t.group_end(&want);
+  return t.errors();
+}
+
 std::string test_two_groups_and_clear(RaBench& bench) {
   Directed t(bench, Shape::A);
   const RaShape& s = t.shape();
@@ -612,6 +647,8 @@ std::vector<RaTest> all_tests() {
       {"ra_fails_every_cycle", test_fails_every_cycle},
       {"ra_cascade", test_cascade},
       {"ra_abort_incomplete", test_abort_incomplete},
+      {"ra_abort_then_clear", test_abort_then_clear},
+      {"ra_clear_takes_register", test_clear_takes_register},
       {"ra_two_groups_and_clear", test_two_groups_and_clear},
       {"ra_clean_group", test_clean_group},
       {"ra_stream_matches_interpreter_a", [](RaBench&) { return test_stream_matches_interpreter(Shape::A); }},
