@@ -20,8 +20,12 @@ using namespace ra;
 namespace {
 
 constexpr int kTargetSeeds   = 1000;
+constexpr int kRerunSeeds    = 300;
 constexpr int kTargetPercent = 98;
 constexpr uint64_t kRunLimit = 4000000;
+
+// --target-seeds widens the target run outside make test
+int target_seeds = kTargetSeeds;
 
 // ----------------------------------------------------------------------------
 // Stimulus helpers
@@ -482,7 +486,11 @@ struct MapRun {
   bool     solvable;
 };
 
-std::string test_target(RaBench& bench, Shape shape) {
+// Each map runs from a clear with its repair register. With abort_first, a
+// first invocation stops at a random read and is aborted, and the March runs
+// again in full on top of the kept state.
+std::string run_maps(RaBench& bench, Shape shape, const char* label, uint64_t first_seed, int count,
+                     bool abort_first) {
   bench.reset();
   SliceDriver& driver = bench.slice(shape);
   std::vector<std::string> errors;
@@ -503,10 +511,14 @@ std::string test_target(RaBench& bench, Shape shape) {
   int failed_in_test = 0;
   int longest_busy = 0;
 
-  for (uint64_t seed = 1; seed <= kTargetSeeds; ++seed) {
+  for (uint64_t seed = first_seed; seed < first_seed + uint64_t(count); ++seed) {
     FaultMap map = random_map(shape, seed);
     const std::vector<FailRead> stream = march_stream(map);
+    std::mt19937_64 rng(seed * 7919 + (shape == Shape::A ? 3 : 5));
+    const size_t cut = abort_first ? size_t(rng() % (stream.size() + 1)) : 0;
+
     MapRun run{seed, map, map.expected(), RaModel(map.in), RaResult(), false};
+    for (size_t i = 0; i < cut; ++i) run.model.feed(stream[i].main, stream[i].addr, stream[i].vec);
     for (const FailRead& read : stream) run.model.feed(read.main, read.addr, read.vec);
     run.rule = run.model.finish();
     run.solvable = exhaustive_repairable(map.in, run.fails);
@@ -526,13 +538,25 @@ std::string test_target(RaBench& bench, Shape shape) {
       }
 
     // clear, reads with random gaps, group end
-    std::mt19937_64 rng(seed * 7919 + (shape == Shape::A ? 3 : 5));
     const bool back_to_back = rng() % 4 == 0;
     back_to_back_maps += back_to_back;
     auto gap = [&]() { return back_to_back || rng() % 2 ? 0 : int(1 + rng() % 4); };
     driver.set_rep(map.in.rep);
     driver.cycle(pulse(true, false, false));
     driver.idle(int(rng() % 3));
+    if (abort_first) {
+      for (size_t i = 0; i < cut; ++i) {
+        driver.cycle(read_cycle(stream[i]));
+        driver.idle(gap());
+      }
+      driver.cycle(pulse(false, false, true));
+      driver.idle(1);
+      driver.await([&errors, seed](const GroupEnd& seen) {
+        if (seen.result.state != RaState::Incomplete)
+          errors.push_back("seed " + std::to_string(seed) + ": state " + state_name(seen.result.state) +
+                           " after abort");
+      });
+    }
     for (const FailRead& read : stream) {
       driver.cycle(read_cycle(read));
       driver.idle(gap());
@@ -595,14 +619,14 @@ std::string test_target(RaBench& bench, Shape shape) {
   };
   const double share = repairable ? 100.0 * rtl_repaired / repairable : 100.0;
   const double rule_share = repairable ? 100.0 * rule_repaired / repairable : 100.0;
-  printf("ra_target shape %s: %d maps, %d repairable, %d repaired by the RTL (%.1f%%), misses: %s\n", name,
-         kTargetSeeds, repairable, rtl_repaired, share, seeds(misses).c_str());
-  printf("ra_target shape %s: allocation rule model repairs %d (%.1f%%), RTL misses the rule repairs: %s\n",
-         name, rule_repaired, rule_share, seeds(rule_repairs_missed).c_str());
-  printf("ra_target shape %s: maps with a committed row %d, a committed column %d, a faulty spare row "
+  printf("%s shape %s: %d maps, %d repairable, %d repaired by the RTL (%.1f%%), misses: %s\n", label,
+         name, count, repairable, rtl_repaired, share, seeds(misses).c_str());
+  printf("%s shape %s: allocation rule model repairs %d (%.1f%%), RTL misses the rule repairs: %s\n",
+         label, name, rule_repaired, rule_share, seeds(rule_repairs_missed).c_str());
+  printf("%s shape %s: maps with a committed row %d, a committed column %d, a faulty spare row "
          "allocated %d, a bad spare column %d, used spares %d, fails back to back %d, unrepairable "
          "during the test %d, unrepairable by the RTL %d, longest busy %d cycles\n",
-         name, with_row_commit, with_col_commit, with_faulty_spare_row, with_bad_column,
+         label, name, with_row_commit, with_col_commit, with_faulty_spare_row, with_bad_column,
          with_used_spares, back_to_back_maps, failed_in_test, unrepairable_seen, longest_busy);
   fflush(stdout);
 
@@ -653,8 +677,12 @@ std::vector<RaTest> all_tests() {
       {"ra_clean_group", test_clean_group},
       {"ra_stream_matches_interpreter_a", [](RaBench&) { return test_stream_matches_interpreter(Shape::A); }},
       {"ra_stream_matches_interpreter_b", [](RaBench&) { return test_stream_matches_interpreter(Shape::B); }},
-      {"ra_target_a", [](RaBench& b) { return test_target(b, Shape::A); }},
-      {"ra_target_b", [](RaBench& b) { return test_target(b, Shape::B); }},
+      {"ra_abort_and_rerun_a",
+       [](RaBench& b) { return run_maps(b, Shape::A, "ra_rerun", 100001, kRerunSeeds, true); }},
+      {"ra_abort_and_rerun_b",
+       [](RaBench& b) { return run_maps(b, Shape::B, "ra_rerun", 100001, kRerunSeeds, true); }},
+      {"ra_target_a", [](RaBench& b) { return run_maps(b, Shape::A, "ra_target", 1, target_seeds, false); }},
+      {"ra_target_b", [](RaBench& b) { return run_maps(b, Shape::B, "ra_target", 1, target_seeds, false); }},
   };
 }
 
@@ -668,6 +696,8 @@ int main(int argc, char** argv) {
     const std::string arg = argv[i];
     if (arg == "--test" && i + 1 < argc)
       only.push_back(argv[++i]);
+    else if (arg == "--target-seeds" && i + 1 < argc)
+      target_seeds = std::stoi(argv[++i]);
     else if (arg == "--list")
       list_only = true;
   }
