@@ -43,16 +43,16 @@ module smb_ra_final #(
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam SLOT_W = (CELLS > 2) ? $clog2(CELLS) : 1;
-  localparam CNT_W = 2;
-  localparam [CNT_W-1:0] CNT_MAX = 2'd3;
-  localparam integer SPARE_ROWS_COUNT = SPARE_ROWS;
-  localparam [2:0] ROWS_MAX = SPARE_ROWS_COUNT[2:0];
-  localparam integer LAST_CELL = CELLS - 1;
-  localparam [SLOT_W-1:0] SLOT_LAST = LAST_CELL[SLOT_W-1:0];
-  localparam [SLOT_W-1:0] SLOT_ONE = 1;
-  localparam [SLOT_W-1:0] SLOT_TWO = 2;
-  localparam [CNT_W-1:0] SIZE_MAX = (SPARE_ROWS > 1) ? 2'd2 : 2'd1;
+  localparam              SLOT_W           = (CELLS > 2) ? $clog2(CELLS) : 1;
+  localparam              CNT_W            = 2;
+  localparam [CNT_W-1:0]  CNT_MAX          = 2'd3;
+  localparam integer      SPARE_ROWS_COUNT = SPARE_ROWS;
+  localparam [2:0]        ROWS_MAX         = SPARE_ROWS_COUNT[2:0];
+  localparam integer      LAST_CELL        = CELLS - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST        = LAST_CELL[SLOT_W-1:0];
+  localparam [SLOT_W-1:0] SLOT_ONE         = 1;
+  localparam [SLOT_W-1:0] SLOT_TWO         = 2;
+  localparam [CNT_W-1:0]  SIZE_MAX         = (SPARE_ROWS > 1) ? 2'd2 : 2'd1;
 
   // ==========================================================================
   // Saturating counts
@@ -71,8 +71,8 @@ module smb_ra_final #(
     input [CELLS-1:0] bits;
     reg [15:0] padded;
     reg [15:0] level1;
-    reg [ 7:0] level2;
-    reg [ 3:0] level3;
+    reg [7:0] level2;
+    reg [3:0] level3;
     integer i;
     begin
       padded            = 16'd0;
@@ -93,12 +93,12 @@ module smb_ra_final #(
   // ==========================================================================
   // Input views
   // ==========================================================================
-  reg [ROW_BITS-1:0] row_of   [0:CELLS-1];
-  reg [IO_IDX_W-1:0] io_of    [0:CELLS-1];
-  reg [   CELLS-1:0] same_row [0:CELLS-1];
-  reg [   CELLS-1:0] same_io  [0:CELLS-1];
-  reg [ROW_BITS-1:0] cr_of    [0:SPARE_ROWS-1];
-  reg [IO_IDX_W-1:0] cc_of    [0:SPARE_IO-1];
+  reg [ROW_BITS-1:0] row_of   [              0:CELLS-1];
+  reg [IO_IDX_W-1:0] io_of    [              0:CELLS-1];
+  reg [   CELLS-1:0] same_row [              0:CELLS-1];
+  reg [   CELLS-1:0] same_io  [              0:CELLS-1];
+  reg [ROW_BITS-1:0] cr_of    [         0:SPARE_ROWS-1];
+  reg [IO_IDX_W-1:0] cc_of    [           0:SPARE_IO-1];
   reg [IO_IDX_W-1:0] s_of     [0:SPARE_ROWS*SPARE_IO-1];
   reg [   CNT_W-1:0] cr_count;
   reg [   CNT_W-1:0] cc_count;
@@ -284,16 +284,16 @@ module smb_ra_final #(
   reg [ROW_BITS-1:0] e2_l1_next;
 
   always @(*) begin : eval_columns
-    integer s;
-    integer t;
-    reg [CELLS-1:0] col_lead;
-    reg [CNT_W-1:0] col_count;
-    reg [      2:0] y_total;
-    reg [      2:0] l_total;
-    reg [IO_IDX_W-1:0] lead_first;
-    reg [IO_IDX_W-1:0] lead_last;
-    reg [ROW_BITS-1:0] place_a;
-    reg [ROW_BITS-1:0] place_b;
+    integer                s;
+    integer                t;
+    reg     [   CELLS-1:0] col_lead;
+    reg     [   CNT_W-1:0] col_count;
+    reg     [         2:0] y_total;
+    reg     [         2:0] l_total;
+    reg     [IO_IDX_W-1:0] lead_first;
+    reg     [IO_IDX_W-1:0] lead_last;
+    reg     [ROW_BITS-1:0] place_a;
+    reg     [ROW_BITS-1:0] place_b;
 
     for (s = 0; s < CELLS; s = s + 1) begin
       col_lead[s] = e1_open_reg[s];
@@ -426,9 +426,9 @@ module smb_ra_final #(
       end
       y_after = {1'b0, y_count} + {2'b0, add[0]} + {2'b0, add[1]};
       if (e2_ok_reg && placed < e2_lcount_reg && cand[k] && y_after <= {1'b0, good_count}) begin
-        e3_row_en_next[k]                  = 1'b1;
+        e3_row_en_next[k]                 = 1'b1;
         e3_row_next[k*ROW_BITS+:ROW_BITS] = (placed == 2'd0) ? e2_l0_reg : e2_l1_reg;
-        placed                             = placed + 2'd1;
+        placed                            = placed + 2'd1;
         // Y stays within the good columns, so at most two members
         if (add[0]) begin
           y_io[y_count[0]] = s_of[k*SPARE_IO];
@@ -502,9 +502,9 @@ module smb_ra_final #(
     e4_col    = {(SPARE_IO * IO_IDX_W) {1'b0}};
     for (k = 0; k < SPARE_IO; k = k + 1) begin
       if (good[k] && taken < e3_ycount_reg) begin
-        e4_col_en[k]                  = 1'b1;
+        e4_col_en[k]                 = 1'b1;
         e4_col[k*IO_IDX_W+:IO_IDX_W] = (taken == 2'd0) ? y_low : y_high;
-        taken                         = taken + 2'd1;
+        taken                        = taken + 2'd1;
       end
     end
 

@@ -52,13 +52,13 @@ module smb_ra_slice #(
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam CNT_W = 2;
+  localparam             CNT_W   = 2;
   localparam [CNT_W-1:0] CNT_MAX = 2'd3;
-  localparam PAD_W = 1 << IO_IDX_W;
-  localparam SET_W = SPARE_ROWS * SPARE_IO;
+  localparam             PAD_W   = 1 << IO_IDX_W;
+  localparam             SET_W   = SPARE_ROWS * SPARE_IO;
 
-  localparam STATE_W = 2;
-  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
+  localparam               STATE_W   = 2;
+  localparam [STATE_W-1:0] ST_IDLE   = 2'd0;
   localparam [STATE_W-1:0] ST_SETTLE = 2'd1;
   localparam [STATE_W-1:0] ST_SEARCH = 2'd2;
 
@@ -116,11 +116,10 @@ module smb_ra_slice #(
         n = n >> 1;
         for (i = 0; i < n; i = i + 1) begin
           take_upper = high_first ? any[2*i+1] : ~any[2*i];
-          pick       = take_upper ? index[IO_IDX_W*(2*i+1)+:IO_IDX_W] :
-                                    index[IO_IDX_W*2*i+:IO_IDX_W];
-          pick[l]    = take_upper;
+          pick = take_upper ? index[IO_IDX_W*(2*i+1)+:IO_IDX_W] : index[IO_IDX_W*2*i+:IO_IDX_W];
+          pick[l] = take_upper;
           index[IO_IDX_W*i+:IO_IDX_W] = pick;
-          any[i]     = any[2*i] | any[2*i+1];
+          any[i] = any[2*i] | any[2*i+1];
         end
       end
       find_index = index[IO_IDX_W-1:0];
@@ -194,11 +193,11 @@ module smb_ra_slice #(
   // ==========================================================================
   // Stage 1 : committed lines dropped, failing I/Os counted and encoded
   // ==========================================================================
-  wire                  in_main;
-  wire [  ROW_BITS-1:0] in_row;
-  wire                  in_spare_row;
-  wire [    DATA_W-1:0] in_data;
-  wire [  SPARE_IO-1:0] in_spare_bits;
+  wire                in_main;
+  wire [ROW_BITS-1:0] in_row;
+  wire                in_spare_row;
+  wire [  DATA_W-1:0] in_data;
+  wire [SPARE_IO-1:0] in_spare_bits;
 
   assign in_main       = (fail_pass == `SMB_PASS_MAIN);
   assign in_row        = fail_addr[ADDR_W-1:COL_BITS];
@@ -213,11 +212,11 @@ module smb_ra_slice #(
     end
   endgenerate
 
-  reg  [     PAD_W-1:0] in_left;
-  reg  [     CNT_W-1:0] in_count;
-  reg  [  IO_IDX_W-1:0] in_io_lo;
-  reg  [  IO_IDX_W-1:0] in_io_hi;
-  reg                   in_row_done;
+  reg [   PAD_W-1:0] in_left;
+  reg [   CNT_W-1:0] in_count;
+  reg [IO_IDX_W-1:0] in_io_lo;
+  reg [IO_IDX_W-1:0] in_io_hi;
+  reg                in_row_done;
 
   always @(*) begin : stage1
     integer i;
@@ -250,7 +249,7 @@ module smb_ra_slice #(
   reg                s1_main_reg;
   reg                s1_cells_reg;
   reg                s1_exceed_reg;
-  reg [ CNT_W-1:0]   s1_count_reg;
+  reg [   CNT_W-1:0] s1_count_reg;
   reg [ROW_BITS-1:0] s1_row_reg;
   reg                s1_spare_row_reg;
   reg [IO_IDX_W-1:0] s1_io_lo_reg;
@@ -321,9 +320,9 @@ module smb_ra_slice #(
   // ==========================================================================
   // S(k) keeps up to two I/Os. A third one makes the row a non-candidate for
   // good, since the good columns never grow before a clear.
-  reg [     SET_W-1:0] set_valid_next;
+  reg [         SET_W-1:0] set_valid_next;
   reg [SET_W*IO_IDX_W-1:0] set_io_next;
-  reg [SPARE_ROWS-1:0] set_over_next;
+  reg [    SPARE_ROWS-1:0] set_over_next;
 
   always @(*) begin : spare_sets
     integer k;
@@ -344,25 +343,25 @@ module smb_ra_slice #(
     for (k = 0; k < SPARE_ROWS; k = k + 1) begin
       spare_read = s1_valid_reg & ~s1_main_reg & (s1_count_reg != 2'd0) &
                    (s1_spare_row_reg == k[0]);
-      v0         = set_valid_reg[k*SPARE_IO];
-      v1         = set_valid_reg[k*SPARE_IO+1];
-      io0        = set_io_reg[k*SPARE_IO*IO_IDX_W+:IO_IDX_W];
-      io1        = set_io_reg[(k*SPARE_IO+1)*IO_IDX_W+:IO_IDX_W];
-      lo_known   = (v0 & (io0 == s1_io_lo_reg)) | (v1 & (io1 == s1_io_lo_reg));
-      hi_known   = (v0 & (io0 == s1_io_hi_reg)) | (v1 & (io1 == s1_io_hi_reg));
-      lo_add     = ~lo_known;
-      hi_add     = (s1_count_reg == 2'd2) & ~hi_known;
-      total      = {2'b0, v0} + {2'b0, v1} + {2'b0, lo_add} + {2'b0, hi_add};
+      v0 = set_valid_reg[k*SPARE_IO];
+      v1 = set_valid_reg[k*SPARE_IO+1];
+      io0 = set_io_reg[k*SPARE_IO*IO_IDX_W+:IO_IDX_W];
+      io1 = set_io_reg[(k*SPARE_IO+1)*IO_IDX_W+:IO_IDX_W];
+      lo_known = (v0 & (io0 == s1_io_lo_reg)) | (v1 & (io1 == s1_io_lo_reg));
+      hi_known = (v0 & (io0 == s1_io_hi_reg)) | (v1 & (io1 == s1_io_hi_reg));
+      lo_add = ~lo_known;
+      hi_add = (s1_count_reg == 2'd2) & ~hi_known;
+      total = {2'b0, v0} + {2'b0, v1} + {2'b0, lo_add} + {2'b0, hi_add};
       if (spare_read) begin
         if (s1_count_reg == CNT_MAX || total > 3'd2) begin
           set_over_next[k] = 1'b1;
         end else if (!v0) begin
-          set_valid_next[k*SPARE_IO]                    = lo_add | hi_add;
-          set_valid_next[k*SPARE_IO+1]                  = lo_add & hi_add;
+          set_valid_next[k*SPARE_IO]                     = lo_add | hi_add;
+          set_valid_next[k*SPARE_IO+1]                   = lo_add & hi_add;
           set_io_next[k*SPARE_IO*IO_IDX_W+:IO_IDX_W]     = lo_add ? s1_io_lo_reg : s1_io_hi_reg;
           set_io_next[(k*SPARE_IO+1)*IO_IDX_W+:IO_IDX_W] = s1_io_hi_reg;
         end else if (!v1 && (lo_add || hi_add)) begin
-          set_valid_next[k*SPARE_IO+1]                  = 1'b1;
+          set_valid_next[k*SPARE_IO+1]                   = 1'b1;
           set_io_next[(k*SPARE_IO+1)*IO_IDX_W+:IO_IDX_W] = lo_add ? s1_io_lo_reg : s1_io_hi_reg;
         end
       end
@@ -469,13 +468,12 @@ module smb_ra_slice #(
   wire               in_flight;
   wire               quiet;
 
-  assign held      = (|tab_valid) | (|cr_valid) | (|cc_valid) | unrep_reg;
+  assign held = (|tab_valid) | (|cr_valid) | (|cc_valid) | unrep_reg;
   assign in_flight = (s1_valid_reg & s1_cells_reg) | (fail_valid & in_main & (|in_data));
-  assign quiet     = ~fail_valid & ~s1_valid_reg & ~tab_change;
+  assign quiet = ~fail_valid & ~s1_valid_reg & ~tab_change;
 
   assign final_start = (state_reg == ST_SETTLE) & quiet & ~unrep_reg & ~clear & ~abort & ~group_end;
-  assign final_stop  = clear | abort | group_end |
-                       ((state_reg == ST_SEARCH) & (unrep_reg | ~quiet));
+  assign final_stop = clear | abort | group_end | ((state_reg == ST_SEARCH) & (unrep_reg | ~quiet));
 
   always @(*) begin
     state_next      = state_reg;

@@ -42,14 +42,14 @@ module smb_ra_table #(
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam ROW_SRC = CELLS + 1;
-  localparam COL_SRC = CELLS + 2;
-  localparam CNT_W = 2;
-  localparam [CNT_W-1:0] CNT_MAX = 2'd3;
-  localparam integer SPARE_ROWS_COUNT = SPARE_ROWS;
-  localparam [2:0] ROWS_MAX = SPARE_ROWS_COUNT[2:0];
-  localparam integer SPARE_IO_COUNT = SPARE_IO;
-  localparam [2:0] COLS_MAX = SPARE_IO_COUNT[2:0];
+  localparam             ROW_SRC          = CELLS + 1;
+  localparam             COL_SRC          = CELLS + 2;
+  localparam             CNT_W            = 2;
+  localparam [CNT_W-1:0] CNT_MAX          = 2'd3;
+  localparam integer     SPARE_ROWS_COUNT = SPARE_ROWS;
+  localparam [2:0]       ROWS_MAX         = SPARE_ROWS_COUNT[2:0];
+  localparam integer     SPARE_IO_COUNT   = SPARE_IO;
+  localparam [2:0]       COLS_MAX         = SPARE_IO_COUNT[2:0];
 
   // ==========================================================================
   // Saturating counts
@@ -67,9 +67,9 @@ module smb_ra_table #(
   // population count of up to 16 bits, saturated at 3, as a tree
   function automatic [CNT_W-1:0] count_sat;
     input [15:0] bits;
-    reg   [15:0] level1;
-    reg   [ 7:0] level2;
-    reg   [ 3:0] level3;
+    reg [15:0] level1;
+    reg [7:0] level2;
+    reg [3:0] level3;
     integer i;
     begin
       for (i = 0; i < 8; i = i + 1) begin
@@ -89,9 +89,9 @@ module smb_ra_table #(
     input [CELLS-1:0] bits;
     reg [15:0] padded;
     begin
-      padded              = 16'd0;
-      padded[CELLS-1:0]   = bits;
-      count_cells         = count_sat(padded);
+      padded            = 16'd0;
+      padded[CELLS-1:0] = bits;
+      count_cells       = count_sat(padded);
     end
   endfunction
 
@@ -99,9 +99,9 @@ module smb_ra_table #(
     input [CELLS:0] bits;
     reg [15:0] padded;
     begin
-      padded              = 16'd0;
-      padded[CELLS:0]     = bits;
-      count_row_src       = count_sat(padded);
+      padded          = 16'd0;
+      padded[CELLS:0] = bits;
+      count_row_src   = count_sat(padded);
     end
   endfunction
 
@@ -109,9 +109,9 @@ module smb_ra_table #(
     input [CELLS+1:0] bits;
     reg [15:0] padded;
     begin
-      padded              = 16'd0;
-      padded[CELLS+1:0]   = bits;
-      count_col_src       = count_sat(padded);
+      padded            = 16'd0;
+      padded[CELLS+1:0] = bits;
+      count_col_src     = count_sat(padded);
     end
   endfunction
 
@@ -125,27 +125,27 @@ module smb_ra_table #(
   // ==========================================================================
   // Registers
   // ==========================================================================
-  reg [         CELLS-1:0] tab_valid_reg;
-  reg [         CELLS-1:0] tab_valid_next;
-  reg [ ROW_BITS-1:0] tab_row_reg    [0:CELLS-1];
-  reg [ IO_IDX_W-1:0] tab_io_reg     [0:CELLS-1];
+  reg [     CELLS-1:0] tab_valid_reg;
+  reg [     CELLS-1:0] tab_valid_next;
+  reg [  ROW_BITS-1:0] tab_row_reg    [     0:CELLS-1];
+  reg [  IO_IDX_W-1:0] tab_io_reg     [     0:CELLS-1];
 
-  reg [    SPARE_ROWS-1:0] cr_valid_reg;
-  reg [    SPARE_ROWS-1:0] cr_valid_next;
-  reg [ ROW_BITS-1:0] cr_row_reg     [0:SPARE_ROWS-1];
-  reg [ ROW_BITS-1:0] cr_row_next    [0:SPARE_ROWS-1];
-  reg [      SPARE_IO-1:0] cc_valid_reg;
-  reg [      SPARE_IO-1:0] cc_valid_next;
-  reg [ IO_IDX_W-1:0] cc_io_reg      [0:SPARE_IO-1];
-  reg [ IO_IDX_W-1:0] cc_io_next     [0:SPARE_IO-1];
+  reg [SPARE_ROWS-1:0] cr_valid_reg;
+  reg [SPARE_ROWS-1:0] cr_valid_next;
+  reg [  ROW_BITS-1:0] cr_row_reg     [0:SPARE_ROWS-1];
+  reg [  ROW_BITS-1:0] cr_row_next    [0:SPARE_ROWS-1];
+  reg [  SPARE_IO-1:0] cc_valid_reg;
+  reg [  SPARE_IO-1:0] cc_valid_next;
+  reg [  IO_IDX_W-1:0] cc_io_reg      [  0:SPARE_IO-1];
+  reg [  IO_IDX_W-1:0] cc_io_next     [  0:SPARE_IO-1];
 
   // ==========================================================================
   // Pairwise matches and leaders
   // ==========================================================================
-  reg [         CELLS-1:0] same_row    [0:CELLS-1];
-  reg [         CELLS-1:0] same_io     [0:CELLS-1];
-  reg [         CELLS-1:0] lead_row;
-  reg [         CELLS-1:0] lead_io;
+  reg [     CELLS-1:0] same_row       [     0:CELLS-1];
+  reg [     CELLS-1:0] same_io        [     0:CELLS-1];
+  reg [     CELLS-1:0] lead_row;
+  reg [     CELLS-1:0] lead_io;
 
   always @(*) begin : pair_match
     integer s;
@@ -176,21 +176,21 @@ module smb_ra_table #(
   // ==========================================================================
   // Stage 1 dropped committed lines one cycle ago. The I/Os and the row are
   // checked again here, against the lines committed since.
-  reg                  row_done;
-  reg                  lo_done;
-  reg                  hi_done;
-  reg                  read_ok;
-  reg                  lo_want;
-  reg                  hi_want;
-  reg [     CELLS-1:0] row_hit;
-  reg [     CELLS-1:0] lo_hit;
-  reg [     CELLS-1:0] hi_hit;
-  reg                  lo_new;
-  reg                  hi_new;
-  reg [     CNT_W-1:0] read_count;
-  reg                  read_must;
-  reg                  lo_col_must;
-  reg                  hi_col_must;
+  reg             row_done;
+  reg             lo_done;
+  reg             hi_done;
+  reg             read_ok;
+  reg             lo_want;
+  reg             hi_want;
+  reg [CELLS-1:0] row_hit;
+  reg [CELLS-1:0] lo_hit;
+  reg [CELLS-1:0] hi_hit;
+  reg             lo_new;
+  reg             hi_new;
+  reg [CNT_W-1:0] read_count;
+  reg             read_must;
+  reg             lo_col_must;
+  reg             hi_col_must;
 
   always @(*) begin : read_match
     integer k;
@@ -237,9 +237,9 @@ module smb_ra_table #(
   // ==========================================================================
   // Every line of the table is checked against the budgets of this cycle, so
   // a commit that lowers a budget is followed by its cascade a cycle later.
-  reg [  CELLS-1:0] must_row;
-  reg [  CELLS-1:0] must_col;
-  reg [  CELLS-1:0] remove;
+  reg [CELLS-1:0] must_row;
+  reg [CELLS-1:0] must_col;
+  reg [CELLS-1:0] remove;
   reg [ROW_SRC-1:0] row_src;
   reg [COL_SRC-1:0] col_src;
   reg [ROW_BITS-1:0] row_src_val[0:ROW_SRC-1];
@@ -252,12 +252,16 @@ module smb_ra_table #(
 
     for (s = 0; s < CELLS; s = s + 1) begin
       row_count = count_cells(tab_valid_reg & same_row[s]);
-      col_count = sat_add(count_cells(tab_valid_reg & same_io[s]),
-                          {1'b0, lo_hit[s] & lo_new} + {1'b0, hi_hit[s] & hi_new});
+      col_count = sat_add(
+        count_cells(
+          tab_valid_reg & same_io[s]
+        ),
+        {1'b0, lo_hit[s] & lo_new} + {1'b0, hi_hit[s] & hi_new}
+      );
       must_row[s] = tab_valid_reg[s] & ~freeze & (row_hit[s] ? read_must : (row_count > col_budget));
       must_col[s] = tab_valid_reg[s] & ~freeze & (col_count > row_budget);
     end
-    remove = must_row | must_col;
+    remove         = must_row | must_col;
 
     row_src[0]     = read_must;
     row_src_val[0] = cell_row;
@@ -297,16 +301,16 @@ module smb_ra_table #(
 
   // At most two lines of each kind fit, so the first and last flagged source
   // are all that is ever written.
-  reg [    CNT_W-1:0] row_new_count;
-  reg [    CNT_W-1:0] col_new_count;
-  reg [    CNT_W-1:0] cr_count;
-  reg [    CNT_W-1:0] cc_count;
-  reg [ ROW_BITS-1:0] row_first;
-  reg [ ROW_BITS-1:0] row_last;
-  reg [ IO_IDX_W-1:0] col_first;
-  reg [ IO_IDX_W-1:0] col_last;
-  reg                 cr_over;
-  reg                 cc_over;
+  reg [   CNT_W-1:0] row_new_count;
+  reg [   CNT_W-1:0] col_new_count;
+  reg [   CNT_W-1:0] cr_count;
+  reg [   CNT_W-1:0] cc_count;
+  reg [ROW_BITS-1:0] row_first;
+  reg [ROW_BITS-1:0] row_last;
+  reg [IO_IDX_W-1:0] col_first;
+  reg [IO_IDX_W-1:0] col_last;
+  reg                cr_over;
+  reg                cc_over;
 
   always @(*) begin : commit_pick
     integer i;
@@ -351,14 +355,14 @@ module smb_ra_table #(
   // New cells go only to slots that were free at the start of the cycle. A
   // table that cannot take them already holds more than 2 x R x C cells after
   // the commits of the cycle before, which no spare set covers.
-  reg                  lo_insert;
-  reg                  hi_insert;
-  reg                  free_any;
-  reg                  free_two;
-  reg [ CELLS-1:0]     free_slots;
-  reg [ CELLS-1:0]     lo_slot;
-  reg [ CELLS-1:0]     hi_slot;
-  reg                  insert_over;
+  reg             lo_insert;
+  reg             hi_insert;
+  reg             free_any;
+  reg             free_two;
+  reg [CELLS-1:0] free_slots;
+  reg [CELLS-1:0] lo_slot;
+  reg [CELLS-1:0] hi_slot;
+  reg             insert_over;
 
   always @(*) begin : insert_pick
     integer s;
@@ -474,11 +478,11 @@ module smb_ra_table #(
   endgenerate
 
   assign tab_valid = tab_valid_reg;
-  assign row_lead  = lead_row;
-  assign cr_valid  = cr_valid_reg;
-  assign cc_valid  = cc_valid_reg;
+  assign row_lead = lead_row;
+  assign cr_valid = cr_valid_reg;
+  assign cc_valid = cc_valid_reg;
   assign change    = |remove | lo_insert | hi_insert | (row_new_count != 2'd0) |
                      (col_new_count != 2'd0);
-  assign overflow  = ~freeze & (cr_over | cc_over | insert_over);
+  assign overflow = ~freeze & (cr_over | cc_over | insert_over);
 
 endmodule

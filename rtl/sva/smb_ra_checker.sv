@@ -36,7 +36,7 @@ module smb_ra_checker #(
     input wire [  SPARE_IO*IO_IDX_W-1:0] cc_io
 );
 
-  localparam COUNT_W = 8;
+  localparam               COUNT_W   = 8;
   localparam [COUNT_W-1:0] FINAL_MAX = `SMB_RA_FINAL_MAX;
 
   default clocking cb @(posedge clk);
@@ -87,10 +87,17 @@ module smb_ra_checker #(
                    (res_state == `SMB_RA_REPAIRED) == ((new_row_en != '0) || (new_col_en != '0)));
 
   a_result_stable :
-  assert property (disable iff (!rst_n) (!busy && !clear && !group_end && !group_abort) |=>
-                   $stable(res_state) && $stable(new_row_en) && $stable(new_col_en) &&
-                   $stable(new_row & row_mask(new_row_en)) &&
-                   $stable(new_col & col_mask(new_col_en)));
+  assert property (disable iff (!rst_n) (!busy && !clear && !group_end && !group_abort) |=> $stable(
+      res_state
+  ) && $stable(
+      new_row_en
+  ) && $stable(
+      new_col_en
+  ) && $stable(
+      new_row & row_mask(new_row_en)
+  ) && $stable(
+      new_col & col_mask(new_col_en)
+  ));
 
   function automatic [SPARE_ROWS*ROW_BITS-1:0] row_mask(input [SPARE_ROWS-1:0] en);
     for (int k = 0; k < SPARE_ROWS; k++) begin
@@ -156,8 +163,10 @@ module smb_ra_checker #(
 
   // An allocation with new lines needs a cell or a committed line behind it.
   a_repair_needs_work :
-  assert property (disable iff (!rst_n) ($fell(busy) && res_state == `SMB_RA_REPAIRED) |->
-                   (tab_valid != '0) || (cr_valid != '0) || (cc_valid != '0));
+  assert property (disable iff (!rst_n) ($fell(
+      busy
+  ) && res_state == `SMB_RA_REPAIRED) |-> (tab_valid != '0) || (cr_valid != '0) ||
+      (cc_valid != '0));
 
 endmodule
 
