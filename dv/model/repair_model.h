@@ -48,17 +48,17 @@ struct RepairRegister {
 struct RaInputs {
   RaShape        shape = RaShape::a();
   RepairRegister rep;
-  // The row budget of the column must-repair count (section 20.2). When set,
-  // r is the candidate spare rows less the committed rows, otherwise the
-  // candidate spare rows alone.
+  // Row budget r of the column must-repair count and the candidate size.
+  // When set, r is the candidate spare rows less the committed rows,
+  // otherwise the candidate spare rows alone.
   bool row_budget_less_committed = true;
 };
 
 // ----------------------------------------------------------------------------
 // Fail map seen by one slice
 // ----------------------------------------------------------------------------
-// Bookkeeping of section 20.1. Cells are main-pass data-bit mismatches keyed
-// by logical row; spare_row_ios[k] is S(k).
+// Cells are main-pass data-bit mismatches keyed by logical row, and
+// spare_row_ios[k] is the failing I/O set S(k) of spare row k.
 struct FailMap {
   std::map<uint32_t, Bits> cells;
   Bits     spare_row_ios[kMaxSpareRows];
@@ -109,7 +109,7 @@ class RaModel {
  public:
   explicit RaModel(const RaInputs& in);
 
-  // section 20.4, takes the repair register of the clear
+  // restart from the repair register of the clear
   void clear(const RepairRegister& rep);
 
   // one compared read, main_pass as fail_pass, vec as fail_vec (DATA_W +
@@ -159,7 +159,7 @@ class RaModel {
   RaResult result_;
 };
 
-// final allocation of section 20.3 from an explicit state, used by RaModel
+// final allocation from an explicit state
 RaResult allocate(const RaInputs& in, const FailMap& map,
                   const std::vector<std::pair<uint32_t, int>>& table,
                   const std::vector<uint32_t>& committed_rows,

@@ -31,7 +31,7 @@ struct FaultMap {
   std::vector<uint32_t>  row_label;
   int          background = 0;
 
-  // section 20.1 bookkeeping that the faults must produce
+  // fail bookkeeping that the faults must produce
   ra::FailMap expected() const;
 };
 
