@@ -1,10 +1,12 @@
 # ============================================================================
 # build.mk : RA slice unit testbench sources
 # ============================================================================
-# The slice and its submodules are found by module name under rtl/.
+# The slice and its submodules are found by module name under rtl/, and the
+# slice checker is bound to both instances.
 
 UNIT_TOP    := tb_ra_top
 UNIT_VFLAGS := -y rtl \
+               rtl/sva/smb_ra_checker.sv \
                dv/unit/ra/tb_ra_top.sv
 UNIT_CPP    := dv/unit/ra/tb_ra.cpp \
                dv/unit/ra/ra_bench.cpp \
