@@ -24,7 +24,7 @@ void check_addr(int addr) {
 
 }  // namespace
 
-FuseModel::FuseModel(Tb& tb) : tb_(tb), words_(kWords, 0) {}
+FuseModel::FuseModel(Tb& tb) : tb_(tb), words_(kWords, 0), silent_(kWords, false) {}
 
 // ============================================================================
 // Array
@@ -67,6 +67,11 @@ void FuseModel::set_weak_bit(int addr, int bit, int strobes) {
 void FuseModel::set_latency(int cycles) {
     if (cycles < kLatencyMin || cycles > kLatencyMax) throw std::invalid_argument("fuse read latency");
     latency_ = cycles;
+}
+
+void FuseModel::set_silent(int addr, bool on) {
+    check_addr(addr);
+    silent_[size_t(addr)] = on;
 }
 
 void FuseModel::set_min_pulse(int cycles) {
@@ -130,7 +135,9 @@ void FuseModel::sample(const Vsmb_top& top, uint64_t cycle) {
         if (prog || prog_active_) tb_.error("fuse: read of word " + std::to_string(addr) + " while programming");
     }
     if (pending_ && pending_cycle_ <= cycle) pending_ = false;
-    if (rd && !pending_) {
+    if (rd && !pending_ && silent_[size_t(addr)]) {
+        reads_.push_back(Read{cycle, addr, 0, false});
+    } else if (rd && !pending_) {
         pending_ = true;
         pending_cycle_ = cycle + uint64_t(latency_);
         pending_data_ = words_[size_t(addr)];

@@ -49,6 +49,8 @@ class FuseModel : public PinAgent {
     void set_min_pulse(int cycles);
     int min_pulse() const { return min_pulse_; }
     void set_reset_cancels_read(bool on) { reset_cancels_read_ = on; }
+    // reads of a silent word are never answered and do not stay outstanding
+    void set_silent(int addr, bool on);
 
     // ------------------------------------------------------------------------
     // Activity
@@ -93,6 +95,7 @@ class FuseModel : public PinAgent {
     std::vector<uint32_t> words_;
     std::map<BitKey, int> weak_;           // strobes needed per weak bit
     std::map<BitKey, int> strikes_;        // full strobes seen per bit
+    std::vector<bool> silent_;
 
     int latency_ = 2;
     int min_pulse_ = kPulseReset;

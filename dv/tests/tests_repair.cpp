@@ -702,6 +702,24 @@ SMB_TEST(repair_boot_blank, CFG_REDUCED) {
     check_boot_reads(tb, ctx, exit, 1);
 }
 
+SMB_TEST(repair_boot_read_timeout, CFG_REDUCED) {
+    preload_image(tb, mixed_fields(tb));
+    tb.fuse().set_silent(3, true);
+    tb.fuse().clear_activity();
+    fuse_reset(tb);
+    const uint64_t rise = ready_rise(tb, kBootWait);
+    if (!ctx.check(rise != ~0ull, "repair_ready did not rise after an unanswered read")) return;
+
+    uint64_t silent = ~0ull;
+    for (const FuseModel::Read& read : tb.fuse().reads())
+        if (read.addr == 3 && silent == ~0ull) silent = read.cycle;
+    if (!ctx.check(silent != ~0ull, "word 3 never read")) return;
+    ctx.check(rise >= silent + 64, "repair_ready in cycle %llu, %llu cycles after the unanswered read",
+              (unsigned long long)rise, (unsigned long long)(rise - silent));
+    check_boot_outcome(tb, ctx, true, true, 0);
+    check_pins(tb, ctx, std::vector<RepairFields>(size_t(num_repairable(tb))), "after a read time-out");
+}
+
 SMB_TEST(repair_boot_reset_restart, CFG_REDUCED) {
     const std::vector<RepairFields> fields = mixed_fields(tb);
     const std::vector<uint32_t> image = preload_image(tb, fields);
