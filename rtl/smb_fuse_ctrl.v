@@ -81,22 +81,22 @@ module smb_fuse_ctrl #(
 
   localparam [FD_W-1:0] CHECK_SEED = `SMB_FUSE_CHECK_SEED;
 
-  // record bits that a shape may set, everything else must read zero
+  // Record bits that a shape may set, everything else must read zero. Field
+  // values wider than the shape's entries are cut to the entry width.
   localparam [FD_W-1:0] INST_MASK = (1 << INST_W) - 1;
-  localparam [FD_W-1:0] USED0_A = INST_MASK |
-                                  (((1 << SR_A) - 1) << `SMB_FREC_ROW_EN_LO) |
-                                  (((1 << SC_A) - 1) << `SMB_FREC_COL_EN_LO) |
-                                  (((1 << IW_A) - 1) << `SMB_FREC_COL0_LO) |
-                                  ((SC_A > 1) ? (((1 << IW_A) - 1) << `SMB_FREC_COL1_LO) : 0);
-  localparam [FD_W-1:0] USED0_B = INST_MASK |
-                                  (((1 << SR_B) - 1) << `SMB_FREC_ROW_EN_LO) |
-                                  (((1 << SC_B) - 1) << `SMB_FREC_COL_EN_LO) |
-                                  (((1 << IW_B) - 1) << `SMB_FREC_COL0_LO) |
-                                  ((SC_B > 1) ? (((1 << IW_B) - 1) << `SMB_FREC_COL1_LO) : 0);
-  localparam [FD_W-1:0] USED1_A = (((1 << RB_A) - 1) << `SMB_FREC_ROW0_LO) |
-                                  ((SR_A > 1) ? (((1 << RB_A) - 1) << `SMB_FREC_ROW1_LO) : 0);
-  localparam [FD_W-1:0] USED1_B = (((1 << RB_B) - 1) << `SMB_FREC_ROW0_LO) |
-                                  ((SR_B > 1) ? (((1 << RB_B) - 1) << `SMB_FREC_ROW1_LO) : 0);
+  localparam [FD_W-1:0] COL_MASK  = (1 << COL_W) - 1;
+  localparam [FD_W-1:0] ROW_MASK  = (1 << ROW_W) - 1;
+  localparam [FD_W-1:0] COLS_USED = (COL_MASK << `SMB_FREC_COL0_LO) | (COL_MASK << `SMB_FREC_COL1_LO);
+  localparam [FD_W-1:0] USED0_A   = INST_MASK | COLS_USED |
+                                    (((1 << SR_A) - 1) << `SMB_FREC_ROW_EN_LO) |
+                                    (((1 << SC_A) - 1) << `SMB_FREC_COL_EN_LO);
+  localparam [FD_W-1:0] USED0_B   = INST_MASK | COLS_USED |
+                                    (((1 << SR_B) - 1) << `SMB_FREC_ROW_EN_LO) |
+                                    (((1 << SC_B) - 1) << `SMB_FREC_COL_EN_LO);
+  localparam [FD_W-1:0] USED1_A   = (ROW_MASK << `SMB_FREC_ROW0_LO) |
+                                    ((SR_A > 1) ? (ROW_MASK << `SMB_FREC_ROW1_LO) : 0);
+  localparam [FD_W-1:0] USED1_B   = (ROW_MASK << `SMB_FREC_ROW0_LO) |
+                                    ((SR_B > 1) ? (ROW_MASK << `SMB_FREC_ROW1_LO) : 0);
 
   localparam [SEG_CNT_W-1:0] SEG_A_LAST = SEG_A_W - 1;
   localparam [SEG_CNT_W-1:0] SEG_B_LAST = SEG_B_W - 1;
@@ -200,6 +200,11 @@ module smb_fuse_ctrl #(
       end else begin
         {col1[IW_B-1:0], col0[IW_B-1:0], col_en, row0[RB_B-1:0], row_en[SR_B-1:0]} = seg_b;
       end
+      // entries with a clear enable are written as zero
+      row0 = row_en[0] ? row0 : {ROW_W{1'b0}};
+      row1 = row_en[1] ? row1 : {ROW_W{1'b0}};
+      col0 = col_en[0] ? col0 : {COL_W{1'b0}};
+      col1 = col_en[1] ? col1 : {COL_W{1'b0}};
       word0 = {FD_W{1'b0}};
       word0[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO] = inst;
       word0[`SMB_FREC_ROW_EN_HI:`SMB_FREC_ROW_EN_LO] = row_en;
@@ -287,13 +292,13 @@ module smb_fuse_ctrl #(
   // ==========================================================================
   // Decode
   // ==========================================================================
-  wire inst_is_a                = (inst_reg <= LAST_A);
-  wire [SEG_CNT_W-1:0] seg_last = inst_is_a ? SEG_A_LAST : SEG_B_LAST;
+  wire                 inst_is_a = (inst_reg <= LAST_A);
+  wire [SEG_CNT_W-1:0] seg_last  = inst_is_a ? SEG_A_LAST : SEG_B_LAST;
 
   wire [INST_W-1:0] rec_inst  = rec0_reg[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
-  wire rec_is_a               = (rec_inst <= LAST_A);
+  wire              rec_is_a  = (rec_inst <= LAST_A);
   wire [INST_W-1:0] read_inst = rdata_reg[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
-  wire read_is_a              = (read_inst <= LAST_A);
+  wire              read_is_a = (read_inst <= LAST_A);
 
   wire header_ok = (rdata_reg[31:16] == `SMB_FUSE_MAGIC) & (rdata_reg[15:8] == 8'd0) &
                    (rdata_reg[COUNT_W-1:0] <= MAX_RECORDS);
@@ -304,8 +309,10 @@ module smb_fuse_ctrl #(
   wire read_expired = (timer_reg == READ_EXPIRED) & ~rvalid_reg;
   wire readback_ok  = read_done & (rdata_reg == wdata_reg);
 
-  wire [2*FD_W:0] collected = seg_to_record(inst_is_a, inst_reg, seg_reg);
-  wire collected_used       = collected[2*FD_W];
+  wire [SEG_W-1:0] record_seg = record_to_seg(inst_is_a, rec0_reg, rec1_reg);
+  wire [ FD_W-1:0] header     = header_word(index_reg);
+  wire [ 2*FD_W:0] collected  = seg_to_record(inst_is_a, inst_reg, seg_reg);
+  wire             collected_used = collected[2*FD_W];
 
   // first and second word of record j
   wire [FA_W-1:0] rec_addr = {{(FA_W - COUNT_W - 1) {1'b0}}, index_reg, 1'b1};
@@ -377,7 +384,7 @@ module smb_fuse_ctrl #(
                 state_next = ST_W_SETUP;
                 step_next  = STEP_HEADER;
                 addr_next  = {FA_W{1'b0}};
-                wdata_next = header_word(index_reg);
+                wdata_next = header;
               end
               default: begin
                 state_next     = ST_IDLE;
@@ -486,7 +493,7 @@ module smb_fuse_ctrl #(
           bits_next  = seg_last;
           seg_next   = {SEG_W{1'b0}};
           if (rec_valid_reg && (rec_inst == inst_reg)) begin
-            seg_next       = record_to_seg(inst_is_a, rec0_reg, rec1_reg);
+            seg_next       = record_seg;
             rec_valid_next = 1'b0;
           end
         end
@@ -555,7 +562,7 @@ module smb_fuse_ctrl #(
           state_next = ST_W_SETUP;
           step_next  = STEP_CHECK;
           addr_next  = rec_addr;
-          wdata_next = check_reg ^ header_word(index_reg);
+          wdata_next = check_reg ^ header;
         end else begin
           state_next = ST_SHIFT;
           bits_next  = seg_last;

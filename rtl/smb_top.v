@@ -19,8 +19,8 @@ module smb_top #(
     // ------------------------------------------------------------------------
     input  wire                    clk,
     input  wire                    rst_n,
-    // TAP, scan isolation, bitmap stream and fuse units are not built in
-    // this release, so their inputs are not read.
+    // TAP, scan isolation and bitmap stream units are not built in this
+    // release, so their inputs are not read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                    tck,
     input  wire                    trst_n,
@@ -65,10 +65,8 @@ module smb_top #(
     output wire                               m_bitmap_tlast,
     output wire [                        9:0] m_fuse_addr,
     output wire                               m_fuse_rd,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                       31:0] m_fuse_rdata,
     input  wire                               m_fuse_rvalid,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                               m_fuse_prog,
     output wire [                       31:0] m_fuse_wdata,
 
@@ -196,20 +194,47 @@ module smb_top #(
       .rst_n_out(rst_n_sync)
   );
 
-  // Without the fuse controller the repair registers stay at zero, so ready
-  // follows the first cycle out of reset.
-  reg repair_ready_reg;
+  // ==========================================================================
+  // Repair chain and RA results
+  // ==========================================================================
+  localparam NAB     = NUM_A + NUM_B;
+  localparam FROW_W  = `SMB_FREC_ROW_W;
+  localparam FCOL_W  = `SMB_FREC_COL_W;
+  localparam PULSE_W = `SMB_FUSE_PULSE_W;
+  localparam RETRY_W = `SMB_FUSE_RETRY_W;
 
-  always @(posedge clk) begin
-    if (!rst_n_sync) begin
-      repair_ready_reg <= 1'b0;
-    end else begin
-      repair_ready_reg <= 1'b1;
-    end
-  end
+  // segment i reads chain bit i+1 and drives bit i, the fuse controller
+  // drives the top and reads bit 0
+  wire [NAB:0] repair_chain;
+  wire         chain_shift;
+  wire         chain_capture;
+  wire         chain_update;
+  wire         ra_clear;
 
-  assign repair_ready = repair_ready_reg;
-  assign repair_error = 1'b0;
+  // RA slice state of shapes A and B, two entries of every kind per instance
+  wire [         NAB*2-1:0] ra_state;
+  wire [           NAB-1:0] ra_busy;
+  wire [         NAB*2-1:0] ra_row_en;
+  wire [  NAB*2*FROW_W-1:0] ra_row;
+  wire [         NAB*2-1:0] ra_col_en;
+  wire [  NAB*2*FCOL_W-1:0] ra_col;
+  wire [         NAB*2-1:0] ra_row_bad;
+  wire [         NAB*2-1:0] ra_col_bad;
+  wire [         NAB*2-1:0] ra_row_used;
+  wire [         NAB*2-1:0] ra_col_used;
+
+  // fuse controller status and settings
+  wire               fuse_busy;
+  wire               fuse_image;
+  wire               fuse_prog_done;
+  wire               fuse_verify_err;
+  wire [        7:0] fuse_words;
+  wire [        7:0] fuse_records;
+  wire               fuse_cmd_clear;
+  wire               fuse_cmd_apply;
+  wire               fuse_cmd_program;
+  wire [PULSE_W-1:0] fuse_cfg_pulse;
+  wire [RETRY_W-1:0] fuse_cfg_retry;
 
   // ==========================================================================
   // Units not built in this release
@@ -219,10 +244,6 @@ module smb_top #(
   assign m_bitmap_tvalid = 1'b0;
   assign m_bitmap_tdata  = {`SMB_BITMAP_W{1'b0}};
   assign m_bitmap_tlast  = 1'b0;
-  assign m_fuse_addr     = 10'd0;
-  assign m_fuse_rd       = 1'b0;
-  assign m_fuse_prog     = 1'b0;
-  assign m_fuse_wdata    = 32'd0;
 
   // ==========================================================================
   // Command path
@@ -344,8 +365,6 @@ module smb_top #(
   // Blocks of units not yet built refuse every access
   assign blk_err[`SMB_BLK_LOG]                   = 1'b1;
   assign blk_rdata[`SMB_BLK_LOG*32+:32]          = 32'd0;
-  assign blk_err[`SMB_BLK_REPAIR]                = 1'b1;
-  assign blk_rdata[`SMB_BLK_REPAIR*32+:32]       = 32'd0;
   assign blk_err[`SMB_BLK_ROM]                   = 1'b1;
   assign blk_rdata[`SMB_BLK_ROM*32+:32]          = 32'd0;
 
@@ -364,7 +383,6 @@ module smb_top #(
   wire [NUM_CTRL-1:0] lanes_end;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ra_final_busy   = {NUM_CTRL{1'b0}};
   assign misr_final_busy = {NUM_CTRL{1'b0}};
   assign final_busy      = ra_final_busy | misr_final_busy;
 
@@ -452,8 +470,8 @@ module smb_top #(
       .st_aborted        (run_aborted),
       .st_error          (run_error),
       .st_invoke_pending (invoke_pending),
-      .st_repair_ready   (repair_ready_reg),
-      .st_repair_error   (1'b0),
+      .st_repair_ready   (repair_ready),
+      .st_repair_error   (repair_error),
       .st_spare_fail     (spare_fail_any),
       .st_paused         (ctrl_paused),
       .st_stopped        (log_stopped),
@@ -498,7 +516,7 @@ module smb_top #(
       .cfg_inst_weight (cfg_inst_weight),
       .cmd_invoke      (cmd_invoke),
       .cmd_abort       (cmd_abort),
-      .repair_ready    (repair_ready_reg),
+      .repair_ready    (repair_ready),
       .inst_fail       (inst_fail),
       .inst_spare_fail (inst_spare_fail),
       .ctl_start       (ctl_start),
@@ -705,13 +723,16 @@ module smb_top #(
   generate
     // shape A
     for (i = 0; i < NUM_A; i = i + 1) begin : g_collar_a
-      /* verilator lint_off UNUSEDSIGNAL */
-      // fail capture outputs feed the log and redundancy analysis, not built
       wire            fail_valid;
       wire [MW_A-1:0] fail_vec;
       wire            fail_pass;
       wire [AW_A-1:0] fail_addr;
-      /* verilator lint_on UNUSEDSIGNAL */
+
+      wire                 repair_load;
+      wire [     SR_A-1:0] repair_row_en;
+      wire [SR_A*RB_A-1:0] repair_row;
+      wire [     SC_A-1:0] repair_col_en;
+      wire [SC_A*IW_A-1:0] repair_col;
 
       smb_collar_sram #(
           .DATA_W    (DW_A),
@@ -727,7 +748,7 @@ module smb_top #(
           .rst_n            (rst_n_sync),
           .test_sel         (inst_test_sel[i]),
           .ctrl_sel         (inst_ctrl_sel[i*`SMB_CTRL_W+:`SMB_CTRL_W]),
-          .repair_ready     (repair_ready_reg),
+          .repair_ready     (repair_ready),
           .clear_fail       (clear_fail),
           .s_lane_valid     (lane_a_valid),
           .s_lane_we        (lane_a_we),
@@ -754,11 +775,11 @@ module smb_top #(
           .m_mem_rep_row    (m_mem_a_rep_row[i*SR_A*RB_A+:SR_A*RB_A]),
           .m_mem_rep_col_en (m_mem_a_rep_col_en[i*SC_A+:SC_A]),
           .m_mem_rep_col    (m_mem_a_rep_col[i*SC_A*IW_A+:SC_A*IW_A]),
-          .repair_load      (1'b0),
-          .repair_row_en_in ({SR_A{1'b0}}),
-          .repair_row_in    ({(SR_A * RB_A) {1'b0}}),
-          .repair_col_en_in ({SC_A{1'b0}}),
-          .repair_col_in    ({(SC_A * IW_A) {1'b0}}),
+          .repair_load      (repair_load),
+          .repair_row_en_in (repair_row_en),
+          .repair_row_in    (repair_row),
+          .repair_col_en_in (repair_col_en),
+          .repair_col_in    (repair_col),
           .fail_sticky      (inst_fail[i]),
           .spare_fail_sticky(inst_spare_fail[i]),
           .dyn_fail         (inst_dyn_fail[i]),
@@ -767,17 +788,108 @@ module smb_top #(
           .fail_pass        (fail_pass),
           .fail_addr        (fail_addr)
       );
+
+      // redundancy analysis
+      wire [SR_A-1:0] rep_row_en = m_mem_a_rep_row_en[i*SR_A+:SR_A];
+      wire [SC_A-1:0] rep_col_en = m_mem_a_rep_col_en[i*SC_A+:SC_A];
+
+      wire                 ra_busy_inst;
+      wire [          1:0] ra_state_inst;
+      wire [     SR_A-1:0] ra_row_en_inst;
+      wire [SR_A*RB_A-1:0] ra_row_inst;
+      wire [     SC_A-1:0] ra_col_en_inst;
+      wire [SC_A*IW_A-1:0] ra_col_inst;
+      wire [     SR_A-1:0] ra_row_bad_inst;
+      wire [     SC_A-1:0] ra_col_bad_inst;
+
+      wire [`SMB_CTRL_W-1:0] owner = inst_ctrl_sel[i*`SMB_CTRL_W+:`SMB_CTRL_W];
+
+      smb_ra_slice #(
+          .DATA_W    (DW_A),
+          .SPARE_IO  (SC_A),
+          .SPARE_ROWS(SR_A),
+          .ADDR_W    (AW_A),
+          .ROW_BITS  (RB_A),
+          .COL_BITS  (`SMB_A_COL_BITS),
+          .IO_IDX_W  (IW_A),
+          .MACRO_W   (MW_A),
+          .CELLS     (`SMB_A_RA_CELLS)
+      ) u_ra_slice (
+          .clk          (clk),
+          .rst_n        (rst_n_sync),
+          .clear        (ra_clear),
+          .group_end    (lanes_end[owner] & inst_test_sel[i]),
+          .abort        (ctl_abort & inst_test_sel[i]),
+          .rep_row_en   (rep_row_en),
+          .rep_row      (m_mem_a_rep_row[i*SR_A*RB_A+:SR_A*RB_A]),
+          .rep_col_en   (rep_col_en),
+          .rep_col      (m_mem_a_rep_col[i*SC_A*IW_A+:SC_A*IW_A]),
+          .fail_valid   (fail_valid),
+          .fail_vec     (fail_vec),
+          .fail_pass    (fail_pass),
+          .fail_addr    (fail_addr),
+          .busy         (ra_busy_inst),
+          .result_state (ra_state_inst),
+          .result_row_en(ra_row_en_inst),
+          .result_row   (ra_row_inst),
+          .result_col_en(ra_col_en_inst),
+          .result_col   (ra_col_inst),
+          .row_bad      (ra_row_bad_inst),
+          .col_bad      (ra_col_bad_inst)
+      );
+
+      // repair chain
+      smb_repair_seg #(
+          .SPARE_ROWS(SR_A),
+          .ROW_BITS  (RB_A),
+          .SPARE_IO  (SC_A),
+          .IO_IDX_W  (IW_A)
+      ) u_repair_seg (
+          .clk             (clk),
+          .rst_n           (rst_n_sync),
+          .shift           (chain_shift),
+          .capture         (chain_capture),
+          .update          (chain_update),
+          .scan_in         (repair_chain[i+1]),
+          .scan_out        (repair_chain[i]),
+          .result_row_en   (ra_row_en_inst),
+          .result_row      (ra_row_inst),
+          .result_col_en   (ra_col_en_inst),
+          .result_col      (ra_col_inst),
+          .repair_load     (repair_load),
+          .repair_row_en_in(repair_row_en),
+          .repair_row_in   (repair_row),
+          .repair_col_en_in(repair_col_en),
+          .repair_col_in   (repair_col)
+      );
+
+      // register block view, entries widened to the fuse record fields
+      assign ra_state[2*i+:2]             = ra_state_inst;
+      assign ra_busy[i]                   = ra_busy_inst;
+      assign ra_row_en[2*i+:2]            = ra_row_en_inst;
+      assign ra_row[2*FROW_W*i+:2*FROW_W] = ra_row_inst;
+      assign ra_col_en[2*i+:2]            = ra_col_en_inst;
+      assign ra_col[2*FCOL_W*i+:2*FCOL_W] = {
+        1'b0, ra_col_inst[IW_A+:IW_A], 1'b0, ra_col_inst[0+:IW_A]
+      };
+      assign ra_row_bad[2*i+:2]           = ra_row_bad_inst;
+      assign ra_col_bad[2*i+:2]           = ra_col_bad_inst;
+      assign ra_row_used[2*i+:2]          = rep_row_en;
+      assign ra_col_used[2*i+:2]          = rep_col_en;
     end
 
     // shape B
     for (i = 0; i < NUM_B; i = i + 1) begin : g_collar_b
-      /* verilator lint_off UNUSEDSIGNAL */
-      // fail capture outputs feed the log and redundancy analysis, not built
       wire            fail_valid;
       wire [MW_B-1:0] fail_vec;
       wire            fail_pass;
       wire [AW_B-1:0] fail_addr;
-      /* verilator lint_on UNUSEDSIGNAL */
+
+      wire                 repair_load;
+      wire [     SR_B-1:0] repair_row_en;
+      wire [SR_B*RB_B-1:0] repair_row;
+      wire [     SC_B-1:0] repair_col_en;
+      wire [SC_B*IW_B-1:0] repair_col;
 
       smb_collar_sram #(
           .DATA_W    (DW_B),
@@ -793,7 +905,7 @@ module smb_top #(
           .rst_n            (rst_n_sync),
           .test_sel         (inst_test_sel[BASE_B+i]),
           .ctrl_sel         (inst_ctrl_sel[(BASE_B+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
-          .repair_ready     (repair_ready_reg),
+          .repair_ready     (repair_ready),
           .clear_fail       (clear_fail),
           .s_lane_valid     (lane_b_valid),
           .s_lane_we        (lane_b_we),
@@ -820,11 +932,11 @@ module smb_top #(
           .m_mem_rep_row    (m_mem_b_rep_row[i*SR_B*RB_B+:SR_B*RB_B]),
           .m_mem_rep_col_en (m_mem_b_rep_col_en[i*SC_B+:SC_B]),
           .m_mem_rep_col    (m_mem_b_rep_col[i*SC_B*IW_B+:SC_B*IW_B]),
-          .repair_load      (1'b0),
-          .repair_row_en_in ({SR_B{1'b0}}),
-          .repair_row_in    ({(SR_B * RB_B) {1'b0}}),
-          .repair_col_en_in ({SC_B{1'b0}}),
-          .repair_col_in    ({(SC_B * IW_B) {1'b0}}),
+          .repair_load      (repair_load),
+          .repair_row_en_in (repair_row_en),
+          .repair_row_in    (repair_row),
+          .repair_col_en_in (repair_col_en),
+          .repair_col_in    (repair_col),
           .fail_sticky      (inst_fail[BASE_B+i]),
           .spare_fail_sticky(inst_spare_fail[BASE_B+i]),
           .dyn_fail         (inst_dyn_fail[BASE_B+i]),
@@ -833,6 +945,92 @@ module smb_top #(
           .fail_pass        (fail_pass),
           .fail_addr        (fail_addr)
       );
+
+      // redundancy analysis
+      wire [SR_B-1:0] rep_row_en = m_mem_b_rep_row_en[i*SR_B+:SR_B];
+      wire [SC_B-1:0] rep_col_en = m_mem_b_rep_col_en[i*SC_B+:SC_B];
+
+      wire                 ra_busy_inst;
+      wire [          1:0] ra_state_inst;
+      wire [     SR_B-1:0] ra_row_en_inst;
+      wire [SR_B*RB_B-1:0] ra_row_inst;
+      wire [     SC_B-1:0] ra_col_en_inst;
+      wire [SC_B*IW_B-1:0] ra_col_inst;
+      wire [     SR_B-1:0] ra_row_bad_inst;
+      wire [     SC_B-1:0] ra_col_bad_inst;
+
+      wire [`SMB_CTRL_W-1:0] owner = inst_ctrl_sel[(BASE_B+i)*`SMB_CTRL_W+:`SMB_CTRL_W];
+
+      smb_ra_slice #(
+          .DATA_W    (DW_B),
+          .SPARE_IO  (SC_B),
+          .SPARE_ROWS(SR_B),
+          .ADDR_W    (AW_B),
+          .ROW_BITS  (RB_B),
+          .COL_BITS  (`SMB_B_COL_BITS),
+          .IO_IDX_W  (IW_B),
+          .MACRO_W   (MW_B),
+          .CELLS     (`SMB_B_RA_CELLS)
+      ) u_ra_slice (
+          .clk          (clk),
+          .rst_n        (rst_n_sync),
+          .clear        (ra_clear),
+          .group_end    (lanes_end[owner] & inst_test_sel[(BASE_B+i)]),
+          .abort        (ctl_abort & inst_test_sel[(BASE_B+i)]),
+          .rep_row_en   (rep_row_en),
+          .rep_row      (m_mem_b_rep_row[i*SR_B*RB_B+:SR_B*RB_B]),
+          .rep_col_en   (rep_col_en),
+          .rep_col      (m_mem_b_rep_col[i*SC_B*IW_B+:SC_B*IW_B]),
+          .fail_valid   (fail_valid),
+          .fail_vec     (fail_vec),
+          .fail_pass    (fail_pass),
+          .fail_addr    (fail_addr),
+          .busy         (ra_busy_inst),
+          .result_state (ra_state_inst),
+          .result_row_en(ra_row_en_inst),
+          .result_row   (ra_row_inst),
+          .result_col_en(ra_col_en_inst),
+          .result_col   (ra_col_inst),
+          .row_bad      (ra_row_bad_inst),
+          .col_bad      (ra_col_bad_inst)
+      );
+
+      // repair chain
+      smb_repair_seg #(
+          .SPARE_ROWS(SR_B),
+          .ROW_BITS  (RB_B),
+          .SPARE_IO  (SC_B),
+          .IO_IDX_W  (IW_B)
+      ) u_repair_seg (
+          .clk             (clk),
+          .rst_n           (rst_n_sync),
+          .shift           (chain_shift),
+          .capture         (chain_capture),
+          .update          (chain_update),
+          .scan_in         (repair_chain[(BASE_B+i)+1]),
+          .scan_out        (repair_chain[(BASE_B+i)]),
+          .result_row_en   (ra_row_en_inst),
+          .result_row      (ra_row_inst),
+          .result_col_en   (ra_col_en_inst),
+          .result_col      (ra_col_inst),
+          .repair_load     (repair_load),
+          .repair_row_en_in(repair_row_en),
+          .repair_row_in   (repair_row),
+          .repair_col_en_in(repair_col_en),
+          .repair_col_in   (repair_col)
+      );
+
+      // register block view, entries widened to the fuse record fields
+      assign ra_state[2*(BASE_B+i)+:2]             = ra_state_inst;
+      assign ra_busy[BASE_B+i]                     = ra_busy_inst;
+      assign ra_row_en[2*(BASE_B+i)+:2]            = {1'b0, ra_row_en_inst};
+      assign ra_row[2*FROW_W*(BASE_B+i)+:2*FROW_W] = {{(FROW_W + 1) {1'b0}}, ra_row_inst};
+      assign ra_col_en[2*(BASE_B+i)+:2]            = ra_col_en_inst;
+      assign ra_col[2*FCOL_W*(BASE_B+i)+:2*FCOL_W] = ra_col_inst;
+      assign ra_row_bad[2*(BASE_B+i)+:2]           = {1'b0, ra_row_bad_inst};
+      assign ra_col_bad[2*(BASE_B+i)+:2]           = ra_col_bad_inst;
+      assign ra_row_used[2*(BASE_B+i)+:2]          = {1'b0, rep_row_en};
+      assign ra_col_used[2*(BASE_B+i)+:2]          = rep_col_en;
     end
 
     // shape C
@@ -852,7 +1050,7 @@ module smb_top #(
           .rst_n          (rst_n_sync),
           .test_sel       (inst_test_sel[BASE_C+i]),
           .ctrl_sel       (inst_ctrl_sel[(BASE_C+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
-          .repair_ready   (repair_ready_reg),
+          .repair_ready   (repair_ready),
           .clear_fail     (clear_fail),
           .s_lane_valid   (lane_c_valid),
           .s_lane_we      (lane_c_we),
@@ -902,7 +1100,7 @@ module smb_top #(
           .rst_n        (rst_n_sync),
           .test_sel     (inst_test_sel[BASE_D+i]),
           .ctrl_sel     (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
-          .repair_ready (repair_ready_reg),
+          .repair_ready (repair_ready),
           .s_lane_valid (lane_d_valid),
           .s_lane_we    (lane_d_we),
           .s_lane_addr  (lane_d_addr),
@@ -921,5 +1119,100 @@ module smb_top #(
       assign inst_dyn_fail[BASE_D+i]   = 1'b0;
     end
   endgenerate
+
+  // ==========================================================================
+  // Redundancy analysis completion
+  // ==========================================================================
+  // Done of controller c waits for the busy slices of its group
+  reg [NUM_CTRL-1:0] ra_busy_ctrl;
+
+  always @(*) begin : ra_completion
+    integer k;
+    integer n;
+    for (n = 0; n < NUM_CTRL; n = n + 1) begin
+      ra_busy_ctrl[n] = 1'b0;
+      for (k = 0; k < NAB; k = k + 1) begin
+        if (inst_ctrl_sel[k*`SMB_CTRL_W+:`SMB_CTRL_W] == n[`SMB_CTRL_W-1:0]) begin
+          ra_busy_ctrl[n] = ra_busy_ctrl[n] | (inst_test_sel[k] & ra_busy[k]);
+        end
+      end
+    end
+  end
+
+  assign ra_final_busy = ra_busy_ctrl;
+
+  // ==========================================================================
+  // Fuse controller and repair register block
+  // ==========================================================================
+  smb_fuse_ctrl #(
+      .NUM_A(NUM_A),
+      .NUM_B(NUM_B)
+  ) u_fuse_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .cmd_clear    (fuse_cmd_clear),
+      .cmd_apply    (fuse_cmd_apply),
+      .cmd_program  (fuse_cmd_program),
+      .cfg_pulse    (fuse_cfg_pulse),
+      .cfg_retry    (fuse_cfg_retry),
+      .chain_shift  (chain_shift),
+      .chain_capture(chain_capture),
+      .chain_update (chain_update),
+      .chain_in     (repair_chain[NAB]),
+      .chain_out    (repair_chain[0]),
+      .ra_clear     (ra_clear),
+      .busy         (fuse_busy),
+      .image        (fuse_image),
+      .prog_done    (fuse_prog_done),
+      .verify_err   (fuse_verify_err),
+      .words        (fuse_words),
+      .records      (fuse_records),
+      .repair_ready (repair_ready),
+      .repair_error (repair_error),
+      .m_fuse_addr  (m_fuse_addr),
+      .m_fuse_rd    (m_fuse_rd),
+      .m_fuse_rdata (m_fuse_rdata),
+      .m_fuse_rvalid(m_fuse_rvalid),
+      .m_fuse_prog  (m_fuse_prog),
+      .m_fuse_wdata (m_fuse_wdata)
+  );
+
+  smb_repair_regs #(
+      .NUM_A(NUM_A),
+      .NUM_B(NUM_B)
+  ) u_repair_regs (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .blk_req        (blk_req[`SMB_BLK_REPAIR]),
+      .blk_write      (blk_write),
+      .blk_addr       (blk_addr),
+      .blk_wdata      (blk_wdata),
+      .blk_wstrb      (blk_wstrb),
+      .blk_lock       (blk_lock),
+      .blk_err        (blk_err[`SMB_BLK_REPAIR]),
+      .blk_rdata      (blk_rdata[`SMB_BLK_REPAIR*32+:32]),
+      .ra_state       (ra_state),
+      .ra_busy        (ra_busy),
+      .ra_row_en      (ra_row_en),
+      .ra_row         (ra_row),
+      .ra_col_en      (ra_col_en),
+      .ra_col         (ra_col),
+      .ra_row_bad     (ra_row_bad),
+      .ra_col_bad     (ra_col_bad),
+      .rep_row_en     (ra_row_used),
+      .rep_col_en     (ra_col_used),
+      .fuse_busy      (fuse_busy),
+      .fuse_image     (fuse_image),
+      .fuse_boot_err  (repair_error),
+      .fuse_prog_done (fuse_prog_done),
+      .fuse_verify_err(fuse_verify_err),
+      .fuse_words     (fuse_words),
+      .fuse_records   (fuse_records),
+      .cmd_clear      (fuse_cmd_clear),
+      .cmd_apply      (fuse_cmd_apply),
+      .cmd_program    (fuse_cmd_program),
+      .cfg_pulse      (fuse_cfg_pulse),
+      .cfg_retry      (fuse_cfg_retry)
+  );
 
 endmodule

@@ -249,9 +249,12 @@ SMB_TEST(apb_refused_out_of_range, CFG_BOTH) {
 }
 
 SMB_TEST(apb_refused_units_not_built, CFG_BOTH) {
-    const uint16_t addrs[] = {0x0800, 0x0804, 0x080C, 0x0820, 0x0834, 0x0A00, 0x0A10, 0x0A20,
-                              0x0A2C, 0x0C00, 0x0C04, 0x0C10, 0x0C1C};
+    const uint16_t addrs[] = {0x0800, 0x0804, 0x080C, 0x0820, 0x0834, 0x0C00, 0x0C04, 0x0C10, 0x0C1C};
     for (uint16_t a : addrs) unmapped(tb, ctx, a, "unit not built");
+
+    // offsets of the repair block that hold no register
+    const uint16_t gaps[] = {0x0A24, 0x0A28, 0x0A2C, 0x0A40, 0x0A44, 0x0A80, 0x0BFC};
+    for (uint16_t a : gaps) unmapped(tb, ctx, a, "repair block gap");
 }
 
 }  // namespace

@@ -5,3 +5,4 @@ rtl/sva/smb_csr_checker.sv
 rtl/sva/smb_ra_checker.sv
 rtl/sva/smb_scheduler_checker.sv
 rtl/sva/smb_top_checker.sv
+rtl/sva/smb_fuse_checker.sv
