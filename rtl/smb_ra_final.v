@@ -57,13 +57,13 @@ module smb_ra_final #(
   // ==========================================================================
   // Saturating counts
   // ==========================================================================
-  function automatic [CNT_W-1:0] sat_add;
+  function automatic [CNT_W-1:0] final_add;
     input [CNT_W-1:0] a;
     input [CNT_W-1:0] b;
     reg [CNT_W:0] sum;
     begin
-      sum     = {1'b0, a} + {1'b0, b};
-      sat_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+      sum       = {1'b0, a} + {1'b0, b};
+      final_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
     end
   endfunction
 
@@ -81,12 +81,12 @@ module smb_ra_final #(
         level1[2*i+:2] = {1'b0, padded[2*i]} + {1'b0, padded[2*i+1]};
       end
       for (i = 0; i < 4; i = i + 1) begin
-        level2[2*i+:2] = sat_add(level1[4*i+:2], level1[4*i+2+:2]);
+        level2[2*i+:2] = final_add(level1[4*i+:2], level1[4*i+2+:2]);
       end
       for (i = 0; i < 2; i = i + 1) begin
-        level3[2*i+:2] = sat_add(level2[4*i+:2], level2[4*i+2+:2]);
+        level3[2*i+:2] = final_add(level2[4*i+:2], level2[4*i+2+:2]);
       end
-      count_cells = sat_add(level3[1:0], level3[3:2]);
+      count_cells = final_add(level3[1:0], level3[3:2]);
     end
   endfunction
 

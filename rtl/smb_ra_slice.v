@@ -25,7 +25,7 @@ module smb_ra_slice #(
     /* verilator lint_off SYMRSVDWORD */
     input  wire                           abort,
     /* verilator lint_on SYMRSVDWORD */
-    // repair register of the collar
+    // repair register of the collar, taken at clear
     input  wire [         SPARE_ROWS-1:0] rep_row_en,
     input  wire [SPARE_ROWS*ROW_BITS-1:0] rep_row,
     input  wire [           SPARE_IO-1:0] rep_col_en,
@@ -146,7 +146,9 @@ module smb_ra_slice #(
   // Spare state
   // ==========================================================================
   reg  [         SPARE_ROWS-1:0] used_row_reg;
+  reg  [SPARE_ROWS*ROW_BITS-1:0] used_row_val_reg;
   reg  [           SPARE_IO-1:0] used_col_reg;
+  reg  [  SPARE_IO*IO_IDX_W-1:0] used_col_val_reg;
   reg  [           SPARE_IO-1:0] bad_col_reg;
   reg  [              SET_W-1:0] set_valid_reg;
   reg  [     SET_W*IO_IDX_W-1:0] set_io_reg;
@@ -388,6 +390,18 @@ module smb_ra_slice #(
     end
   end
 
+  // The repair register of the clear is kept, so the used spares and the
+  // entries shown in the result always come from one register value.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_row_val_reg <= {(SPARE_ROWS * ROW_BITS) {1'b0}};
+      used_col_val_reg <= {(SPARE_IO * IO_IDX_W) {1'b0}};
+    end else if (clear) begin
+      used_row_val_reg <= rep_row;
+      used_col_val_reg <= rep_col;
+    end
+  end
+
   always @(posedge clk) begin
     set_io_reg <= set_io_next;
   end
@@ -573,18 +587,18 @@ module smb_ra_slice #(
   generate
     for (gk = 0; gk < SPARE_ROWS; gk = gk + 1) begin : g_result_row
       assign result_row[gk*ROW_BITS+:ROW_BITS] = res_row_en_reg[gk] ?
-          res_row_reg[gk*ROW_BITS+:ROW_BITS] : rep_row[gk*ROW_BITS+:ROW_BITS];
+          res_row_reg[gk*ROW_BITS+:ROW_BITS] : used_row_val_reg[gk*ROW_BITS+:ROW_BITS];
     end
     for (gk = 0; gk < SPARE_IO; gk = gk + 1) begin : g_result_col
       assign result_col[gk*IO_IDX_W+:IO_IDX_W] = res_col_en_reg[gk] ?
-          res_col_reg[gk*IO_IDX_W+:IO_IDX_W] : rep_col[gk*IO_IDX_W+:IO_IDX_W];
+          res_col_reg[gk*IO_IDX_W+:IO_IDX_W] : used_col_val_reg[gk*IO_IDX_W+:IO_IDX_W];
     end
   endgenerate
 
   assign busy          = busy_reg;
   assign result_state  = res_state_reg;
-  assign result_row_en = rep_row_en | res_row_en_reg;
-  assign result_col_en = rep_col_en | res_col_en_reg;
+  assign result_row_en = used_row_reg | res_row_en_reg;
+  assign result_col_en = used_col_reg | res_col_en_reg;
   assign row_bad       = ~cand;
   assign col_bad       = bad_col_reg;
 

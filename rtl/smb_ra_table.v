@@ -54,13 +54,13 @@ module smb_ra_table #(
   // ==========================================================================
   // Saturating counts
   // ==========================================================================
-  function automatic [CNT_W-1:0] sat_add;
+  function automatic [CNT_W-1:0] table_add;
     input [CNT_W-1:0] a;
     input [CNT_W-1:0] b;
     reg [CNT_W:0] sum;
     begin
-      sum     = {1'b0, a} + {1'b0, b};
-      sat_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+      sum       = {1'b0, a} + {1'b0, b};
+      table_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
     end
   endfunction
 
@@ -76,12 +76,12 @@ module smb_ra_table #(
         level1[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
       end
       for (i = 0; i < 4; i = i + 1) begin
-        level2[2*i+:2] = sat_add(level1[4*i+:2], level1[4*i+2+:2]);
+        level2[2*i+:2] = table_add(level1[4*i+:2], level1[4*i+2+:2]);
       end
       for (i = 0; i < 2; i = i + 1) begin
-        level3[2*i+:2] = sat_add(level2[4*i+:2], level2[4*i+2+:2]);
+        level3[2*i+:2] = table_add(level2[4*i+:2], level2[4*i+2+:2]);
       end
-      count_sat = sat_add(level3[1:0], level3[3:2]);
+      count_sat = table_add(level3[1:0], level3[3:2]);
     end
   endfunction
 
@@ -226,10 +226,10 @@ module smb_ra_table #(
     lo_new      = read_ok & lo_want & ~|(row_hit & lo_hit);
     hi_new      = read_ok & hi_want & ~|(row_hit & hi_hit);
 
-    read_count  = sat_add(count_cells(row_hit), {1'b0, lo_new} + {1'b0, hi_new});
+    read_count  = table_add(count_cells(row_hit), {1'b0, lo_new} + {1'b0, hi_new});
     read_must   = read_ok & (cell_exceed | (read_count > col_budget));
-    lo_col_must = lo_new & (sat_add(count_cells(lo_hit), {1'b0, lo_new}) > row_budget);
-    hi_col_must = hi_new & (sat_add(count_cells(hi_hit), {1'b0, hi_new}) > row_budget);
+    lo_col_must = lo_new & (table_add(count_cells(lo_hit), {1'b0, lo_new}) > row_budget);
+    hi_col_must = hi_new & (table_add(count_cells(hi_hit), {1'b0, hi_new}) > row_budget);
   end
 
   // ==========================================================================
@@ -252,7 +252,7 @@ module smb_ra_table #(
 
     for (s = 0; s < CELLS; s = s + 1) begin
       row_count = count_cells(tab_valid_reg & same_row[s]);
-      col_count = sat_add(
+      col_count = table_add(
         count_cells(
           tab_valid_reg & same_io[s]
         ),
