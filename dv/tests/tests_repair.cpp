@@ -804,35 +804,46 @@ SMB_TEST(repair_func_write_before_ready, CFG_REDUCED) {
     preload_image(tb, fields);
     tb.fuse().set_latency(8);
 
-    // write row 2 from the first cycle after reset until repair_ready
+    // write row 2 from the first cycle after reset until repair_ready, with
+    // the request cycle as data
     const ShapeGeom& g = shape_geom(Shape::A);
     const uint32_t addr = 2u << g.col_bits | 5u;
+    const uint32_t spare_addr = addr & ((1u << g.col_bits) - 1);
+    const Bits data_mask = Bits::ones(g.data_w);
     Tb::FuncReq early;
     early.wr = true;
     early.waddr = addr;
-    early.wmask = Bits::ones(g.data_w);
-    early.wdata = Bits(0x0123456789ABCDEFull) & Bits::ones(g.data_w);
+    early.wmask = data_mask;
     tb.set_rst_n(false);
     tb.tick(4);
     tb.set_rst_n(true);
     tb.tick(2);
     tb.clear_monitors();
+    const Bits spare_before = tb.mem(kInstA0).peek(spare_addr, true) & data_mask;
+    const uint64_t first = tb.cycle();
     const uint64_t limit = tb.cycle() + kBootWait;
     while (!tb.repair_ready() && tb.cycle() < limit) {
+        early.wdata = Bits(0xA5A5000000000000ull | tb.cycle());
         tb.func_request(kInstA0, early);
         tb.tick();
     }
+    if (!ctx.check(tb.repair_ready(), "repair_ready did not rise")) return;
+    const uint64_t rise = tb.cycle() - 1;
     tb.tick(2);
-    ctx.check(tb.repair_ready(), "repair_ready did not rise");
     check_pins(tb, ctx, fields, "after the boot load");
+
+    // Only the request of the cycle repair_ready rose may reach the macro.
     for (const PinOp& op : tb.pin_ops(kInstA0))
-        if (!ctx.check(!op.we, "write at the macro pins in cycle %llu before repair_ready", (unsigned long long)op.cycle))
+        if (!ctx.check(!op.we || op.cycle == rise + 1, "write at the macro pins in cycle %llu, repair_ready rose in cycle %llu",
+                       (unsigned long long)op.cycle, (unsigned long long)rise))
             break;
+    const Bits spare_after = tb.mem(kInstA0).peek(spare_addr, true) & data_mask;
+    const Bits legal = Bits(0xA5A5000000000000ull | rise);
+    ctx.check(spare_after == spare_before || spare_after == legal,
+              "spare row 0 holds %s after writes from cycle %llu to %llu", spare_after.to_hex(g.data_w).c_str(),
+              (unsigned long long)first, (unsigned long long)rise);
 
     // the repaired row lives in spare row 0
-    const uint32_t spare_addr = addr & ((1u << g.col_bits) - 1);
-    ctx.check((tb.mem(kInstA0).peek(spare_addr, true) & Bits::ones(g.data_w)) != early.wdata,
-              "spare row 0 holds the word written before repair_ready");
     Tb::FuncReq late = early;
     late.wdata = Bits(0xFEDCBA9876543210ull) & Bits::ones(g.data_w);
     tb.func_request(kInstA0, late);
