@@ -148,12 +148,14 @@ void RaExpect::clear_all(Tb& tb) {
 }
 
 void RaExpect::feed_run(Tb& tb, const V2Run& run) {
+    work_ = false;
     for (const auto& entry : run.result) {
         const int inst = entry.first;
         if (inst >= repairable()) continue;
         ra::RaModel& model = models_[size_t(inst)];
         for (const ModelFail& fail : compared_fails(entry.second, used_[size_t(inst)], tb.mem(inst).data_w()))
             model.feed(fail.pass == 1, fail.addr, fail.failing_bits);
+        work_ |= model.has_work();
         model.finish();
     }
 }
@@ -265,6 +267,19 @@ bool repair_run(Tb& tb, TestCtx& ctx, V2Run& run, int watch, uint32_t* at_done) 
         run.result[inst] = run_lane(cfg, &mem, run.frozen);
     }
     return true;
+}
+
+void check_done_cycle(Tb& tb, TestCtx& ctx, const V2Run& run, bool work, const char* when) {
+    const uint64_t fixed = run.s + run.cmax - 1 + kDoneDelay;
+    const uint64_t seen = tb.done_rise_cycle();
+    if (work)
+        ctx.check(seen >= fixed && seen <= fixed + ra::kFinalMax,
+                  "%s: mbist_done rose in cycle %llu, fixed count %llu, RA allowance %d", when,
+                  (unsigned long long)seen, (unsigned long long)fixed, ra::kFinalMax);
+    else
+        ctx.check(seen == fixed, "%s: mbist_done rose in cycle %llu, expected %llu with no RA work", when,
+                  (unsigned long long)seen, (unsigned long long)fixed);
+    ctx.note("%s: mbist_done %lld cycles after the fixed count", when, (long long)(seen - fixed));
 }
 
 void check_run_fails(Tb& tb, TestCtx& ctx, const V2Run& run, bool expect_clean, const char* when) {

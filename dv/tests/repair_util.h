@@ -61,10 +61,13 @@ class RaExpect {
     const RepairFields& used(int inst) const { return used_.at(size_t(inst)); }
     std::vector<RepairFields> fields() const;
     int repairable() const { return int(models_.size()); }
+    // a member slice held a fail cell or a committed line at the lanes' end
+    bool work_at_end() const { return work_; }
 
  private:
     std::vector<ra::RaModel> models_;
     std::vector<RepairFields> used_;
+    bool work_ = false;
 };
 
 // ----------------------------------------------------------------------------
@@ -95,6 +98,10 @@ V2Group repair_group(const Tb& tb, int row_bits);
 // mbist_done, then evaluates the March model. The read is returned in
 // *at_done when given.
 bool repair_run(Tb& tb, TestCtx& ctx, V2Run& run, int watch = -1, uint32_t* at_done = nullptr);
+
+// mbist_done at the fixed delay, or at most SMB_RA_FINAL_MAX later when a
+// slice had work at the lanes' end
+void check_done_cycle(Tb& tb, TestCtx& ctx, const V2Run& run, bool work, const char* when);
 
 // INST_FAIL of the members and the fails the comparator must report
 void check_run_fails(Tb& tb, TestCtx& ctx, const V2Run& run, bool expect_clean, const char* when);

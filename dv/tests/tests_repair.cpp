@@ -174,6 +174,7 @@ V2Run first_run(Tb& tb, TestCtx& ctx, RaExpect& expect, const char* when) {
     run.plan = repair_group(tb, kRowBits);
     if (repair_run(tb, ctx, run)) {
         expect.feed_run(tb, run);
+        check_done_cycle(tb, ctx, run, expect.work_at_end(), when);
         check_run_fails(tb, ctx, run, false, when);
         check_ra(tb, ctx, expect, when);
     }
@@ -192,6 +193,7 @@ void apply_and_recheck(Tb& tb, TestCtx& ctx, RaExpect& expect) {
     again.plan = repair_group(tb, kRowBits);
     if (repair_run(tb, ctx, again)) {
         expect.feed_run(tb, again);
+        check_done_cycle(tb, ctx, again, expect.work_at_end(), "repeat March C+");
         check_run_fails(tb, ctx, again, true, "repeat March C+");
         check_ra(tb, ctx, expect, "repeat March C+");
     }
@@ -392,6 +394,7 @@ SMB_TEST(repair_ra_soft_repair, CFG_REDUCED) {
     uint32_t at_done = 0;
     if (!repair_run(tb, ctx, run, kInstA0, &at_done)) return;
     expect.feed_run(tb, run);
+    check_done_cycle(tb, ctx, run, expect.work_at_end(), "March C+");
     if (!model_state(ctx, expect, kInstA0, ra::RaState::Repaired)) return;
     model_state(ctx, expect, inst_b(tb, 0), ra::RaState::Repaired);
     const uint32_t want = expected_ra_result(expect.result(kInstA0), expect.used(kInstA0));
@@ -507,6 +510,7 @@ SMB_TEST(repair_fuse_program_boot, CFG_REDUCED) {
     clean.plan = repair_group(tb, kRowBits);
     if (repair_run(tb, ctx, clean)) {
         expect.feed_run(tb, clean);
+        check_done_cycle(tb, ctx, clean, expect.work_at_end(), "March C+ after the boot load");
         check_run_fails(tb, ctx, clean, true, "March C+ after the boot load");
         check_ra(tb, ctx, expect, "March C+ after the boot load");
     }
@@ -911,6 +915,7 @@ SMB_TEST(repair_full_ra_high_instances, CFG_FULL) {
     run.plan = march_group(0, 0, {last_a, last_b}, kRowBits);
     if (!repair_run(tb, ctx, run)) return;
     expect.feed_run(tb, run);
+    check_done_cycle(tb, ctx, run, expect.work_at_end(), "March C+");
     model_state(ctx, expect, last_a, ra::RaState::Repaired);
     model_state(ctx, expect, last_b, ra::RaState::Repaired);
     check_run_fails(tb, ctx, run, false, "March C+");
