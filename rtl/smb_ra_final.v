@@ -45,7 +45,6 @@ module smb_ra_final #(
   // ==========================================================================
   localparam              SLOT_W           = (CELLS > 2) ? $clog2(CELLS) : 1;
   localparam              CNT_W            = 2;
-  localparam [CNT_W-1:0]  CNT_MAX          = 2'd3;
   localparam integer      SPARE_ROWS_COUNT = SPARE_ROWS;
   localparam [2:0]        ROWS_MAX         = SPARE_ROWS_COUNT[2:0];
   localparam integer      LAST_CELL        = CELLS - 1;
@@ -57,36 +56,44 @@ module smb_ra_final #(
   // ==========================================================================
   // Saturating counts
   // ==========================================================================
-  function automatic [CNT_W-1:0] final_add;
-    input [CNT_W-1:0] a;
-    input [CNT_W-1:0] b;
-    reg [CNT_W:0] sum;
+  // population count of up to 16 bits saturated at 3, as a tree of
+  // thermometer flags (three or more, two or more, one or more) per node
+  function automatic [CNT_W-1:0] count_sat;
+    input [15:0] bits;
+    reg [47:0] level;
+    reg [2:0] low;
+    reg [2:0] high;
+    integer l;
+    integer i;
+    integer n;
     begin
-      sum       = {1'b0, a} + {1'b0, b};
-      final_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+      for (i = 0; i < 16; i = i + 1) begin
+        level[3*i+:3] = {2'b00, bits[i]};
+      end
+      n = 16;
+      for (l = 0; l < 4; l = l + 1) begin
+        n = n >> 1;
+        for (i = 0; i < n; i = i + 1) begin
+          low = level[3*2*i+:3];
+          high = level[3*(2*i+1)+:3];
+          level[3*i+:3] = {
+            low[2] | high[2] | (low[1] & high[0]) | (low[0] & high[1]),
+            low[1] | high[1] | (low[0] & high[0]),
+            low[0] | high[0]
+          };
+        end
+      end
+      count_sat = {level[1], (level[0] & ~level[1]) | level[2]};
     end
   endfunction
 
   function automatic [CNT_W-1:0] count_cells;
     input [CELLS-1:0] bits;
     reg [15:0] padded;
-    reg [15:0] level1;
-    reg [7:0] level2;
-    reg [3:0] level3;
-    integer i;
     begin
       padded            = 16'd0;
       padded[CELLS-1:0] = bits;
-      for (i = 0; i < 8; i = i + 1) begin
-        level1[2*i+:2] = {1'b0, padded[2*i]} + {1'b0, padded[2*i+1]};
-      end
-      for (i = 0; i < 4; i = i + 1) begin
-        level2[2*i+:2] = final_add(level1[4*i+:2], level1[4*i+2+:2]);
-      end
-      for (i = 0; i < 2; i = i + 1) begin
-        level3[2*i+:2] = final_add(level2[4*i+:2], level2[4*i+2+:2]);
-      end
-      count_cells = final_add(level3[1:0], level3[3:2]);
+      count_cells       = count_sat(padded);
     end
   endfunction
 

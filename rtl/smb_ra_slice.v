@@ -65,35 +65,34 @@ module smb_ra_slice #(
   // ==========================================================================
   // Wide counts and index encoders
   // ==========================================================================
-  function automatic [CNT_W-1:0] sat_add;
-    input [CNT_W-1:0] a;
-    input [CNT_W-1:0] b;
-    reg [CNT_W:0] sum;
-    begin
-      sum     = {1'b0, a} + {1'b0, b};
-      sat_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
-    end
-  endfunction
-
-  // set bits saturated at 3, as a tree of two-bit adders
+  // set bits saturated at 3, as a tree of
+  // thermometer flags (three or more, two or more, one or more) per node
   function automatic [CNT_W-1:0] count_wide;
     input [PAD_W-1:0] bits;
-    reg [CNT_W*PAD_W-1:0] level;
+    reg [3*PAD_W-1:0] level;
+    reg [2:0] low;
+    reg [2:0] high;
     integer l;
     integer i;
     integer n;
     begin
       for (i = 0; i < PAD_W; i = i + 1) begin
-        level[CNT_W*i+:CNT_W] = {1'b0, bits[i]};
+        level[3*i+:3] = {2'b00, bits[i]};
       end
       n = PAD_W;
       for (l = 0; l < IO_IDX_W; l = l + 1) begin
         n = n >> 1;
         for (i = 0; i < n; i = i + 1) begin
-          level[CNT_W*i+:CNT_W] = sat_add(level[CNT_W*2*i+:CNT_W], level[CNT_W*(2*i+1)+:CNT_W]);
+          low = level[3*2*i+:3];
+          high = level[3*(2*i+1)+:3];
+          level[3*i+:3] = {
+            low[2] | high[2] | (low[1] & high[0]) | (low[0] & high[1]),
+            low[1] | high[1] | (low[0] & high[0]),
+            low[0] | high[0]
+          };
         end
       end
-      count_wide = level[CNT_W-1:0];
+      count_wide = {level[1], (level[0] & ~level[1]) | level[2]};
     end
   endfunction
 

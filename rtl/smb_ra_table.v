@@ -64,24 +64,34 @@ module smb_ra_table #(
     end
   endfunction
 
-  // population count of up to 16 bits, saturated at 3, as a tree
+  // population count of up to 16 bits saturated at 3, as a tree of
+  // thermometer flags (three or more, two or more, one or more) per node
   function automatic [CNT_W-1:0] count_sat;
     input [15:0] bits;
-    reg [15:0] level1;
-    reg [7:0] level2;
-    reg [3:0] level3;
+    reg [47:0] level;
+    reg [2:0] low;
+    reg [2:0] high;
+    integer l;
     integer i;
+    integer n;
     begin
-      for (i = 0; i < 8; i = i + 1) begin
-        level1[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      for (i = 0; i < 16; i = i + 1) begin
+        level[3*i+:3] = {2'b00, bits[i]};
       end
-      for (i = 0; i < 4; i = i + 1) begin
-        level2[2*i+:2] = table_add(level1[4*i+:2], level1[4*i+2+:2]);
+      n = 16;
+      for (l = 0; l < 4; l = l + 1) begin
+        n = n >> 1;
+        for (i = 0; i < n; i = i + 1) begin
+          low = level[3*2*i+:3];
+          high = level[3*(2*i+1)+:3];
+          level[3*i+:3] = {
+            low[2] | high[2] | (low[1] & high[0]) | (low[0] & high[1]),
+            low[1] | high[1] | (low[0] & high[0]),
+            low[0] | high[0]
+          };
+        end
       end
-      for (i = 0; i < 2; i = i + 1) begin
-        level3[2*i+:2] = table_add(level2[4*i+:2], level2[4*i+2+:2]);
-      end
-      count_sat = table_add(level3[1:0], level3[3:2]);
+      count_sat = {level[1], (level[0] & ~level[1]) | level[2]};
     end
   endfunction
 
