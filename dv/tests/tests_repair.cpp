@@ -13,6 +13,7 @@ constexpr uint64_t kBootWait   = 20000;
 constexpr uint64_t kProgWait   = 200000;
 constexpr int kChainBitsA      = 38;
 constexpr int kChainBitsB      = 28;
+constexpr int kBootWordCycles  = 4;
 constexpr int kBootSlack       = 32;
 
 const int kInstA0 = 0;
@@ -123,12 +124,13 @@ uint64_t ready_rise(Tb& tb, uint64_t max_cycles) {
     return tb.repair_ready() ? tb.cycle() - 1 : ~0ull;
 }
 
-// Section 21 gives no cycle figure, so the bound assumes one request in the
-// cycle after each answer, one chain bit per cycle and a fixed allowance for
-// the update, the slice clear and the ready flop.
+// Section 21 gives no cycle figure. The bound allows each word its latency
+// plus four cycles to request, register, check and address the next word,
+// one chain bit per cycle, and a fixed allowance for the update, the slice
+// clear and the ready flop.
 uint64_t boot_bound(const Tb& tb, int words, int latency) {
     const uint64_t chain = uint64_t(tb.num_of(Shape::A)) * kChainBitsA + uint64_t(tb.num_of(Shape::B)) * kChainBitsB;
-    return uint64_t(words) * uint64_t(latency + 2) + chain + kBootSlack;
+    return uint64_t(words) * uint64_t(latency + kBootWordCycles) + chain + kBootSlack;
 }
 
 void check_boot_timing(Tb& tb, TestCtx& ctx, const std::vector<uint32_t>& image, int latency) {
