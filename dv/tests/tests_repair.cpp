@@ -457,6 +457,31 @@ SMB_TEST(repair_twisted_row, CFG_REDUCED) {
     apply_and_recheck(tb, ctx, expect);
 }
 
+SMB_TEST(repair_spare_only_fails, CFG_REDUCED) {
+    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
+    MacroModel& row_a = tb.mem(kInstA1);
+    row_a.add_fault(stuck_spare_row(row_a, 1, 4, 12, 1));
+    MacroModel& io_a = tb.mem(kInstA2);
+    io_a.add_fault(stuck_main(io_a, 3u << 3 | 6u, io_a.data_w() + 1, 0));
+    MacroModel& io_b = tb.mem(inst_b(tb, 1));
+    io_b.add_fault(stuck_main(io_b, 5u << 2 | 2u, io_b.data_w(), 1));
+    RaExpect expect(tb);
+    expect.clear_all(tb);
+
+    V2Run run;
+    run.plan = repair_group(tb, kRowBits);
+    if (!repair_run(tb, ctx, run)) return;
+    expect.feed_run(tb, run);
+    ctx.check(!expect.work_at_end(), "model: a spare-only fault left RA work");
+    check_done_cycle(tb, ctx, run, false, "March C+ with spare-only fails");
+    check_run_fails(tb, ctx, run, true, "March C+ with spare-only fails");
+    check_ra(tb, ctx, expect, "March C+ with spare-only fails");
+    ctx.check(expect.result(kInstA1).row_bad == 0 && expect.result(kInstA2).col_bad == 2u &&
+                  expect.result(inst_b(tb, 1)).col_bad == 1u,
+              "model: spare row 1 of A1 bad %x, column bad A2 %x B1 %x", expect.result(kInstA1).row_bad,
+              expect.result(kInstA2).col_bad, expect.result(inst_b(tb, 1)).col_bad);
+}
+
 // ============================================================================
 // Programming and boot load
 // ============================================================================
