@@ -154,6 +154,8 @@ Tb::Tb(const TbOptions& options) : options_(options), rng_(mix_seed(options.seed
 
     bitmap_ = std::make_shared<BitmapSink>([this](const std::string& message) { error(message); });
     add_agent(bitmap_);
+    fuse_ = std::make_shared<FuseModel>(*this);
+    add_agent(fuse_);
 
     rst_n_pin_ = false;
     top_->clk = 0;

@@ -12,6 +12,7 @@
 
 #include "bitmap_sink.h"
 #include "bits.h"
+#include "fuse_model.h"
 #include "mem_model.h"
 #include "pin_agent.h"
 
@@ -194,6 +195,9 @@ class Tb {
     // cycle, so a repair set directly on a model is overwritten.
     MacroModel& mem(int inst) { return *inst_[inst].model; }
 
+    // fuse array behind the m_fuse_* pins, installed as the first agent
+    FuseModel& fuse() { return *fuse_; }
+
     // monitors
     const std::vector<PinOp>& pin_ops(int inst) const { return inst_[inst].ops; }
     const std::vector<uint64_t>& dyn_fail_cycles(int inst) const { return inst_[inst].dyn_fail_cycles; }
@@ -331,6 +335,7 @@ class Tb {
     std::vector<std::shared_ptr<PinAgent>> agents_;
     std::shared_ptr<BitmapSink> bitmap_;
     uint64_t ra_dirty_ = 0;
+    std::shared_ptr<FuseModel> fuse_;
 
     std::vector<std::string> errors_;
 };

@@ -261,14 +261,15 @@ SMB_TEST(apb_refused_out_of_range, CFG_BOTH) {
               tb.apb_last_rdata());
 }
 
-SMB_TEST(apb_refused_units_not_built, CFG_BOTH) {
-    const uint16_t repair[] = {0x0A00, 0x0A10, 0x0A20, 0x0A2C};
-    for (uint16_t a : repair) unmapped(tb, ctx, a, "unit not built");
-
+SMB_TEST(apb_refused_block_gaps, CFG_BOTH) {
     // gaps inside the log and ROM signature blocks, and ROMs past NUM_D
     const uint16_t gaps[] = {0x0818, 0x081C, 0x0838, 0x0900, 0x09FC,
                              uint16_t(0x0C00 + 0x10 * NUM_D), uint16_t(0x0C0C + 0x10 * NUM_D), 0x0DFC};
     for (uint16_t a : gaps) unmapped(tb, ctx, a, "unmapped offset inside a block");
+
+    // offsets of the repair block that hold no register
+    const uint16_t repair_gaps[] = {0x0A24, 0x0A28, 0x0A2C, 0x0A40, 0x0A44, 0x0A80, 0x0BFC};
+    for (uint16_t a : repair_gaps) unmapped(tb, ctx, a, "repair block gap");
 }
 
 }  // namespace

@@ -2,7 +2,9 @@ rtl/sva/smb_apb_checker.sv
 rtl/sva/smb_collar_checker.sv
 rtl/sva/smb_controller_checker.sv
 rtl/sva/smb_csr_checker.sv
+rtl/sva/smb_fuse_checker.sv
 rtl/sva/smb_log_checker.sv
+rtl/sva/smb_ra_checker.sv
 rtl/sva/smb_scheduler_checker.sv
-rtl/sva/smb_top_checker.sv
 rtl/sva/smb_tap_checker.sv
+rtl/sva/smb_top_checker.sv
