@@ -34,6 +34,11 @@ export SDC_FILE             = $(SMB_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 
+# The diagnostic log holds 32 records of 180 bits (5,760 bits). The platform
+# has no RAM macro of that shape, so the log stays in flops, and the limit on
+# arrays kept as flops is raised just above it.
+export SYNTH_MEMORY_MAX_BITS = 6144
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
