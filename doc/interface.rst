@@ -525,7 +525,8 @@ Bits     Field           Meaning
 2        BOOT_ERR        the boot image was invalid (``repair_error``)
 8        PROG_DONE       the last programming finished without error
 9        VERIFY_ERR      a word stayed wrong after its retries
-23:16    WORDS           words programmed by the last programming
+23:16    WORDS           words programmed and verified by the last
+                         programming
 31:24    RECORDS         records applied at boot
 =======  ==============  ====================================================
 
@@ -799,7 +800,9 @@ operation is at the macro pins from 3 cycles after the abort's edge, and
 ``mbist_done`` rises within 16 cycles of it. A group whose done is set in
 the cycle the abort acts is reported done and not aborted. Abort ends log
 stops and credit holds and keeps the log (section 18.6). The RA slices of
-aborted groups skip their final allocation (section 20.3).
+aborted groups skip their final allocation (section 20.3). An abort that
+arrives when every group is done and DONE waits only for the log has no
+effect, and the run ends as done.
 
 12 Scheduling and power
 =======================
@@ -1469,7 +1472,10 @@ strobe rises to one cycle after it falls. The word is then read back. When
 it differs from the written word it is programmed again, up to FUSE_RETRY
 more times. A read-back with no ``m_fuse_rvalid`` within 64 cycles counts as
 a wrong word. A word still wrong after the last retry ends the programming with
-FUSE_STATUS.VERIFY_ERR and the header unwritten. FUSE_STATUS reports the
+FUSE_STATUS.VERIFY_ERR and the header unwritten. The array then reads as
+blank at the next boot, so a later PROGRAM is accepted, and it fails its
+verification wherever the earlier attempt blew bits that the new image does
+not hold. FUSE_STATUS reports the
 outcome, as section 7.7 shows.
 
 21.5 Fuse read interface
@@ -1477,5 +1483,6 @@ outcome, as section 7.7 shows.
 
 ``m_fuse_rd`` is a one-cycle request with ``m_fuse_addr``. The array answers
 with ``m_fuse_rvalid`` for one cycle and ``m_fuse_rdata`` between 1 and 16
-cycles later. The fuse controller has at most one read outstanding and never
+cycles later. After reset the fuse controller waits 17 cycles before its
+first read, so the answer to a read issued before the reset is never taken. The fuse controller has at most one read outstanding and never
 reads while programming a word.
