@@ -379,8 +379,22 @@ void check_built_in_run(Tb& tb, TestCtx& ctx, const RunConfig& config, const Run
               static_cast<unsigned long long>(kSchedAdmitGap));
   }
 
+  // A member of shape A or B with a main-array fail gives its RA slice a
+  // fail cell, so its group's done may come up to kRaFinalMax cycles later.
+  const uint64_t inst_fail = uint64_t(apb_read_ok(tb, ctx, SMB_INST_FAIL_LO, "INST_FAIL_LO")) |
+                             (uint64_t(apb_read_ok(tb, ctx, SMB_INST_FAIL_HI, "INST_FAIL_HI")) << 32);
+  std::vector<bool> ra_work(kSchedGroups, false);
+  for (size_t i = 0; i < config.inst_group.size(); ++i) {
+    const int inst = static_cast<int>(i);
+    const Shape shape = tb.shape_of(inst);
+    if (config.inst_group[i] == kNoGroup || (shape != Shape::A && shape != Shape::B)) continue;
+    if ((inst_fail >> i) & 1u) tb.mark_ra_dirty(inst);
+    if (tb.ra_dirty(inst)) ra_work[size_t(config.inst_group[i])] = true;
+  }
+
   // start window, done and bound
   uint64_t run_done = 0;
+  uint64_t run_done_latest = 0;
   for (int g : order) {
     const uint64_t s      = seen[g].start;
     const uint64_t offset = s - expect.invoke_edge;
@@ -392,19 +406,22 @@ void check_built_in_run(Tb& tb, TestCtx& ctx, const RunConfig& config, const Run
                 static_cast<unsigned long long>(model.start_max[g]));
     }
     const uint64_t cmax = group_cmax(tb, config, g);
+    const uint64_t allowance = ra_work[size_t(g)] ? kRaFinalMax : 0;
     check_group_done_polls(ctx, monitor, g, s + cmax + kSchedDoneDelay - 1,
-                           s + cmax + kSchedDoneDelay);
+                           s + cmax + kSchedDoneDelay + allowance);
     run_done = std::max(run_done, s + cmax + kSchedDoneDelay - 1);
+    run_done_latest = std::max(run_done_latest, s + cmax + kSchedDoneDelay - 1 + allowance);
     ctx.check(seen[g].last_op <= s + cmax - 2,
               "group %d: test op at cycle %llu, after its last operation cycle %llu", g,
               static_cast<unsigned long long>(seen[g].last_op),
               static_cast<unsigned long long>(s + cmax - 2));
   }
   if (!order.empty()) {
-    ctx.check(tb.done_rise_cycle() == run_done,
-              "mbist_done rose in cycle %llu, last group ends with done in cycle %llu",
+    ctx.check(tb.done_rise_cycle() >= run_done && tb.done_rise_cycle() <= run_done_latest,
+              "mbist_done rose in cycle %llu, last group ends with done in cycle %llu to %llu",
               static_cast<unsigned long long>(tb.done_rise_cycle()),
-              static_cast<unsigned long long>(run_done));
+              static_cast<unsigned long long>(run_done),
+              static_cast<unsigned long long>(run_done_latest));
   }
 
   // banked groups never overlap on one controller

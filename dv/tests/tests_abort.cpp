@@ -205,9 +205,8 @@ SMB_TEST(abort_while_held, CFG_REDUCED) {
 // ============================================================================
 // Invoke and abort at reset release
 // ============================================================================
-// The fuse controller is not built, so repair_ready rises in the first cycle
-// after reset and INVOKE_PENDING cannot be reached. The test pins down that
-// premise and that an invoke at the first cycle after reset acts at once.
+// An invoke at the reset release is held for the boot load, and an abort
+// cancels it before repair_ready rises, so no group ever starts.
 SMB_TEST(sched_invoke_at_reset_release, CFG_REDUCED) {
   tb.set_rst_n(false);
   tb.tick(4);
@@ -217,36 +216,43 @@ SMB_TEST(sched_invoke_at_reset_release, CFG_REDUCED) {
   const uint64_t pin_high = tb.cycle();
   tb.set_rst_n(true);
 
-  // rst_n high in cycle f leaves reset at edge f+2 or f+3, depending on how
-  // the two-flop count is read
+  // The transfer completes at the reset release, while the boot load of the
+  // blank fuse array still runs, so the invoke is held.
   const uint64_t limit = tb.cycle() + 200;
-  uint64_t ready_seen = kSchedNever;
-  while ((tb.apb_busy() || ready_seen == kSchedNever) && tb.cycle() < limit) {
-    tb.tick();
-    if (tb.repair_ready() && ready_seen == kSchedNever) ready_seen = tb.cycle() - 1;
-  }
+  while (tb.apb_busy() && tb.cycle() < limit) tb.tick();
   const bool invoke_err = tb.apb_last_err();
   tb.set_apb_expect_waits(0);
   ctx.check(!tb.apb_busy(), "APB transfer across reset release never completed");
-  ctx.check(ready_seen >= pin_high + 2 && ready_seen <= pin_high + 3,
-            "repair_ready rose in cycle %llu, rst_n high from cycle %llu",
-            static_cast<unsigned long long>(ready_seen),
-            static_cast<unsigned long long>(pin_high));
   ctx.check(!invoke_err, "INVOKE at reset release refused");
+  const uint32_t held = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  ctx.check((held & SMB_ST_INVOKE_PENDING) && !(held & SMB_ST_REPAIR_READY) && !tb.repair_ready(),
+            "STATUS 0x%08x during the boot load, expected INVOKE_PENDING without REPAIR_READY", held);
 
+  // abort cancels the held invoke before the load finishes
   bool abort_err = false;
   const uint64_t edge = cmd_write(tb, SMB_CMD_ABORT, &abort_err);
   ctx.check(!abort_err, "ABORT refused");
   while (!tb.done() && tb.cycle() < edge + 4 * kAbortMax) tb.tick();
-  const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
-  ctx.check(!(status & SMB_ST_INVOKE_PENDING), "INVOKE_PENDING set with repair_ready high: 0x%08x",
-            status);
-  ctx.check((status & SMB_ST_DONE) && (status & SMB_ST_REPAIR_READY) && !(status & SMB_ST_BUSY),
-            "STATUS 0x%08x after an invoke with no group enabled", status);
   ctx.check(tb.done_rise_cycle() > pin_high && tb.done_rise_cycle() <= edge + kAbortMax,
             "mbist_done rose in cycle %llu, abort edge %llu",
             static_cast<unsigned long long>(tb.done_rise_cycle()),
             static_cast<unsigned long long>(edge));
+  const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
+  ctx.check(!(status & SMB_ST_INVOKE_PENDING) && (status & SMB_ST_DONE) && (status & SMB_ST_ABORTED) &&
+                !(status & SMB_ST_BUSY),
+            "STATUS 0x%08x after the abort of a held invoke", status);
+
+  // boot load bound of section 21.3 for a blank array (one word read)
+  const uint64_t chain = uint64_t(tb.num_of(Shape::A)) * 38 + uint64_t(tb.num_of(Shape::B)) * 28;
+  const uint64_t bound = 32 + uint64_t(tb.fuse().latency() + 4) + chain +
+                         uint64_t(tb.num_of(Shape::A) + tb.num_of(Shape::B)) + 16;
+  while (!tb.repair_ready() && tb.cycle() < pin_high + 3 + bound + 8) tb.tick();
+  ctx.check(tb.repair_ready() && tb.cycle() - 1 <= pin_high + 3 + bound,
+            "repair_ready by cycle %llu, rst_n high from cycle %llu, bound %llu",
+            static_cast<unsigned long long>(tb.cycle() - 1), static_cast<unsigned long long>(pin_high),
+            static_cast<unsigned long long>(bound));
+  tb.tick(20);
+  ctx.check(!tb.busy(), "the cancelled invoke started a run when repair_ready rose");
   for (int inst = 0; inst < tb.num_inst(); ++inst) {
     ctx.check(first_test_op(tb, inst) == kSchedNever, "instance %d saw a test op", inst);
   }

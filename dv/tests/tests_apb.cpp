@@ -10,6 +10,13 @@
 
 namespace {
 
+// The boot load of a blank fuse array ends well within 1,000 cycles, see the
+// bound of the boot load in the specification.
+void wait_repair_ready(Tb& tb, TestCtx& ctx) {
+    for (int k = 0; k < 1000 && !tb.repair_ready(); ++k) tb.tick();
+    ctx.check(tb.repair_ready(), "repair_ready did not rise within 1000 cycles of reset");
+}
+
 struct Expected {
     uint16_t addr;
     uint32_t value;
@@ -100,6 +107,10 @@ SMB_TEST(apb_id_register, CFG_BOTH) {
 }
 
 SMB_TEST(apb_reset_values, CFG_BOTH) {
+    // the boot load of the blank fuse array is still running
+    const uint32_t early = apb_read_ok(tb, ctx, reg::STATUS);
+    ctx.check(early == 0, "STATUS reads 0x%08x during the boot load, expected 0", early);
+    wait_repair_ready(tb, ctx);
     for (const Expected& e : reset_values()) {
         uint32_t v = apb_read_ok(tb, ctx, e.addr);
         ctx.check(v == e.value, "%s (0x%03x) resets to 0x%08x, expected 0x%08x", e.name.c_str(), e.addr, v, e.value);
@@ -216,6 +227,7 @@ SMB_TEST(apb_refused_unmapped, CFG_BOTH) {
 }
 
 SMB_TEST(apb_refused_read_only, CFG_BOTH) {
+    wait_repair_ready(tb, ctx);
     const uint16_t read_only[] = {reg::ID,          reg::STATUS,        reg::ACTIVE_WEIGHT, reg::GROUP_DONE,
                                   reg::GROUP_FAIL,  reg::GROUP_ERROR,   reg::GROUP_ABORTED, reg::GROUP_STARTED,
                                   reg::INST_FAIL_LO, reg::INST_FAIL_HI, reg::SPARE_FAIL_LO, reg::SPARE_FAIL_HI,

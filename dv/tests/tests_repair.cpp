@@ -13,8 +13,6 @@ constexpr uint64_t kBootWait   = 20000;
 constexpr uint64_t kProgWait   = 200000;
 constexpr int kChainBitsA      = 38;
 constexpr int kChainBitsB      = 28;
-constexpr int kBootWordCycles  = 4;
-constexpr int kBootSlack       = 32;
 
 const int kInstA0 = 0;
 const int kInstA1 = 1;
@@ -124,13 +122,12 @@ uint64_t ready_rise(Tb& tb, uint64_t max_cycles) {
     return tb.repair_ready() ? tb.cycle() - 1 : ~0ull;
 }
 
-// Section 21 gives no cycle figure. The bound allows each word its latency
-// plus four cycles to request, register, check and address the next word,
-// one chain bit per cycle, and a fixed allowance for the update, the slice
-// clear and the ready flop.
+// Bound of the boot load in section 21.3: 32 + W x (L + 4) + S + NUM_A +
+// NUM_B + 16 cycles from the domain leaving reset.
 uint64_t boot_bound(const Tb& tb, int words, int latency) {
     const uint64_t chain = uint64_t(tb.num_of(Shape::A)) * kChainBitsA + uint64_t(tb.num_of(Shape::B)) * kChainBitsB;
-    return uint64_t(words) * uint64_t(latency + kBootWordCycles) + chain + kBootSlack;
+    return 32 + uint64_t(words) * uint64_t(latency + 4) + chain + uint64_t(tb.num_of(Shape::A) + tb.num_of(Shape::B)) +
+           16;
 }
 
 void check_boot_timing(Tb& tb, TestCtx& ctx, const std::vector<uint32_t>& image, int latency) {

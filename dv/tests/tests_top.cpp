@@ -134,8 +134,8 @@ SMB_TEST(func_path_outside_running_group, CFG_REDUCED) {
 // Reset in mid-traffic
 // ============================================================================
 // rst_n goes low in cycle m and high in cycle f. The domain resets at edges
-// m+3 .. f+2, the internal reset is high from cycle f+2 and repair_ready
-// rises in cycle f+3.
+// m+3 .. f+2, the internal reset is high from cycle f+2, and repair_ready
+// rises when the boot load of the blank fuse array ends.
 SMB_TEST(reset_mid_traffic_and_run, CFG_REDUCED) {
     const int member = tb.first_of(Shape::A);
     const int dropped_inst = member + 1;
@@ -181,30 +181,43 @@ SMB_TEST(reset_mid_traffic_and_run, CFG_REDUCED) {
     seen[tb.cycle() - 1] = {tb.repair_ready(), tb.busy()};
     tb.tick();
 
-    // cycle f+3: repair_ready is up and a functional write is served
+    // cycle f+3: the boot load runs, so a functional write is dropped
     seen[tb.cycle() - 1] = {tb.repair_ready(), tb.busy()};
+    Tb::FuncReq early;
+    early.wr = true;
+    early.waddr = 0x0A5;
+    early.wmask = Bits::ones(72);
+    early.wdata = Bits(0x0FEDCBA987654321ull);
+    tb.func_request(served_inst, early);
+    tb.tick();
+    seen[tb.cycle() - 1] = {tb.repair_ready(), tb.busy()};
+    for (int i = 0; i < 20 && tb.apb_busy(); ++i) tb.tick();
+
+    // the first cycle with repair_ready high serves a functional write
+    for (int i = 0; i < 1000 && !tb.repair_ready(); ++i) tb.tick();
+    ctx.check(tb.repair_ready(), "repair_ready did not rise within 1000 cycles of the reset");
+    const uint64_t ready = tb.cycle() - 1;
     Tb::FuncReq write;
     write.wr = true;
     write.waddr = 0x0AA;
     write.wmask = Bits::ones(72);
     write.wdata = Bits(0x0123456789ABCDEFull);
+    const uint64_t write_cycle = tb.cycle();
     tb.func_request(served_inst, write);
     tb.tick();
-    seen[tb.cycle() - 1] = {tb.repair_ready(), tb.busy()};
-    for (int i = 0; i < 20 && tb.apb_busy(); ++i) tb.tick();
 
     ctx.check(!tb.apb_busy(), "APB read in the first cycle after reset never completed");
     ctx.check(!tb.apb_last_err() && tb.apb_last_rdata() == reg::ID_VALUE,
               "APB read after reset: err %d data 0x%08x", tb.apb_last_err(), tb.apb_last_rdata());
 
-    // repair_ready and busy around the reset: low from m+3, repair_ready high again in f+3
+    // repair_ready and busy around the reset: both low from m+3 through the boot load
     std::string trace;
     bool as_expected = true;
     for (const auto& entry : seen) {
         uint64_t n = entry.first;
         bool ready = entry.second.first, busy = entry.second.second;
         trace += " m+" + std::to_string(n - m) + ":" + (ready ? "R" : "-") + (busy ? "B" : "-");
-        if (n >= m + 3) as_expected &= !busy && ready == (n >= f + 3);
+        if (n >= m + 3) as_expected &= !busy && !ready;
     }
     ctx.check(as_expected, "repair_ready (R) and mbist_busy (B) with rst_n low in m..m+%d:%s", low_cycles - 1,
               trace.c_str());
@@ -212,12 +225,13 @@ SMB_TEST(reset_mid_traffic_and_run, CFG_REDUCED) {
     // no macro operation from the first reset edge until the first served request
     for (int i = 0; i < NUM_INST; ++i)
         for (const PinOp& op : tb.pin_ops(i))
-            if (op.cycle >= m + 3 && op.cycle <= f + 3)
+            if (op.cycle >= m + 3 && op.cycle <= ready)
                 ctx.fail("instance %d: operation at the pins in cycle m+%llu", i, (unsigned long long)(op.cycle - m));
     bool served = false;
     for (const PinOp& op : tb.pin_ops(served_inst))
-        if (op.cycle == f + 4 && op.we && op.addr == write.waddr && op.func) served = true;
-    ctx.check(served, "functional write of cycle f+3 not at the pins in cycle f+4");
+        if (op.cycle == write_cycle + 1 && op.we && op.addr == write.waddr && op.func) served = true;
+    ctx.check(served, "functional write of the first ready cycle %llu not at the pins in the next cycle",
+              (unsigned long long)write_cycle);
 
     // every status and configuration register is back at its reset value
     ctx.check(tb.apb_read(reg::STATUS) == reg::ST_REPAIR_READY, "STATUS after reset 0x%08x", tb.apb_last_rdata());
