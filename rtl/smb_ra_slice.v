@@ -218,6 +218,9 @@ module smb_ra_slice #(
   reg [IO_IDX_W-1:0] in_io_lo;
   reg [IO_IDX_W-1:0] in_io_hi;
   reg                in_row_done;
+  reg                in_used_row;
+  reg                in_used_io;
+  reg                in_used;
 
   always @(*) begin : stage1
     integer i;
@@ -244,11 +247,30 @@ module smb_ra_slice #(
         in_row_done = 1'b1;
       end
     end
+
+    // A fail in a line of the repair register counts with every data bit,
+    // committed columns included, and makes the slice unrepairable.
+    in_used_row = 1'b0;
+    for (k = 0; k < SPARE_ROWS; k = k + 1) begin
+      if (used_row_reg[k] && used_row_val_reg[k*ROW_BITS+:ROW_BITS] == in_row) begin
+        in_used_row = 1'b1;
+      end
+    end
+    in_used_io = 1'b0;
+    for (i = 0; i < DATA_W; i = i + 1) begin
+      for (k = 0; k < SPARE_IO; k = k + 1) begin
+        if (used_col_reg[k] && used_col_val_reg[k*IO_IDX_W+:IO_IDX_W] == i[IO_IDX_W-1:0]) begin
+          in_used_io = in_used_io | in_data[i];
+        end
+      end
+    end
+    in_used = in_main & ((in_used_row & (|in_data)) | in_used_io);
   end
 
   reg                s1_valid_reg;
   reg                s1_main_reg;
   reg                s1_cells_reg;
+  reg                s1_used_reg;
   reg                s1_exceed_reg;
   reg [   CNT_W-1:0] s1_count_reg;
   reg [ROW_BITS-1:0] s1_row_reg;
@@ -271,6 +293,7 @@ module smb_ra_slice #(
   always @(posedge clk) begin
     s1_main_reg       <= in_main;
     s1_cells_reg      <= in_main & ~in_row_done & (in_count != 2'd0);
+    s1_used_reg       <= in_used;
     s1_exceed_reg     <= in_count > col_budget;
     s1_count_reg      <= in_count;
     s1_row_reg        <= in_row;
@@ -408,10 +431,14 @@ module smb_ra_slice #(
   // ==========================================================================
   // Unrepairable
   // ==========================================================================
+  wire used_fail;
+
+  assign used_fail = s1_valid_reg & s1_used_reg;
+
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       unrep_reg <= 1'b0;
-    end else if (tab_overflow || cr_count > cand_count || cc_count > good_count) begin
+    end else if (tab_overflow || used_fail || cr_count > cand_count || cc_count > good_count) begin
       unrep_reg <= 1'b1;
     end
   end
@@ -482,7 +509,7 @@ module smb_ra_slice #(
   wire               quiet;
 
   assign held = (|tab_valid) | (|cr_valid) | (|cc_valid) | unrep_reg;
-  assign in_flight = (s1_valid_reg & s1_cells_reg) | (fail_valid & in_main & (|in_data));
+  assign in_flight = (s1_valid_reg & s1_cells_reg) | used_fail | (fail_valid & in_main & (|in_data));
   assign quiet = ~fail_valid & ~s1_valid_reg & ~tab_change;
 
   assign final_start = (state_reg == ST_SETTLE) & quiet & ~unrep_reg & ~clear & ~abort & ~group_end;

@@ -52,6 +52,18 @@ uint32_t good_col_mask(const RaInputs& in, const FailMap& map) {
 
 namespace {
 
+// main-pass data bits of a row in a line that the repair register replaces
+bool in_used_line(const RaInputs& in, uint32_t row, const Bits& data) {
+  if (!data.any()) return false;
+  for (int k = 0; k < in.shape.spare_rows; ++k)
+    if (((in.rep.row_en >> k) & 1) && in.rep.row[k] == row) return true;
+  for (int k = 0; k < in.shape.spare_cols; ++k)
+    if (((in.rep.col_en >> k) & 1) && in.rep.col[k] < uint32_t(in.shape.data_w) &&
+        data.get(int(in.rep.col[k])))
+      return true;
+  return false;
+}
+
 uint32_t candidate_mask(const RaInputs& in, const FailMap& map) {
   const int good = __builtin_popcount(good_col_mask(in, map));
   uint32_t mask = 0;
@@ -94,7 +106,8 @@ const char* verdict_name(TestVerdict verdict) {
     case TestVerdict::Open: return "open";
     case TestVerdict::Overflow: return "table overflow";
     case TestVerdict::RowsExceeded: return "committed rows exceed candidates";
-    default: return "committed columns exceed good columns";
+    case TestVerdict::ColsExceeded: return "committed columns exceed good columns";
+    default: return "fail in a used line";
   }
 }
 
@@ -239,6 +252,7 @@ void RaModel::feed(bool main_pass, uint32_t addr, const Bits& vec) {
   const uint32_t row = (addr >> s.col_bits) & ((1u << s.row_bits) - 1);
   if (data.any()) fails_.cells[row] |= data;
   if (verdict_ != TestVerdict::Open) return;
+  const bool used_line = in_used_line(in_, row, data);
 
   if (!row_committed(row)) {
     Bits fresh = data;
@@ -257,6 +271,7 @@ void RaModel::feed(bool main_pass, uint32_t addr, const Bits& vec) {
 
   cascade();
   peak_table_ = std::max(peak_table_, table_.size());
+  if (used_line) verdict_ = TestVerdict::UsedLine;
   check_limits();
 }
 
@@ -407,6 +422,14 @@ bool exhaustive_repairable(const RaInputs& in, const FailMap& map) {
   for (int k = 0; k < s.spare_cols; ++k)
     if ((in.rep.col_en >> k) & 1) replaced.set(int(in.rep.col[k]), true);
 
+  // no repair for a cell in a used line
+  for (const auto& entry : map.cells) {
+    if ((entry.second & replaced).any()) return false;
+    for (int k = 0; k < s.spare_rows; ++k)
+      if (((in.rep.row_en >> k) & 1) && in.rep.row[k] == entry.first && entry.second.any())
+        return false;
+  }
+
   std::vector<Bits> row_ios;
   for (const auto& entry : map.cells)
     if (entry.second.any()) row_ios.push_back(entry.second);
@@ -494,6 +517,18 @@ std::string check_repair(const RaInputs& in, const FailMap& map, const RaResult&
     if (open.any())
       err << "spare row " << k << " allocated with failing I/Os " << io_list(open)
           << " not column-repaired; ";
+  }
+
+  // fails in used lines
+  for (const auto& entry : map.cells) {
+    for (int k = 0; k < s.spare_rows; ++k)
+      if (((in.rep.row_en >> k) & 1) && in.rep.row[k] == entry.first && entry.second.any())
+        err << "row " << entry.first << " fails in used spare row " << k << "; ";
+    for (int k = 0; k < s.spare_cols; ++k)
+      if (((in.rep.col_en >> k) & 1) && in.rep.col[k] < uint32_t(s.data_w) &&
+          entry.second.get(int(in.rep.col[k])))
+        err << "row " << entry.first << " fails on I/O " << in.rep.col[k] << " of used spare column "
+            << k << "; ";
   }
 
   // cover

@@ -97,7 +97,7 @@ struct RaResult {
 // Allocation rule model
 // ----------------------------------------------------------------------------
 // Why the slice became unrepairable during the test
-enum class TestVerdict { Open, Overflow, RowsExceeded, ColsExceeded };
+enum class TestVerdict { Open, Overflow, RowsExceeded, ColsExceeded, UsedLine };
 
 const char* verdict_name(TestVerdict verdict);
 
@@ -170,12 +170,14 @@ RaResult allocate(const RaInputs& in, const FailMap& map,
 // ----------------------------------------------------------------------------
 // Whether any choice of unused spare rows and good spare columns covers every
 // cell, a spare row counting only when its S(k) is column-repaired. Brute
-// force, independent of the allocation rule.
+// force, independent of the allocation rule. A cell in a used line has no
+// repair, since a second entry for that line would not take effect.
 bool exhaustive_repairable(const RaInputs& in, const FailMap& map);
 
 // Empty when the result is a valid repair of the map: its entries keep the
 // repair register's, new rows and columns use unused spares, new columns are
-// good, S(k) of every new row is column-repaired and every cell is covered.
+// good, S(k) of every new row is column-repaired, no cell is in a used line
+// and every cell is covered.
 std::string check_repair(const RaInputs& in, const FailMap& map, const RaResult& result);
 
 }  // namespace ra

@@ -5,6 +5,7 @@
 `include "smb_regs.vh"
 
 module smb_ra_checker #(
+    parameter DATA_W     = 72,
     parameter CELLS      = 10,
     parameter ROW_BITS   = 10,
     parameter IO_IDX_W   = 7,
@@ -24,8 +25,14 @@ module smb_ra_checker #(
     input wire [  SPARE_IO*IO_IDX_W-1:0] new_col,
     input wire [         SPARE_ROWS-1:0] row_bad,
     input wire [           SPARE_IO-1:0] col_bad,
+    input wire                           fail_valid,
+    input wire                           fail_main,
+    input wire [           ROW_BITS-1:0] fail_row,
+    input wire [             DATA_W-1:0] fail_data,
     input wire [         SPARE_ROWS-1:0] used_row,
+    input wire [SPARE_ROWS*ROW_BITS-1:0] used_row_val,
     input wire [           SPARE_IO-1:0] used_col,
+    input wire [  SPARE_IO*IO_IDX_W-1:0] used_col_val,
     input wire                           unrep,
     input wire [              CELLS-1:0] tab_valid,
     input wire [     CELLS*ROW_BITS-1:0] tab_row,
@@ -112,6 +119,45 @@ module smb_ra_checker #(
   endfunction
 
   // ==========================================================================
+  // Fails in used lines
+  // ==========================================================================
+  logic used_line_hit;
+  reg   used_line_seen_reg;
+
+  always_comb begin
+    used_line_hit = 1'b0;
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      if (used_row[k] && used_row_val[k*ROW_BITS+:ROW_BITS] == fail_row && fail_data != '0) begin
+        used_line_hit = 1'b1;
+      end
+    end
+    for (int k = 0; k < SPARE_IO; k++) begin
+      for (int i = 0; i < DATA_W; i++) begin
+        if (used_col[k] && used_col_val[k*IO_IDX_W+:IO_IDX_W] == i[IO_IDX_W-1:0] && fail_data[i]) begin
+          used_line_hit = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      used_line_seen_reg <= 1'b0;
+    end else if (fail_valid && fail_main && used_line_hit) begin
+      used_line_seen_reg <= 1'b1;
+    end
+  end
+
+  // unrep rises two cycles after the read unless a clear drops it
+  a_used_line_unrep :
+  assert property (disable iff (!rst_n) (!clear && fail_valid && fail_main && used_line_hit) ##1 !clear
+                   |=> unrep);
+
+  a_used_line_result :
+  assert property (disable iff (!rst_n) ($fell(busy) && used_line_seen_reg) |->
+                   (res_state == `SMB_RA_UNREPAIRABLE) || (res_state == `SMB_RA_INCOMPLETE));
+
+  // ==========================================================================
   // Fail table
   // ==========================================================================
   // Every cell is held once and never in a committed row or column, and
@@ -174,33 +220,40 @@ endmodule
 // Binding
 // ============================================================================
 bind smb_ra_slice smb_ra_checker #(
+    .DATA_W    (DATA_W),
     .CELLS     (CELLS),
     .ROW_BITS  (ROW_BITS),
     .IO_IDX_W  (IO_IDX_W),
     .SPARE_ROWS(SPARE_ROWS),
     .SPARE_IO  (SPARE_IO)
 ) u_ra_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear      (clear),
-    .group_end  (group_end),
-    .group_abort(abort),
-    .busy       (busy_reg),
-    .res_state  (res_state_reg),
-    .new_row_en (res_row_en_reg),
-    .new_row    (res_row_reg),
-    .new_col_en (res_col_en_reg),
-    .new_col    (res_col_reg),
-    .row_bad    (row_bad),
-    .col_bad    (col_bad),
-    .used_row   (used_row_reg),
-    .used_col   (used_col_reg),
-    .unrep      (unrep_reg),
-    .tab_valid  (tab_valid),
-    .tab_row    (tab_row),
-    .tab_io     (tab_io),
-    .cr_valid   (cr_valid),
-    .cr_row     (cr_row),
-    .cc_valid   (cc_valid),
-    .cc_io      (cc_io)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .group_end   (group_end),
+    .group_abort (abort),
+    .busy        (busy_reg),
+    .res_state   (res_state_reg),
+    .new_row_en  (res_row_en_reg),
+    .new_row     (res_row_reg),
+    .new_col_en  (res_col_en_reg),
+    .new_col     (res_col_reg),
+    .row_bad     (row_bad),
+    .col_bad     (col_bad),
+    .fail_valid  (fail_valid),
+    .fail_main   (in_main),
+    .fail_row    (in_row),
+    .fail_data   (in_data),
+    .used_row    (used_row_reg),
+    .used_row_val(used_row_val_reg),
+    .used_col    (used_col_reg),
+    .used_col_val(used_col_val_reg),
+    .unrep       (unrep_reg),
+    .tab_valid   (tab_valid),
+    .tab_row     (tab_row),
+    .tab_io      (tab_io),
+    .cr_valid    (cr_valid),
+    .cr_row      (cr_row),
+    .cc_valid    (cc_valid),
+    .cc_io       (cc_io)
 );

@@ -47,7 +47,7 @@ namespace {
 
 class MapBuilder {
  public:
-  MapBuilder(Shape shape, uint64_t seed) : rng_(seed) {
+  MapBuilder(Shape shape, uint64_t seed) : rng_(seed), used_rng_(seed ^ 0x2545f4914f6cdd1dull) {
     map_.shape = shape;
     map_.in = ra_inputs(shape);
     const ra::RaShape& s = map_.in.shape;
@@ -140,6 +140,10 @@ class MapBuilder {
           add(false, pick(kMapRows), pick(cols_), data_w_ + k);
       }
     }
+
+    // A second generator places faults in used lines, so the maps above stay
+    // the same for every seed that gets none.
+    if ((rep.row_en | rep.col_en) && used_pick(100) < 25) add_used_line_fault();
     return map_;
   }
 
@@ -151,7 +155,7 @@ class MapBuilder {
     return false;
   }
 
-  // data I/Os that a used spare column replaces never fail
+  // data I/Os outside the used spare columns
   int data_io() {
     int io;
     do io = pick(data_w_);
@@ -164,7 +168,47 @@ class MapBuilder {
     map_.cells.push_back({spare, row, col, bit, pick(2)});
   }
 
+  int used_pick(int n) { return int(used_rng_() % uint64_t(n)); }
+
+  void add_used(int row, int col, int bit) {
+    if (!taken_.insert(std::make_tuple(false, row, col, bit)).second) return;
+    map_.cells.push_back({false, row, col, bit, used_pick(2)});
+  }
+
+  // A used row takes the place of one March row label, and its cells then
+  // fail in that row. A used column gets stuck cells on its I/O.
+  void add_used_line_fault() {
+    const ra::RaShape& s = map_.in.shape;
+    const ra::RepairRegister& rep = map_.in.rep;
+    std::vector<int> rows;
+    std::vector<int> cols;
+    for (int k = 0; k < s.spare_rows; ++k)
+      if ((rep.row_en >> k) & 1) rows.push_back(k);
+    for (int k = 0; k < s.spare_cols; ++k)
+      if ((rep.col_en >> k) & 1) cols.push_back(k);
+
+    if (!rows.empty() && (cols.empty() || used_pick(2) == 0)) {
+      const uint32_t used_row = rep.row[rows[size_t(used_pick(int(rows.size())))]];
+      std::vector<uint32_t>& labels = map_.row_label;
+      labels[size_t(used_pick(kMapRows))] = used_row;
+      std::sort(labels.begin(), labels.end());
+      const int row = int(std::find(labels.begin(), labels.end(), used_row) - labels.begin());
+      const int count = 1 + used_pick(2);
+      for (int i = 0; i < count; ++i) {
+        int io;
+        do io = used_pick(data_w_);
+        while (io_used(io));
+        add_used(row, used_pick(cols_), io);
+      }
+    } else {
+      const int io = int(rep.col[cols[size_t(used_pick(int(cols.size())))]]);
+      const int count = 1 + used_pick(3);
+      for (int i = 0; i < count; ++i) add_used(used_pick(kMapRows), used_pick(cols_), io);
+    }
+  }
+
   std::mt19937_64 rng_;
+  std::mt19937_64 used_rng_;
   FaultMap map_;
   int data_w_ = 0;
   int cols_ = 0;

@@ -103,6 +103,17 @@ void check_group_end(const RaModel& model, const RaResult& rule, const GroupEnd&
     errors.push_back("result " + seen.result.text(s) + ", allocation rule " + rule.text(s));
 }
 
+// whether a main-pass cell sits in a row or on an I/O of the repair register
+bool fails_in_used_line(const RaInputs& in, const FailMap& fails) {
+  for (const auto& entry : fails.cells) {
+    for (int k = 0; k < in.shape.spare_rows; ++k)
+      if (((in.rep.row_en >> k) & 1) && in.rep.row[k] == entry.first) return true;
+    for (int k = 0; k < in.shape.spare_cols; ++k)
+      if (((in.rep.col_en >> k) & 1) && entry.second.get(int(in.rep.col[k]))) return true;
+  }
+  return false;
+}
+
 std::string join(const std::vector<std::string>& errors) {
   std::string text;
   for (const auto& e : errors) text += (text.empty() ? "" : "; ") + e;
@@ -453,6 +464,98 @@ std::string test_clean_group(RaBench& bench) {
 }
 
 // ----------------------------------------------------------------------------
+// Fails in used lines
+// ----------------------------------------------------------------------------
+// A single cell in row 200, which spare row 1 replaces, is unrepairable
+// although a spare column is free. The pins change after the clear, and only
+// the register of the clear counts. After a clear with an empty register the
+// same cell takes a column.
+std::string test_fail_in_used_row_a(RaBench& bench) {
+  Directed t(bench, Shape::A, repair(2, 0, 200, 0, 0, 0));
+  const RaShape& s = t.shape();
+  t.set_pins(RepairRegister());
+  t.reads({main_read(s, 200, 5, {9})});
+  RaResult want = expect(RaState::Unrepairable, 2, 0, 200, 0, 0, 0, 2, 0);
+  t.group_end(&want);
+  t.require(t.model().verdict() == TestVerdict::UsedLine, "model verdict is not a used-line fail");
+
+  t.clear(RepairRegister());
+  t.reads({main_read(s, 200, 5, {9})});
+  want = expect(RaState::Repaired, 0, 0, 0, 1, 9, 0);
+  t.group_end(&want);
+  return t.errors();
+}
+
+std::string test_fail_in_used_row_b(RaBench& bench) {
+  Directed t(bench, Shape::B, repair(1, 44, 0, 0, 0, 0));
+  const RaShape& s = t.shape();
+  t.reads({main_read(s, 44, 1, {100})});
+  const RaResult want = expect(RaState::Unrepairable, 1, 44, 0, 0, 0, 0, 1, 0);
+  t.group_end(&want);
+  t.require(t.model().verdict() == TestVerdict::UsedLine, "model verdict is not a used-line fail");
+  return t.errors();
+}
+
+// I/O 40 is committed with one candidate row left. The later fail of used
+// row 100 is on I/O 40 alone, so no table cell is left for it.
+std::string test_used_row_committed_column(RaBench& bench) {
+  Directed t(bench, Shape::A, repair(1, 100, 0, 0, 0, 0));
+  const RaShape& s = t.shape();
+  t.reads({main_read(s, 10, 0, {40}), main_read(s, 20, 0, {40}), main_read(s, 100, 3, {40})}, 3);
+  const RaResult want = expect(RaState::Unrepairable, 1, 100, 0, 0, 0, 0, 1, 0);
+  t.group_end(&want);
+  t.require(t.model().committed_cols().size() == 1, "I/O 40 not committed in the model");
+  t.require(t.model().verdict() == TestVerdict::UsedLine, "model verdict is not a used-line fail");
+  return t.errors();
+}
+
+// I/O 33 is replaced by spare column 1. A single fail on it is unrepairable,
+// and so is one next to other I/Os.
+std::string test_fail_in_used_io(RaBench& bench) {
+  Directed t(bench, Shape::A, repair(0, 0, 0, 2, 0, 33));
+  const RaShape& s = t.shape();
+  t.reads({main_read(s, 7, 0, {33})});
+  RaResult want = expect(RaState::Unrepairable, 0, 0, 0, 2, 0, 33);
+  t.group_end(&want);
+  t.require(t.model().verdict() == TestVerdict::UsedLine, "model verdict is not a used-line fail");
+
+  t.clear(repair(0, 0, 0, 2, 0, 33));
+  t.reads({main_read(s, 9, 4, {32, 33, 34})});
+  want = expect(RaState::Unrepairable, 0, 0, 0, 2, 0, 33);
+  t.group_end(&want);
+  return t.errors();
+}
+
+// Row 20 is committed first, then fails again on I/O 100, which spare
+// column 0 replaces. The committed row does not hide the fail.
+std::string test_used_io_committed_row(RaBench& bench) {
+  Directed t(bench, Shape::B, repair(0, 0, 0, 1, 100, 0));
+  const RaShape& s = t.shape();
+  t.reads({main_read(s, 20, 1, {1, 2, 3}), main_read(s, 20, 2, {100})}, 2);
+  const RaResult want = expect(RaState::Unrepairable, 0, 0, 0, 1, 100, 0);
+  t.group_end(&want);
+  t.require(t.model().committed_rows().size() == 1, "row 20 not committed in the model");
+  t.require(t.model().verdict() == TestVerdict::UsedLine, "model verdict is not a used-line fail");
+  return t.errors();
+}
+
+// Used row 0 and used I/O 33 fail only in the spare pass, and a main-pass
+// read of row 0 fails only in spare I/O 1. Neither is a fail in a used line.
+std::string test_used_lines_other_fails(RaBench& bench) {
+  Directed t(bench, Shape::A, repair(1, 0, 0, 1, 33, 0));
+  const RaShape& s = t.shape();
+  t.reads({spare_read(s, 0, 4, {7, 33}), main_read(s, 9, 5, {50})}, 1);
+  RaResult want = expect(RaState::Repaired, 1, 0, 0, 3, 33, 50, 1, 0);
+  t.group_end(&want);
+
+  t.reads({main_read(s, 0, 1, {s.data_w + 1})});
+  want = expect(RaState::Repaired, 3, 0, 9, 1, 33, 0, 1, 2);
+  t.group_end(&want);
+  t.require(t.model().verdict() == TestVerdict::Open, "model became unrepairable during the test");
+  return t.errors();
+}
+
+// ----------------------------------------------------------------------------
 // Stream check
 // ----------------------------------------------------------------------------
 std::string test_stream_matches_interpreter(Shape shape) {
@@ -507,6 +610,7 @@ std::string run_maps(RaBench& bench, Shape shape, const char* label, uint64_t fi
   int with_faulty_spare_row = 0;
   int with_bad_column = 0;
   int with_used_spares = 0;
+  int with_used_line_fail = 0;
   int back_to_back_maps = 0;
   int failed_in_test = 0;
   int longest_busy = 0;
@@ -529,6 +633,7 @@ std::string run_maps(RaBench& bench, Shape shape, const char* label, uint64_t fi
     with_col_commit += !run.model.committed_cols().empty();
     with_bad_column += run.fails.bad_cols != 0;
     with_used_spares += (map.in.rep.row_en | map.in.rep.col_en) != 0;
+    with_used_line_fail += fails_in_used_line(map.in, run.fails);
     failed_in_test += run.model.verdict() != TestVerdict::Open;
     const uint32_t new_rows = run.rule.state == RaState::Repaired ? run.rule.row_en & ~map.in.rep.row_en : 0;
     for (int k = 0; k < map.in.shape.spare_rows; ++k)
@@ -624,10 +729,12 @@ std::string run_maps(RaBench& bench, Shape shape, const char* label, uint64_t fi
   printf("%s shape %s: allocation rule model repairs %d (%.1f%%), RTL misses the rule repairs: %s\n",
          label, name, rule_repaired, rule_share, seeds(rule_repairs_missed).c_str());
   printf("%s shape %s: maps with a committed row %d, a committed column %d, a faulty spare row "
-         "allocated %d, a bad spare column %d, used spares %d, fails back to back %d, unrepairable "
-         "during the test %d, unrepairable by the RTL %d, longest busy %d cycles\n",
+         "allocated %d, a bad spare column %d, used spares %d, a fail in a used line %d, fails back "
+         "to back %d, unrepairable during the test %d, unrepairable by the RTL %d, longest busy %d "
+         "cycles\n",
          label, name, with_row_commit, with_col_commit, with_faulty_spare_row, with_bad_column,
-         with_used_spares, back_to_back_maps, failed_in_test, unrepairable_seen, longest_busy);
+         with_used_spares, with_used_line_fail, back_to_back_maps, failed_in_test, unrepairable_seen,
+         longest_busy);
   fflush(stdout);
 
   std::ostringstream out;
@@ -675,6 +782,12 @@ std::vector<RaTest> all_tests() {
       {"ra_clear_takes_register", test_clear_takes_register},
       {"ra_two_groups_and_clear", test_two_groups_and_clear},
       {"ra_clean_group", test_clean_group},
+      {"ra_fail_in_used_row_a", test_fail_in_used_row_a},
+      {"ra_fail_in_used_row_b", test_fail_in_used_row_b},
+      {"ra_used_row_committed_column", test_used_row_committed_column},
+      {"ra_fail_in_used_io", test_fail_in_used_io},
+      {"ra_used_io_committed_row", test_used_io_committed_row},
+      {"ra_used_lines_other_fails", test_used_lines_other_fails},
       {"ra_stream_matches_interpreter_a", [](RaBench&) { return test_stream_matches_interpreter(Shape::A); }},
       {"ra_stream_matches_interpreter_b", [](RaBench&) { return test_stream_matches_interpreter(Shape::B); }},
       {"ra_abort_and_rerun_a",
