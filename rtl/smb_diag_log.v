@@ -54,6 +54,8 @@ module smb_diag_log #(
     // controllers
     output wire [                        `SMB_NUM_CTRL-1:0] log_hold,
     output wire [                        `SMB_NUM_CTRL-1:0] log_stopped,
+    // scheduler
+    output wire                                             log_busy,
     // bitmap stream
     output wire                                             m_bitmap_tvalid,
     input  wire                                             m_bitmap_tready,
@@ -199,6 +201,7 @@ module smb_diag_log #(
   wire [`SMB_ADDR_MAX_W-1:0] rec_addr;
   wire [`SMB_FAIL_VEC_W-1:0] rec_bits;
   wire [        COUNT_W-1:0] fail_total;
+  wire                       tree_busy;
 
   smb_fail_tree #(
       .NUM_A(NUM_A),
@@ -239,8 +242,13 @@ module smb_diag_log #(
       .rec_op       (rec_op),
       .rec_addr     (rec_addr),
       .rec_bits     (rec_bits),
-      .fail_total   (fail_total)
+      .fail_total   (fail_total),
+      .busy         (tree_busy)
   );
+
+  // A fail in the record stage is written or counted by the next edge, in
+  // time for a done that rises there.
+  assign log_busy = (|inst_dyn_fail) | tree_busy;
 
   wire [REC_W-1:0] record = {
     rec_bits, rec_addr, rec_op, rec_instr, rec_bg, rec_pass, rec_ctrl, rec_inst
@@ -358,8 +366,11 @@ module smb_diag_log #(
     end
   end
 
-  // STOPPED follows the stop by two cycles, when the last operation that
-  // passed the freeze has left the macro pins.
+  // STOPPED waits until the last operation that passed the freeze has left
+  // the pins and every diagnosis read in flight has been logged or passed.
+  // A fail logged after RESUME would otherwise count towards the next stop.
+  wire flight_clear;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       stop_reg     <= {NC{1'b0}};
@@ -369,7 +380,7 @@ module smb_diag_log #(
       stop_reg     <= (stop_reg & ~stop_end) |
                       ({NC{stop_hit & ~run_abort & ~run_invoke}} & owner_onehot);
       stop_age_reg <= stop_reg & ~stop_end;
-      stopped_reg <= stop_age_reg & stop_reg & ~stop_end;
+      stopped_reg  <= stop_age_reg & stop_reg & ~stop_end & {NC{flight_clear}};
     end
   end
 
@@ -400,8 +411,10 @@ module smb_diag_log #(
     end
   end
 
-  assign log_hold    = stop_reg | ({NC{credit_hold}} & owner_onehot);
-  assign log_stopped = stopped_reg;
+  assign flight_clear = (in_flight_reg == {FLIGHT_W{1'b0}}) & ~issue;
+
+  assign log_hold     = stop_reg | ({NC{credit_hold}} & owner_onehot);
+  assign log_stopped  = stopped_reg;
 
   // ==========================================================================
   // Bitmap stream
@@ -410,7 +423,7 @@ module smb_diag_log #(
       .clk            (clk),
       .rst_n          (rst_n),
       .enable         (stream_mode),
-      .flush          (clear_now),
+      .clear          (clear_now),
       .rec_valid      (~log_empty),
       .rec_data       (head_record),
       .rec_pop        (stream_pop),

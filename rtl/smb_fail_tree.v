@@ -46,7 +46,9 @@ module smb_fail_tree #(
     output wire [                        `SMB_OP_IDX_W-1:0] rec_op,
     output wire [                      `SMB_ADDR_MAX_W-1:0] rec_addr,
     output wire [                      `SMB_FAIL_VEC_W-1:0] rec_bits,
-    output wire [                     `SMB_LOG_COUNT_W-1:0] fail_total
+    output wire [                     `SMB_LOG_COUNT_W-1:0] fail_total,
+    // a fail of an earlier cycle is still in a stage
+    output wire                                             busy
 );
 
   // ==========================================================================
@@ -309,5 +311,6 @@ module smb_fail_tree #(
   assign {rec_addr, rec_op, rec_instr, rec_bg, rec_pass} = rec_tag_reg;
   assign rec_bits = rec_vec_reg;
   assign fail_total = rec_total_reg;
+  assign busy = (|grp_count_reg) | (|rec_total_reg);
 
 endmodule

@@ -30,6 +30,9 @@ module smb_scheduler #(
     input wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_fail,
     input wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_spare_fail,
 
+    // a fail is still on its way to the log or the overflow count
+    input wire log_busy,
+
     // controllers
     output wire [                `SMB_NUM_CTRL-1:0] ctl_start,
     output wire [   `SMB_NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
@@ -263,6 +266,7 @@ module smb_scheduler #(
 
   reg [NC-1:0] done_valid;
   reg [NG-1:0] done_set;
+  reg          groups_complete;
   reg          run_complete;
   reg          abort_act;
   reg          run_end;
@@ -278,10 +282,13 @@ module smb_scheduler #(
       end
     end
 
-    // A completion that finishes the run wins over an abort in the same cycle.
-    run_complete = in_run & ~|(cfg_group_enable & ~(group_done_reg | done_set | group_error_reg));
-    abort_act    = abort_request & ~run_complete;
-    run_end      = run_complete | (in_drain & (drain_count_reg == DRAIN_LAST));
+    // A completion that finishes the run wins over an abort in the same
+    // cycle, and an abort has nothing left to stop while done waits for the
+    // log. Done never rises ahead of a fail still on its way to the log.
+    groups_complete = in_run & ~|(cfg_group_enable & ~(group_done_reg | done_set | group_error_reg));
+    run_complete    = groups_complete & ~log_busy;
+    abort_act       = abort_request & ~groups_complete;
+    run_end         = run_complete | (in_drain & (drain_count_reg == DRAIN_LAST) & ~log_busy);
   end
 
   always @(*) begin : run_state
@@ -313,7 +320,9 @@ module smb_scheduler #(
         end
       end
       ST_DRAIN: begin
-        drain_count_next = drain_count_reg + 1'b1;
+        if (drain_count_reg != DRAIN_LAST) begin
+          drain_count_next = drain_count_reg + 1'b1;
+        end
         if (run_end) begin
           state_next = ST_IDLE;
         end

@@ -394,6 +394,7 @@ module smb_top #(
   wire [NUM_CTRL-1:0] log_stopped;
   wire [NUM_CTRL-1:0] log_hold;
   wire [NUM_CTRL-1:0] paused;
+  wire                log_busy;
 
   // per controller, a member's repair analysis or signature compare works
   wire [      NUM_CTRL-1:0] final_busy;
@@ -548,6 +549,7 @@ module smb_top #(
       .repair_ready    (repair_ready_reg),
       .inst_fail       (inst_fail),
       .inst_spare_fail (inst_spare_fail),
+      .log_busy        (log_busy),
       .ctl_start       (ctl_start),
       .ctl_group       (ctl_group),
       .ctl_prog        (ctl_prog),
@@ -1053,6 +1055,7 @@ module smb_top #(
       .tag_c_addr     (tag_c_addr),
       .log_hold       (log_hold),
       .log_stopped    (log_stopped),
+      .log_busy       (log_busy),
       .m_bitmap_tvalid(m_bitmap_tvalid),
       .m_bitmap_tready(m_bitmap_tready),
       .m_bitmap_tdata (m_bitmap_tdata),

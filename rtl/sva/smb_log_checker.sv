@@ -24,9 +24,13 @@ module smb_log_checker #(
     input wire [`SMB_LOG_COUNT_W-1:0] count,
     input wire [                 4:0] tail_ptr,
     input wire                        credit_hold,
+    input wire [                 2:0] in_flight,
+    input wire                        issue,
+    input wire [   `SMB_NUM_CTRL-1:0] stopped,
+    input wire                        log_busy,
     // bitmap stream
     input wire                        stream_mode,
-    input wire                        stream_flush,
+    input wire                        stream_load,
     input wire                        tvalid,
     input wire                        tready,
     input wire [   `SMB_BITMAP_W-1:0] tdata,
@@ -37,6 +41,10 @@ module smb_log_checker #(
   localparam OVF_W = `SMB_OVERFLOW_W;
   localparam INST_W = `SMB_INST_W;
   localparam NUM_W = 7;
+  localparam RECORD_LATENCY_MAX = 3;
+
+  // the write follows the tree, and the record is in the log one edge later
+  initial assert (TREE_LATENCY + 1 <= RECORD_LATENCY_MAX);
 
   // ==========================================================================
   // Reference from the tree input
@@ -72,6 +80,17 @@ module smb_log_checker #(
 
   wire             settled = rst_n && (&rst_hist_reg);
   wire [NUM_W-1:0] fails_due = fails_pipe_reg[TREE_LATENCY-1];
+
+  // a fail on the tree input or in one of its stages
+  reg              tree_ref;
+
+  always @(*) begin : tree_fill
+    integer s;
+    tree_ref = (fail != '0);
+    for (s = 0; s < TREE_LATENCY; s = s + 1) begin
+      tree_ref = tree_ref || (fails_pipe_reg[s] != '0);
+    end
+  end
 
   // Overflow count kept from the checker's own fail count. It starts from
   // zero with the log, so it holds from reset on.
@@ -123,6 +142,16 @@ module smb_log_checker #(
   a_count_mode_no_credit_hold :
   assert property (disable iff (!rst_n) !diag_mode |-> !credit_hold);
 
+  // no diagnosis read of a stopped controller is still to be logged
+  a_stopped_after_flight :
+  assert property (disable iff (!rst_n) (stopped != '0) |-> in_flight == '0 && !issue);
+
+  // ==========================================================================
+  // Done waits for the tree
+  // ==========================================================================
+  a_busy_exact :
+  assert property (disable iff (!rst_n) settled |-> log_busy == tree_ref);
+
   // ==========================================================================
   // Store
   // ==========================================================================
@@ -161,31 +190,35 @@ module smb_log_checker #(
   reg [1:0] beat_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || !stream_mode || stream_flush) begin
+    if (!rst_n) begin
       beat_reg <= 2'd0;
     end else if (tvalid && tready) begin
       beat_reg <= tlast ? 2'd0 : beat_reg + 2'd1;
     end
   end
 
+  // Clear, invoke and mode writes leave a started record alone.
   a_stream_hold :
-  assert property (disable iff (!rst_n)
-      (tvalid && !tready && stream_mode && !stream_flush) |=>
-      tvalid && $stable(
+  assert property (disable iff (!rst_n) (tvalid && !tready) |=> tvalid && $stable(
       tdata
   ) && $stable(
       tlast
   ));
 
+  a_stream_whole :
+  assert property (disable iff (!rst_n) (tvalid && tready && !tlast) |=> tvalid);
+
   a_stream_off :
-  assert property (disable iff (!rst_n) !stream_mode |=> !tvalid);
+  assert property (disable iff (!rst_n) (!stream_mode && !tvalid) |=> !tvalid);
 
   a_stream_last :
   assert property (disable iff (!rst_n) tvalid |-> tlast == (beat_reg == `SMB_BITMAP_BEATS - 1));
 
-  a_stream_pop_on_last :
-  assert property (disable iff (!rst_n)
-      (tvalid && tready && tlast && stream_mode && !stream_flush) |=> pop_now || clear_now);
+  a_stream_load_pops :
+  assert property (disable iff (!rst_n) stream_load |-> pop_now && stream_mode && !tvalid);
+
+  a_stream_load_first :
+  assert property (disable iff (!rst_n) stream_load |=> tvalid && beat_reg == 2'd0);
 
 endmodule
 
@@ -211,8 +244,12 @@ bind smb_diag_log smb_log_checker #(
     .count       (count_reg),
     .tail_ptr    (tail_ptr_reg),
     .credit_hold (credit_hold),
+    .in_flight   (in_flight_reg),
+    .issue       (issue),
+    .stopped     (stopped_reg),
+    .log_busy    (log_busy),
     .stream_mode (stream_mode),
-    .stream_flush(clear_now),
+    .stream_load (stream_pop),
     .tvalid      (m_bitmap_tvalid),
     .tready      (m_bitmap_tready),
     .tdata       (m_bitmap_tdata),

@@ -37,6 +37,7 @@ module smb_top_checker #(
     input wire [                          `SMB_NUM_CTRL-1:0] mbist_paused,
     input wire                                                mbist_done,
     input wire                                                mbist_fail,
+    input wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0]   mbist_dyn_fail,
     // collars
     input wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0]   inst_test_sel,
     input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0]   inst_ctrl_sel,
@@ -190,6 +191,13 @@ module smb_top_checker #(
 
   a_fail_final :
   assert property (disable iff (!rst_n) mbist_done |-> $stable(mbist_fail));
+
+  // A fail reaches the overflow count 4 cycles after its pulse, so done
+  // must not rise in the 3 cycles after one.
+  a_done_after_log :
+  assert property (disable iff (!rst_n)
+      $rose(mbist_done) |-> $past(mbist_dyn_fail == '0, 1) && $past(mbist_dyn_fail == '0, 2) &&
+      $past(mbist_dyn_fail == '0, 3));
 
   // ==========================================================================
   // Per controller
@@ -384,6 +392,7 @@ bind smb_top smb_top_checker #(
     .mbist_paused  (mbist_paused),
     .mbist_done    (mbist_done),
     .mbist_fail    (mbist_fail),
+    .mbist_dyn_fail(mbist_dyn_fail),
     .inst_test_sel (inst_test_sel),
     .inst_ctrl_sel (inst_ctrl_sel),
     .pin_active    ({m_mem_d_ce, m_mem_c_wen | m_mem_c_ren, m_mem_b_ce, m_mem_a_ce}),

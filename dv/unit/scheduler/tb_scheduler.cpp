@@ -177,6 +177,7 @@ class Harness {
     t.cmd_invoke = invoke;
     t.cmd_abort = abort;
     t.repair_ready = repair_ready;
+    t.log_busy = 0;  // no log in this bench
     unsigned busy = 0, done = 0;
     for (int c = 0; c < kCtrls; ++c) {
       const FakeController& f = ctrl[c];
