@@ -162,6 +162,31 @@ LogOutcome fail_tree(std::vector<LogRecord> fails, const LogConfig& cfg) {
 }
 
 // ============================================================================
+// Stops and stream buffer
+// ============================================================================
+std::vector<size_t> stop_records(const std::vector<LogRecord>& logged, int stop_count,
+                                 const std::vector<uint64_t>& resume_cycles) {
+  std::vector<size_t> stops;
+  if (stop_count <= 0) return stops;
+  size_t next_resume = 0;
+  int count = 0;
+  for (size_t k = 0; k < logged.size(); ++k) {
+    const uint64_t in_log = logged[k].cycle + kLogLatencyMax;
+    while (next_resume < resume_cycles.size() && resume_cycles[next_resume] < in_log) {
+      count = 0;
+      ++next_resume;
+    }
+    if (++count == stop_count) stops.push_back(k);
+  }
+  return stops;
+}
+
+std::vector<LogRecord> stream_sent(const std::vector<LogRecord>& logged, size_t moved) {
+  return std::vector<LogRecord>(logged.begin(),
+                                logged.begin() + static_cast<std::ptrdiff_t>(std::min(moved, logged.size())));
+}
+
+// ============================================================================
 // ROM MISR
 // ============================================================================
 uint64_t misr_step(uint64_t misr, uint64_t data) {

@@ -17,7 +17,7 @@
 // Constants
 // ----------------------------------------------------------------------------
 constexpr int      kLogDepth        = 32;
-constexpr int      kLogLatencyMax   = 8;    // dyn_fail pulse to record in the log
+constexpr int      kLogLatencyMax   = 3;    // dyn_fail pulse to record in the log
 constexpr int      kResumeMax       = 4;    // RESUME edge to the next operation at the pins
 constexpr int      kHoldToPins      = 2;    // hold sampled in cycle h, pins idle from h+2
 constexpr uint64_t kOverflowMax     = 0xFFFFFFFFull;
@@ -89,6 +89,20 @@ LogOutcome fail_tree(std::vector<LogRecord> fails, const LogConfig& cfg);
 inline size_t stop_index(size_t first, int stop_count) {
   return first + static_cast<size_t>(stop_count) - 1;
 }
+
+// Indices of the logged diagnosis records that stop the owning controller,
+// given the cycles in which RESUME was accepted. A record written at the
+// edge that ends such a cycle, or later, counts towards the next stop.
+std::vector<size_t> stop_records(const std::vector<LogRecord>& logged, int stop_count,
+                                 const std::vector<uint64_t>& resume_cycles);
+
+// ----------------------------------------------------------------------------
+// Stream buffer
+// ----------------------------------------------------------------------------
+// Records the stream sends of a log emptied by CLEAR or an invoke, or left
+// behind by a LOG_MODE write, after `moved` records have entered the buffer.
+// The record in the buffer goes out whole and the rest never leave the log.
+std::vector<LogRecord> stream_sent(const std::vector<LogRecord>& logged, size_t moved);
 
 // ----------------------------------------------------------------------------
 // ROM MISR

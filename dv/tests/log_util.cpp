@@ -55,13 +55,13 @@ bool check_sequence(Tb& tb, TestCtx& ctx, int inst, const std::vector<ModelOp>& 
 // ============================================================================
 // Run description
 // ============================================================================
-void log_stick_io(Tb& tb, int inst, const V2Group& group, int io) {
+void log_stick_io(Tb& tb, int inst, const V2Group& group, int io, uint32_t words) {
   const Shape shape = tb.shape_of(inst);
   const Topo& topo = group.topo[static_cast<int>(shape)];
   MacroModel& mem = tb.mem(inst);
   const uint32_t lfsr = lfsr_seed_value(group.seed);
   for (const PassGeom& pass : lane_passes(shape, topo)) {
-    for (uint32_t addr = 0; addr < pass.words; ++addr) {
+    for (uint32_t addr = 0; addr < std::min(pass.words, words); ++addr) {
       const bool expected = pin_word(shape, topo, pass, addr, group.bg_kind[0], lfsr, false).get(io);
       Fault fault;
       fault.kind = Fault::StuckAt;
@@ -77,6 +77,12 @@ std::vector<uint32_t> log_read_program(int reads) {
   std::string ops = "r0";
   for (int k = 1; k < reads; ++k) ops += ",r0";
   return {encode_element(AddrOrder::ColumnFast, false, parse_ops(ops)), encode_end()};
+}
+
+std::vector<uint32_t> log_write_read_program(int reads) {
+  std::vector<uint32_t> words = log_read_program(reads);
+  words.insert(words.begin(), encode_element(AddrOrder::ColumnFast, false, parse_ops("w0")));
+  return words;
 }
 
 void log_program(Tb& tb, TestCtx& ctx, const LogPlan& plan) {
@@ -123,12 +129,12 @@ void log_program(Tb& tb, TestCtx& ctx, const LogPlan& plan) {
   }
 }
 
-void log_invoke(Tb& tb, TestCtx& ctx, LogRun& run) {
+void log_invoke(Tb& tb, TestCtx& ctx, LogRun& run, bool clear_sink) {
   run.before.clear();
   for (const V2Group& group : run.plan.groups)
     for (int inst : group.members) run.before.emplace(inst, tb.mem(inst));
   tb.clear_monitors();
-  tb.bitmap().clear();
+  if (clear_sink) tb.bitmap().clear();
   bool err = false;
   run.invoke_edge = log_write_edge(tb, SMB_CMD, SMB_CMD_INVOKE, &err);
   ctx.check(!err, "invoke refused");
@@ -350,15 +356,20 @@ void check_stops(Tb& tb, TestCtx& ctx, int ctrl, int stop_count, const std::vect
     const uint64_t read = logged[nth].read_cycle;
     ctx.check(stop.logged > nth, "stop %zu after %zu records, the stopping fail is record %zu", j,
               stop.logged, nth);
-    ctx.check(stop.paused_cycle <= read + kFailDelay + kLogLatencyMax + 3,
-              "stop %zu: mbist_paused[%d] in cycle %llu, stopping read in cycle %llu", j, ctrl,
-              as_ull(stop.paused_cycle), as_ull(read));
 
     // no op from the stop until the resume, then the next op within the bound
     const uint64_t quiet_from =
         std::min(stop.paused_cycle, read + kFailDelay + kLogLatencyMax + kHoldToPins + 1);
     size_t next = 0;
     while (next < cycles.size() && cycles[next] < quiet_from) ++next;
+
+    // mbist_paused only once the fail of the last read before the stop is logged
+    const uint64_t last = next > 0 ? cycles[next - 1] : read;
+    const uint64_t logged_by = std::max(last, read) + kFailDelay + kLogLatencyMax;
+    ctx.check(stop.paused_cycle >= logged_by && stop.paused_cycle <= logged_by + 3,
+              "stop %zu: mbist_paused[%d] in cycle %llu, stopping read in cycle %llu, last read "
+              "before the stop in cycle %llu", j, ctrl, as_ull(stop.paused_cycle), as_ull(read),
+              as_ull(last));
     if (next < cycles.size()) {
       if (!ctx.check(cycles[next] > stop.resume_edge,
                      "stop %zu: op %zu at the pins in cycle %llu, stopped from %llu, resumed at edge %llu",

@@ -32,14 +32,19 @@ struct LogRun {
   bool     partial = false;              // aborted, the pins show a prefix of the program
 };
 
-// every read of the element fails on bit `io` of the instance
-void log_stick_io(Tb& tb, int inst, const V2Group& group, int io);
+// every read of the element fails on bit `io` of the instance, in the first
+// `words` words of each pass
+void log_stick_io(Tb& tb, int inst, const V2Group& group, int io, uint32_t words = ~0u);
 
 // program of one element of `reads` reads of the background, then END
 std::vector<uint32_t> log_read_program(int reads);
 
+// the same after an element that writes the background, so only faults fail
+std::vector<uint32_t> log_write_read_program(int reads);
+
 void log_program(Tb& tb, TestCtx& ctx, const LogPlan& plan);
-void log_invoke(Tb& tb, TestCtx& ctx, LogRun& run);
+// The sink is cleared too unless clear_sink is false.
+void log_invoke(Tb& tb, TestCtx& ctx, LogRun& run, bool clear_sink = true);
 
 // ----------------------------------------------------------------------------
 // Expected results

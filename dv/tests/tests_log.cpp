@@ -2,9 +2,12 @@
 // tests_log.cpp : fail tree, diagnostic log, stop and resume
 // ============================================================================
 #include <algorithm>
+#include <memory>
 #include <random>
+#include <set>
 #include <vector>
 
+#include "Vsmb_top.h"
 #include "log_util.h"
 
 namespace {
@@ -303,4 +306,211 @@ SMB_TEST(log_register_refusals, CFG_REDUCED) {
   ctx.check(tb.busy(), "run ended before the refusals were done");
   apb_write_ok(tb, ctx, SMB_CMD, SMB_CMD_ABORT, "ABORT");
   ctx.check(tb.run_until_done(40), "no done after the abort");
+}
+
+// ============================================================================
+// Done waits for the log
+// ============================================================================
+namespace {
+
+// The command port grants an access two cycles before PREADY, and a write
+// acts at the edge that ends the grant cycle.
+uint64_t grant_cycle(const Tb& tb) { return tb.apb_last_ready_cycle() - 2; }
+
+// Starts an APB access so that it is granted in cycle `target`, with `lead`
+// the cycles from apb_start to the grant. Returns the grant cycle.
+uint64_t land_access(Tb& tb, bool write, uint16_t addr, uint32_t data, uint64_t target, uint64_t lead,
+                     bool* err) {
+  while (tb.cycle() + lead < target) tb.tick();
+  tb.apb_start(write, addr, data);
+  while (tb.apb_busy()) tb.tick();
+  *err = tb.apb_last_err();
+  return grant_cycle(tb);
+}
+
+}  // namespace
+
+// Both ROMs fail their signature in cycle e + 4, the latest fail of a run.
+// One is logged and the other counted.
+SMB_TEST(log_invoke_as_done_rises, CFG_REDUCED) {
+  const int first = tb.first_of(Shape::D);
+  V2Group group = march_group(3, 9, {first, first + 1}, 3);
+  group.prog = SMB_PROG_ROM_READ;
+  LogRun run;
+  run.plan.groups = {group};
+  run.plan.mode = LogMode::Count;
+  log_program(tb, ctx, run.plan);
+
+  // APB lead, from a write that changes nothing
+  const uint64_t start = tb.cycle();
+  tb.apb_start(true, SMB_DIAG_INST, 0);
+  while (tb.apb_busy()) tb.tick();
+  const uint64_t lead = grant_cycle(tb) - start;
+
+  // reference run: done delay from the invoke, and the exact count
+  log_invoke(tb, ctx, run);
+  if (!ctx.check(tb.run_until_done(20000), "no mbist_done")) return;
+  const uint64_t delay = tb.done_rise_cycle() - run.invoke_edge;
+  const LogExpect expect = log_expect(tb, ctx, run);
+  const LogOutcome& outcome = expect.outcome;
+  if (!ctx.check(outcome.logged.size() == 1 && outcome.overflow == 1, "model logs %zu and counts %llu",
+                 outcome.logged.size(), as_ull(outcome.overflow)))
+    return;
+  const uint64_t end = expect.groups.at(9).end_cycle;
+  ctx.check(tb.done_rise_cycle() == end + kDoneDelay, "mbist_done in cycle %llu, expected %llu",
+            as_ull(tb.done_rise_cycle()), as_ull(end + kDoneDelay));
+  log_check_dyn_fail(tb, ctx, expect);
+  tb.tick(10);
+
+  // LOG_STATUS and OVERFLOW read in the cycle DONE rises
+  bool err = false;
+  for (uint16_t addr : {static_cast<uint16_t>(SMB_LOG_STATUS), static_cast<uint16_t>(SMB_OVERFLOW)}) {
+    log_invoke(tb, ctx, run);
+    const uint64_t done = run.invoke_edge + delay;
+    const uint64_t grant = land_access(tb, false, addr, 0, done, lead, &err);
+    const uint32_t value = tb.apb_last_rdata();
+    if (!ctx.check(!err && grant == done, "read of 0x%03x granted in cycle %llu, DONE rises in %llu",
+                   addr, as_ull(grant), as_ull(done)))
+      return;
+    if (addr == SMB_LOG_STATUS)
+      ctx.check(SMB_LST_COUNT(value) == outcome.logged.size(), "LOG_STATUS 0x%08x as DONE rises", value);
+    else
+      ctx.check(value == outcome.overflow, "OVERFLOW %u as DONE rises, model %llu", value,
+                as_ull(outcome.overflow));
+    if (!ctx.check(tb.run_until_done(100), "no mbist_done")) return;
+    ctx.check(tb.done_rise_cycle() == done, "mbist_done in cycle %llu, expected %llu",
+              as_ull(tb.done_rise_cycle()), as_ull(done));
+    tb.tick(10);
+  }
+
+  // an invoke one cycle early is refused, one in the cycle DONE rises acts
+  log_invoke(tb, ctx, run);
+  uint64_t done = run.invoke_edge + delay;
+  uint64_t grant = land_access(tb, true, SMB_CMD, SMB_CMD_INVOKE, done - 1, lead, &err);
+  ctx.check(err && grant == done - 1, "invoke granted in cycle %llu, DONE rises in %llu, refused %d",
+            as_ull(grant), as_ull(done), err ? 1 : 0);
+  if (!ctx.check(tb.run_until_done(100), "no mbist_done")) return;
+  tb.tick(10);
+
+  log_invoke(tb, ctx, run);
+  done = run.invoke_edge + delay;
+  while (tb.cycle() + lead < done) tb.tick();
+  tb.clear_monitors();
+  grant = land_access(tb, true, SMB_CMD, SMB_CMD_INVOKE, done, lead, &err);
+  if (!ctx.check(!err && grant == done, "invoke granted in cycle %llu, DONE rises in %llu, refused %d",
+                 as_ull(grant), as_ull(done), err ? 1 : 0))
+    return;
+  LogRun second = run;
+  second.invoke_edge = grant + 1;
+  if (!ctx.check(tb.run_until_done(20000), "no mbist_done in the second run")) return;
+  tb.tick(10);
+
+  // only the second run's fails
+  const LogExpect again = log_expect(tb, ctx, second);
+  log_check_dyn_fail(tb, ctx, again);
+  std::vector<RecordBeats> drained;
+  log_drain(tb, ctx, drained);
+  log_check_records(ctx, "log", drained, again.outcome.logged);
+  check_overflow(tb, ctx, again);
+  ctx.note("done %llu cycles after the invoke, APB lead %llu", as_ull(delay), as_ull(lead));
+}
+
+// ============================================================================
+// Resume as soon as it is accepted
+// ============================================================================
+namespace {
+
+// mbist_paused of one controller, per cycle
+class PausedTrace : public PinAgent {
+ public:
+  explicit PausedTrace(int ctrl) : ctrl_(ctrl) {}
+  void drive(Vsmb_top& top, uint64_t cycle) override { (void)top, (void)cycle; }
+  void sample(const Vsmb_top& top, uint64_t cycle) override;
+  bool high(uint64_t cycle) const { return high_.count(cycle) != 0; }
+  const std::vector<uint64_t>& rises() const { return rises_; }
+
+ private:
+  int ctrl_;
+  bool last_ = false;
+  std::set<uint64_t> high_;
+  std::vector<uint64_t> rises_;
+};
+
+}  // namespace
+
+void PausedTrace::sample(const Vsmb_top& top, uint64_t cycle) {
+  const bool paused = ((top.mbist_paused >> ctrl_) & 1u) != 0;
+  if (paused) high_.insert(cycle);
+  if (paused && !last_) rises_.push_back(cycle);
+  last_ = paused;
+}
+
+// STOP_COUNT 1 with a fail on every read. RESUME is written back to back, so
+// it is accepted within one transfer of STOPPED. Reads that passed the
+// freeze before the stop must not count towards the next stop.
+SMB_TEST(log_resume_first_accepted, CFG_REDUCED) {
+  const int ctrl = 1;
+  const int diag = 1;
+  V2Group group = march_group(ctrl, 4, {diag}, 1);
+  group.prog = SMB_PROG_USER;
+  group.ucode = log_write_read_program(2);
+  log_stick_io(tb, diag, group, 7 + diag, 6);
+  LogRun run;
+  run.plan.groups = {group};
+  run.plan.mode = LogMode::Stop;
+  run.plan.diag_inst = diag;
+  run.plan.stop_count = 1;
+  auto trace = std::make_shared<PausedTrace>(ctrl);
+  tb.add_agent(trace);
+  log_program(tb, ctx, run.plan);
+  log_invoke(tb, ctx, run);
+
+  std::vector<uint64_t> resumes;
+  size_t refused = 0;
+  for (int k = 0; k < 4000 && !(tb.done() && tb.done_rise_cycle() > run.invoke_edge); ++k) {
+    tb.apb_start(true, SMB_CMD, SMB_CMD_RESUME(ctrl));
+    while (tb.apb_busy()) tb.tick();
+    const uint64_t grant = grant_cycle(tb);
+    if (tb.apb_last_err()) {
+      ++refused;
+      if (!ctx.check(!trace->high(grant), "RESUME refused in cycle %llu with mbist_paused set",
+                     as_ull(grant)))
+        return;
+    } else {
+      resumes.push_back(grant);
+      if (!ctx.check(trace->high(grant), "RESUME accepted in cycle %llu with mbist_paused clear",
+                     as_ull(grant)))
+        return;
+    }
+  }
+  if (!ctx.check(tb.done(), "no mbist_done")) return;
+  tb.tick(10);
+
+  const LogExpect expect = log_expect(tb, ctx, run);
+  const std::vector<LogRecord>& logged = expect.outcome.logged;
+  if (!ctx.check(logged.size() < static_cast<size_t>(kLogDepth) && logged.size() == expect.fails.size(),
+                 "model logs %zu records of %zu fails", logged.size(), expect.fails.size()))
+    return;
+  std::vector<RecordBeats> drained;
+  log_drain(tb, ctx, drained);
+  log_check_records(ctx, "log", drained, logged);
+
+  // stops against the model, given the accepted RESUME edges
+  const std::vector<size_t> stops = stop_records(logged, 1, resumes);
+  const std::vector<uint64_t>& rises = trace->rises();
+  ctx.check(rises.size() == stops.size() && resumes.size() == stops.size(),
+            "%zu stops and %zu resumes, model stops %zu times", rises.size(), resumes.size(), stops.size());
+  for (size_t j = 0; j < stops.size() && j < rises.size(); ++j) {
+    const LogRecord& record = logged[stops[j]];
+    ctx.check(rises[j] >= record.cycle + kLogLatencyMax,
+              "stop %zu: mbist_paused in cycle %llu, stopping fail in the log in %llu", j, as_ull(rises[j]),
+              as_ull(record.cycle + kLogLatencyMax));
+    if (j > 0)
+      ctx.check(record.read_cycle > resumes[j - 1],
+                "stop %zu: stopping read in cycle %llu, issued before the RESUME of cycle %llu", j,
+                as_ull(record.read_cycle), as_ull(resumes[j - 1]));
+  }
+  ctx.check(stops.size() >= 2, "only %zu stops", stops.size());
+  check_overflow(tb, ctx, expect);
+  ctx.note("%zu records, %zu stops, %zu RESUME refused", logged.size(), stops.size(), refused);
 }

@@ -173,3 +173,101 @@ SMB_TEST(stream_reset_mid_record, CFG_REDUCED) {
   for (int k = 0; k < 6; ++k)
     ctx.check(apb_read_ok(tb, ctx, SMB_LOG_ENTRY(k), "ENTRY") == 0, "ENTRY%d kept over reset", k);
 }
+
+// ============================================================================
+// Buffer over clear, invoke and mode write
+// ============================================================================
+namespace {
+
+enum class BufferEvent { Clear, Invoke, ModeWrite };
+
+// Beats 0 and 1 of the first record are taken, then tready stays low over
+// the event until the run is over.
+void buffer_kept(Tb& tb, TestCtx& ctx, BufferEvent event) {
+  const int diag = 1;
+  LogRun run = read_run(tb, 2, {diag}, LogMode::Stream, diag, 1, 1);
+  run.plan.groups[0].ucode = log_write_read_program(1);
+  log_stick_io(tb, diag, run.plan.groups[0], 40, 4);
+  tb.bitmap().hold_ready(false);
+  log_program(tb, ctx, run.plan);
+  log_invoke(tb, ctx, run);
+
+  for (int k = 0; k < 4000 && !tb.bitmap().valid(); ++k) tb.tick();
+  if (!ctx.check(tb.bitmap().valid(), "no record in the stream buffer")) return;
+  tb.bitmap().hold_ready(true);
+  tb.tick(2);
+  tb.bitmap().hold_ready(false);
+  tb.tick();
+  ctx.check(tb.bitmap().beats().size() == 2, "%zu beats taken in two ready cycles",
+            tb.bitmap().beats().size());
+  if (!ctx.check(tb.run_until_done(20000), "no mbist_done")) return;
+  tb.tick(10);
+
+  const LogExpect expect = log_expect(tb, ctx, run);
+  const std::vector<LogRecord>& logged = expect.outcome.logged;
+  if (!ctx.check(logged.size() >= 3 && logged.size() < static_cast<size_t>(kLogDepth),
+                 "model logs %zu records of %zu fails, %zu reads", logged.size(), expect.fails.size(),
+                 expect.op_cycles.at(diag).size()))
+    return;
+  ctx.check(SMB_LST_COUNT(log_status(tb, ctx)) == logged.size() - 1,
+            "LOG_STATUS count %u with one record in the buffer, model logs %zu",
+            SMB_LST_COUNT(log_status(tb, ctx)), logged.size());
+
+  std::vector<LogRecord> want = stream_sent(logged, 1);
+  LogRun second = run;
+  switch (event) {
+    case BufferEvent::Clear:
+      apb_write_ok(tb, ctx, SMB_LOG_CMD, SMB_LOG_CMD_CLEAR, "CLEAR");
+      ctx.check(log_status(tb, ctx) == SMB_LST_EMPTY, "LOG_STATUS 0x%08x after CLEAR", log_status(tb, ctx));
+      break;
+    case BufferEvent::Invoke: {
+      log_invoke(tb, ctx, second, false);
+      if (!ctx.check(tb.run_until_done(20000), "no mbist_done in the second run")) return;
+      tb.tick(10);
+      const LogExpect again = log_expect(tb, ctx, second);
+      want.insert(want.end(), again.outcome.logged.begin(), again.outcome.logged.end());
+      break;
+    }
+    case BufferEvent::ModeWrite:
+      apb_write_ok(tb, ctx, SMB_LOG_MODE, SMB_LOG_MODE_COUNT, "LOG_MODE");
+      break;
+  }
+
+  // still stalled on beat 2
+  tb.tick(20);
+  ctx.check(tb.bitmap().valid() && tb.bitmap().beats().size() == 2,
+            "tvalid %d with %zu beats taken after the event", tb.bitmap().valid() ? 1 : 0,
+            tb.bitmap().beats().size());
+
+  // in count mode the log keeps its records and only the buffer drains
+  tb.bitmap().hold_ready(true);
+  if (event == BufferEvent::ModeWrite)
+    tb.tick(20);
+  else
+    wait_empty(tb, ctx);
+  tb.tick(20);
+  log_check_records(ctx, "stream", sink_records(tb), want);
+  ctx.check(!tb.bitmap().valid() && tb.bitmap().cut_records() == 0, "tvalid %d, %llu records cut",
+            tb.bitmap().valid() ? 1 : 0, as_ull(tb.bitmap().cut_records()));
+
+  if (event == BufferEvent::ModeWrite) {
+    // count mode keeps the rest of the log for register reads
+    std::vector<RecordBeats> drained;
+    log_drain(tb, ctx, drained);
+    const std::vector<LogRecord> rest(logged.begin() + 1, logged.end());
+    log_check_records(ctx, "log", drained, rest);
+  } else {
+    ctx.check(log_status(tb, ctx) == SMB_LST_EMPTY, "LOG_STATUS 0x%08x at the end", log_status(tb, ctx));
+  }
+  ctx.note("%zu records in the first run, %zu streamed", logged.size(), tb.bitmap().records().size());
+}
+
+}  // namespace
+
+SMB_TEST(stream_buffer_kept_over_clear, CFG_REDUCED) { buffer_kept(tb, ctx, BufferEvent::Clear); }
+
+SMB_TEST(stream_buffer_kept_over_invoke, CFG_REDUCED) { buffer_kept(tb, ctx, BufferEvent::Invoke); }
+
+SMB_TEST(stream_buffer_kept_over_mode_write, CFG_REDUCED) {
+  buffer_kept(tb, ctx, BufferEvent::ModeWrite);
+}
