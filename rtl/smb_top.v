@@ -408,6 +408,7 @@ module smb_top #(
   wire [NUM_CTRL-1:0] log_stopped;
   wire [NUM_CTRL-1:0] log_hold;
   wire [NUM_CTRL-1:0] paused;
+  wire                log_busy;
 
   // per controller, a member's repair analysis or signature compare works
   wire [      NUM_CTRL-1:0] final_busy;
@@ -562,6 +563,7 @@ module smb_top #(
       .repair_ready    (repair_ready),
       .inst_fail       (inst_fail),
       .inst_spare_fail (inst_spare_fail),
+      .log_busy        (log_busy),
       .ctl_start       (ctl_start),
       .ctl_group       (ctl_group),
       .ctl_prog        (ctl_prog),
@@ -1247,6 +1249,7 @@ module smb_top #(
       .tag_c_addr     (tag_c_addr),
       .log_hold       (log_hold),
       .log_stopped    (log_stopped),
+      .log_busy       (log_busy),
       .m_bitmap_tvalid(m_bitmap_tvalid),
       .m_bitmap_tready(m_bitmap_tready),
       .m_bitmap_tdata (m_bitmap_tdata),
