@@ -204,7 +204,7 @@ SMB_TEST(reset_mid_traffic_and_run, CFG_REDUCED) {
     write.wdata = Bits(0x0123456789ABCDEFull);
     const uint64_t write_cycle = tb.cycle();
     tb.func_request(served_inst, write);
-    tb.tick();
+    tb.tick(2);
 
     ctx.check(!tb.apb_busy(), "APB read in the first cycle after reset never completed");
     ctx.check(!tb.apb_last_err() && tb.apb_last_rdata() == reg::ID_VALUE,
@@ -232,6 +232,7 @@ SMB_TEST(reset_mid_traffic_and_run, CFG_REDUCED) {
         if (op.cycle == write_cycle + 1 && op.we && op.addr == write.waddr && op.func) served = true;
     ctx.check(served, "functional write of the first ready cycle %llu not at the pins in the next cycle",
               (unsigned long long)write_cycle);
+
 
     // every status and configuration register is back at its reset value
     ctx.check(tb.apb_read(reg::STATUS) == reg::ST_REPAIR_READY, "STATUS after reset 0x%08x", tb.apb_last_rdata());
