@@ -258,6 +258,7 @@ module smb_diag_log #(
   // Record store
   // ==========================================================================
   reg [PTR_W-1:0] head_ptr_reg;
+  reg [PTR_W-1:0] head_succ_reg;
   reg [PTR_W-1:0] tail_ptr_reg;
   reg bypass_valid_reg;
   reg [REC_W-1:0] bypass_data_reg;
@@ -273,18 +274,22 @@ module smb_diag_log #(
   // when its oldest entry leaves in the same cycle.
   wire wr_en = rec_valid & (~log_full | pop_now) & ~clear_now;
 
-  wire [PTR_W-1:0] head_ptr_next = clear_now ? {PTR_W{1'b0}} : head_ptr_reg + {{(PTR_W - 1) {1'b0}}, pop_now};
+  // The pop comes late from the command port and selects the store's read
+  // address, so the successor of the head is kept ready in a register.
+  wire [PTR_W-1:0] head_ptr_next = clear_now ? {PTR_W{1'b0}} : pop_now ? head_succ_reg : head_ptr_reg;
   wire [PTR_W-1:0] tail_ptr_next = clear_now ? {PTR_W{1'b0}} : tail_ptr_reg + {{(PTR_W - 1) {1'b0}}, wr_en};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       head_ptr_reg     <= {PTR_W{1'b0}};
+      head_succ_reg    <= {{(PTR_W - 1) {1'b0}}, 1'b1};
       tail_ptr_reg     <= {PTR_W{1'b0}};
       count_reg        <= {COUNT_W{1'b0}};
       bypass_valid_reg <= 1'b0;
     end else begin
-      head_ptr_reg <= head_ptr_next;
-      tail_ptr_reg <= tail_ptr_next;
+      head_ptr_reg  <= head_ptr_next;
+      head_succ_reg <= head_ptr_next + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      tail_ptr_reg  <= tail_ptr_next;
       count_reg        <= clear_now ? {COUNT_W{1'b0}} :
                           count_reg + {{(COUNT_W - 1) {1'b0}}, wr_en} -
                           {{(COUNT_W - 1) {1'b0}}, pop_now};
