@@ -12,95 +12,132 @@ Smithers-MBIST Design Review
 The plan was read against the requirements by reviewers who had no part in
 it, working concrete cases through it step by step. Each case below failed
 in the plan, and the fix is now part of the specification. The covering test
-is named as it appears in ``make test``. A case whose unit is not built in
-this release keeps its rule in the specification and its test in the plan
-of section 2.
+is named as it appears in ``make test``.
 
 The review result is given in the following table.
 
-====  ===========================================  ========  ==============================================  ==========================================
+====  ===========================================  ========  ==============================================  ============================================
 No.   Failing case                                 Severity  Fix                                             Test or run
-====  ===========================================  ========  ==============================================  ==========================================
-1     Per-collar fail FIFOs and a merge lose or    Serious   One pipelined priority fail tree, one record    Log tests (unit not built)
-      mislabel entries when many instances fail              per cycle, every other fail counted. Stop and
-      in one cycle, and cost about 58,000 flops.             stream modes log one diagnosis instance with
-                                                             log credits.
+====  ===========================================  ========  ==============================================  ============================================
+1     Per-collar fail FIFOs and a merge lose or    Serious   One pipelined priority fail tree, one record    ``log_count_same_cycle``,
+      mislabel entries when many instances fail              per cycle, every other fail counted. Stop and   ``log_stop_every_cycle*``,
+      in one cycle, and cost about 58,000 flops.             stream modes log one diagnosis instance with    ``stream_every_cycle_*``, log checker
+                                                             log credits.                                    ``a_fail_accounted``
 2     Budget lowered while a group is queued       Serious   Every register a run reads is locked from       ``lock_refusals``,
-      hangs the queue or overshoots the budget.              invoke to done. Registered headroom, one        ``sched_budget_contention_seeds``,
-                                                             admission every two cycles.                     scheduler checker ``a_active_in_budget``
-3     Admission loop of about 3.4 ns, and naive    Serious   Registered headroom and one admission every     ``sched_budget_contention_seeds``,
-      pipelining starts two groups on a stale                two cycles.                                     scheduler unit bench, ``make synth``
+      hangs the queue or overshoots the budget.              invoke to done. Registered headroom, one        ``sched_budget_contention_seeds``, scheduler
+                                                             admission every two cycles.                     checker ``a_active_in_budget``
+3     Admission loop of about 3.4 ns, and naive    Serious   Registered headroom and one admission every     ``sched_budget_contention_seeds``, scheduler
+      pipelining starts two groups on a stale                two cycles.                                     unit bench, ``make synth``
       weight.
-4     Done before RA allocation and MISR compare   Serious   Done waits for every consumer of the run. Fail  ``cycle_count_*`` (fail final at done);
-      lets software burn an incomplete image or              final before done. Chain capture refused        RA and MISR parts not built
-      read done with fail not yet set.                       while a slice allocates.
-5     TAP status bits synchronized one by one:     Serious   MBIST_STATUS reads STATUS through the           TAP test (unit not built)
+4     Done before RA allocation and MISR compare   Serious   Done waits for every consumer of the run. Fail  ``cycle_count_*`` and top checker (fail
+      lets software burn an incomplete image or              final before done. Chain capture refused while  final at done), ``repair_program_at_done``,
+      read done with fail not yet set.                       a slice allocates.                              ``misr_good_rom_passes``
+5     TAP status bits synchronized one by one:     Serious   MBIST_STATUS reads STATUS through the           ``tap_status_coherent``
       done seen with fail clear.                             handshake as one word.
-6     A short rst_n pulse re-executes a TAP        Serious   Unreset request fields loaded only when idle,   TAP reset tests (unit not built)
-      request, and trst_n corrupts a capture.                request seen low after reset, reset flag ends
-                                                             the access as refused.
+6     A short rst_n pulse re-executes a TAP        Serious   Unreset request fields loaded only when idle,   ``tap_trst_mid_access``,
+      request, and trst_n corrupts a capture.                request seen low after reset, reset flag ends   ``tap_rst_n_slow_tck``,
+                                                             the access as refused.                          ``tap_access_at_reset_exit``
 7     Writes to shared configuration during a run  Serious   The lock of row 2.                              ``lock_refusals``
       change expected data or break the stream.
 8     Functional writes land in unrepaired rows    Serious   Functional requests dropped until               ``reset_mid_traffic_and_run``,
-      during the fuse load.                                  ``repair_ready``.                               collar checker ``a_idle_before_ready``
-9     Abort does not cancel an invoke held for     Serious   Abort cancels a held invoke and reports         ``sched_invoke_at_reset_release``
-      the fuse load.                                         aborted.                                        (scheduler unit bench for the held case)
+      during the fuse load.                                  ``repair_ready``.                               ``repair_func_write_before_ready``, collar
+                                                                                                             checker ``a_idle_before_ready``
+9     Abort does not cancel an invoke held for     Serious   Abort cancels a held invoke and reports         ``sched_invoke_at_reset_release``,
+      the fuse load.                                         aborted.                                        ``repair_abort_pending_invoke``
 10    A zero-count pause had no bound, and a       Serious   Separate WAIT instruction. Timed pause of at    ``retention_pause``,
-      short pause after a fetch was not exact.               least one cycle, exact at the pins.             ``retention_pause_fail_edge``,
-                                                             Lane prefetch.                                  ``retention_pause_with_hold``
-11    One-cycle RA table update of about 2.6 ns.   Serious   Two-stage RA pipeline with forwarding.          RA unit bench (unit not built)
-12    RA repairs the physical row while the        Serious   RA takes the logical row from the collar        Repair test under a row twist (not built)
-      macro repairs the logical one.                         pipeline.
+      short pause after a fetch was not exact.               least one cycle, exact at the pins. Lane        ``retention_pause_fail_edge``,
+                                                             prefetch.                                       ``retention_pause_with_hold``
+11    One-cycle RA table update of about 2.6 ns.   Serious   Two-stage RA pipeline with forwarding.          RA unit bench (``ra_back_to_back*`` and the
+                                                                                                             target runs), ``make synth``
+12    RA repairs the physical row while the macro  Serious   RA takes the logical row from the collar        ``repair_twisted_row``
+      repairs the logical one.                               pipeline.
 13    The 1,000-seed RA measurement and full-size  Serious   RA target in its own bench, fault cases on the  CI time of ``make test``, README
       fault runs exceed the CI time.                         reduced build, full tile for cycle counts.
-14    A 32-bit bitmap stream cannot keep up with   Minor     64-bit stream, backpressure holds issue.        Stream test (unit not built)
+14    A 32-bit bitmap stream cannot keep up with   Minor     64-bit stream, backpressure holds issue.        ``stream_column_fault_backpressure``
       one column fault.
 15    A hold shifts the tag line against its       Serious   Tag line split at the macro input register.     ``hold_boundary_and_mid_element``,
-      operations.                                                                                            ``hold_random_windows``,
-                                                                                                             controller checker (tag alignment)
-16    At 100 MHz TCK a new request overwrites an   Serious   Valid bit, response held until captured,        TAP test (unit not built)
-      unreturned response.                                   Run-Test/Idle count stated.
-17    After a fuse repair, RA counts used spares   Serious   Spares used by the repair register are          RA test (unit not built)
+      operations.                                                                                            ``hold_random_windows``, controller checker
+                                                                                                             (tag alignment)
+16    At 100 MHz TCK a new request overwrites an   Serious   Valid bit, response held until captured, Run-   ``tap_back_to_back_rti8``,
+      unreturned response.                                   Test/Idle count stated.                         ``tap_back_to_back_no_rti``,
+                                                                                                             ``tap_overrun``, ``tap_openocd_march``
+17    After a fuse repair, RA counts used spares   Serious   Spares used by the repair register are          ``repair_infield_both_rows_used``
       as free.                                               unavailable.
 18    Loop back and the main-pass restart wait     Minor     Program and loop-start instructions kept in     ``cycle_count_mixed``,
       for the shared port, so the element gap                registers per lane.                             ``cycle_user_program_orders``
       grows.
-19    The ROM signature fail has no valid tag.     Minor     The MISR slice presents its own fixed tag.      ROM MISR test (unit not built)
+19    The ROM signature fail has no valid tag.     Minor     The MISR slice presents its own fixed tag.      ``misr_rom_fault_types``
 20    Abort waits for operations frozen before     Minor     Abort discards operations before the macro      ``abort_while_held``
       the macro, so a held controller never                  input register.
       finishes.
-21    A clk reset that TCK does not see leaves     Serious   The clk side keeps its reset flag asserted      TAP test with a short rst_n pulse and TCK
-      both sides of the TAP crossing waiting.                until it samples the request low.               stopped (unit not built)
+21    A clk reset that TCK does not see leaves     Serious   The clk side keeps its reset flag asserted      ``tap_rst_n_tck_stopped``,
+      both sides of the TAP crossing waiting.                until it samples the request low.               ``tap_rst_n_slow_tck``
 22    One release meets lanes at different         Serious   Paused only when every unfinished lane waits    ``wait_release_lanes``
       points, so a lane hangs or skips its                   and no operation is left in flight. An early
       retention wait.                                        release is refused.
 23    A faulty unused spare fails a good or        Serious   Spare-only fails set SPARE_FAIL, outside the    ``fault_spare_no_fail``,
       repaired instance at every test.                       instance, group and global fail.                ``fault_catalog_shape_a``
-24    One stuck I/O marks every spare row bad,     Serious   Failing I/Os of each spare row recorded. The    RA test (unit not built)
-      so row-plus-column repairs are refused.                row is usable when good spare columns replace
+24    One stuck I/O marks every spare row bad, so  Serious   Failing I/Os of each spare row recorded. The    ``repair_stuck_io_with_row``, RA unit bench
+      row-plus-column repairs are refused.                   row is usable when good spare columns replace   (faulty spare row cases)
                                                              them.
 25    Four lanes running user instructions that    Serious   Each lane requests in the cycle its read        ``user_four_lanes_pause_pairs``,
       meet the 8-cycle pair rule saturate the                returns and queues up to three words, so round  ``user_four_lanes_lockstep_pairs``,
-      shared microcode port, and one lane stalls             robin keeps every lane ahead.                   ``user_four_lanes_tight_random``
-      a cycle, so the count is no longer exact.                                                              (controller bench)
-====  ===========================================  ========  ==============================================  ==========================================
+      shared microcode port, and one lane stalls             robin keeps every lane ahead.                   ``user_four_lanes_tight_random`` (controller
+      a cycle, so the count is no longer exact.                                                              bench)
+26    The log is not drained when DONE rises, so   Serious   DONE waits until no fail is on its way to the   ``log_invoke_as_done_rises``, log checker
+      an invoke in that cycle empties a record of            log. Record latency of at most 3 cycles keeps   ``a_busy_exact``
+      the finished run.                                      the count.
+27    A fail in a line that the repair register    Serious   Such a fail makes the instance unrepairable.    ``ra_fail_in_used_row_a``,
+      already replaces gets a second entry, which                                                            ``ra_fail_in_used_row_b``,
+      the macro ignores, and is reported                                                                     ``ra_fail_in_used_io`` (RA unit bench)
+      repaired.
+28    APPLY and PROGRAM accept an aborted slice    Serious   An incomplete result carries the repair         RA unit bench abort cases check the state
+      whose result fields are undefined.                     register entries taken at the last clear.       only (section 2)
+29    An invoke, CLEAR or mode change cuts a       Serious   One-record stream buffer that only rst_n        ``stream_buffer_kept_over_clear``,
+      stream record whose first beats are sent.              empties.                                        ``stream_buffer_kept_over_invoke``,
+                                                                                                             ``stream_buffer_kept_over_mode_write``
+30    Disabled repair entries are undefined, so    Serious   The image carries zero in every disabled        ``repair_fuse_program_boot``
+      the image cannot be predicted.                         entry.
+31    A microcode write in the clear after reset   Minor     The write merges into zero and the clear skips  ``apb_ucode_write_during_clear``
+      has no stated outcome.                                 the word. The specification now says so.
+32    A stop is reported before the reads in       Minor     STOPPED and ``mbist_paused`` wait until every   ``log_resume_first_accepted``, log checker
+      flight are logged, so RESUME restarts the              diagnosis read of the stopped stretch is        ``a_stopped_after_flight``
+      count on old fails.                                    logged or passed.
+33    A log stop sets ``mbist_paused``, so         Minor     RELEASE is accepted only when every lane waits  ``release_refused_during_log_stop``
+      RELEASE is accepted while lanes are apart.             (controller STATUS.PAUSED).
+34    Frozen cycles during a wait for release are  Minor     A group with a wait has no exact count, and     specification only, ``wait_release_lanes``
+      counted though they delay nothing.                     its frozen cycles during the wait fall within   checks the bound
+                                                             W of the bound.
+35    A short DR scan leaves response bits in the  Minor     Update-DR launches only after a scan of         ``tap_update_without_shift``
+      request fields and launches them.                      exactly 50 bits.
+36    An APB transfer sees four wait states when   Minor     The specification states four for that case.    none (section 2)
+      a TAP microcode write is granted first.
+37    The programming read-back has no time-out,   Minor     A read-back with no ``m_fuse_rvalid`` within    none (section 2)
+      so the fuse controller can hang.                       64 cycles counts as a wrong word.
+38    A TAP request is never launched when TCK     Serious   The request is launched at the falling edge in  ``tap_launch_tck_stopped``,
+      stops right after Update-DR.                           Update-DR.                                      ``tap_rst_n_tck_stopped``
+39    The RA result took its existing entries      Minor     The result keeps the register taken at the      ``ra_clear_takes_register`` (RA unit bench)
+      from the live repair pins, not from the                clear.
+      register of the last clear.
+====  ===========================================  ========  ==============================================  ============================================
 
 Row 25 was found by reading the RTL against the specification after the plan
 was fixed. It changes the depth of the controller's fetch queue, not the
 units or their interfaces.
 
-2 Tests of units not built
-==========================
+Rows 26 to 37 come from a second review of the same kind, of the
+specification of the log, ROM signature, redundancy analysis, repair chain,
+fuse, TAP and scan isolation units, made after those units were first
+written. Its budget checks (8 Run-Test/Idle TCK
+cycles for a TAP response, at most 14 log entries reserved by credits, about
+65 of the 96 cycles of the RA final allocation, and the boot load bound for
+the full tile) all held. Rows 38 and 39 were found by the unit's own tests.
 
-The rows above whose unit is not built in this release keep these cases in
-the test plan, to be run when the unit lands: the log with a fail on every
-cycle in stop mode and in count mode (row 1), the TAP status poll during a
-failing ROM group (row 5), rst_n and trst_n alone in mid-access with an
-access in the first cycle after each reset (row 6), rst_n pulsed for 20
-cycles with TCK stopped and a request outstanding (row 21), the RA bench with
-a fail on every cycle and cascading must-repairs (row 11), a repair under a
-row twist (row 12), the stream with TREADY toggling under a column fault (row
-14), an OpenOCD log read at 100 MHz TCK with and without idle cycles (row
-16), a boot-loaded repair using both spare rows and a new row fault (row
-17), the ROM fault record (row 19), and a stuck I/O with one bad row (row
-24).
+2 Cases without a test
+======================
+
+Three fixes are in the specification and the RTL but have no test of their
+own: an APPLY or PROGRAM after an aborted group (row 28, the RA bench checks
+only the incomplete state), an APB transfer that waits behind a TAP
+microcode write (row 36), and a programming read-back that never returns
+(row 37). They are listed in the README's known issues.
