@@ -10,48 +10,59 @@ Smithers-MBIST Architecture
 =================
 
 The block is a command path, a scheduler, four controllers and one collar per
-memory instance. APB and TAP requests become register accesses on one
-command port. The registers configure the scheduler and the controllers. The
-scheduler starts groups of instances on the controllers under a power budget,
-and each controller drives one lane bus per memory shape to the collars of
-its running group. A collar merges the lane bus with the functional requests
-in the register in front of its macro, and its comparator checks every test
-read.
+memory instance, with three consumers of the fails. APB and TAP requests
+become register accesses on one command port. The registers configure the
+scheduler and the controllers. The scheduler starts groups of instances on
+the controllers under a power budget, and each controller drives one lane
+bus per memory shape to the collars of its running group. A collar merges
+the lane bus with the functional requests in the register in front of its
+macro, and its comparator checks every test read. Each fail goes at once to
+the sticky flags, to the fail tree of the diagnostic log, and to the
+redundancy analysis slice of its instance. ROM reads go to a MISR instead. A
+repair chain links the repair registers of the collars to the fuse
+controller, which loads them at boot and programs the fuses.
 
 .. code-block:: text
 
     APB --> smb_apb_slave --+
                             +--> smb_cmd_arbiter --> smb_csr --> smb_scheduler
-    TAP (not built) --------+                          |              |
+    JTAG --> smb_tap --> smb_tap_cdc                   |              |
                                                        v              v
                                           smb_controller x4 --lane buses--> collars x N --> macros
-                                                                               |
-                                                       sticky and dynamic fails <-+
+                                                 ^                             |
+                                     log hold,   |      sticky and dynamic fails
+                                     final busy  |                             |
+                             smb_diag_log <-- smb_fail_tree <------------------+
+                                                       smb_ra_slice x40 <------+
+                                                       smb_rom_misr x2 <-------+
+                             smb_fuse_ctrl <--> smb_repair_seg chain <--> collar repair registers
 
-The units of the release are listed in the following table, with the state of
-each in this release.
+The units of the release are listed in the following table.
 
-=======================  ===================================  =======  =========
-Unit                     Modules                              Count    Release
-=======================  ===================================  =======  =========
-Access                   smb_apb_slave, smb_cmd_arbiter       1        built
-Registers                smb_csr                              1        built
-Scheduler                smb_scheduler                        1        built
-Controller               smb_controller, smb_sequencer,       4        built
-                         smb_addr_lane, smb_data_gen,
-                         smb_march_rom
-Collar and comparator    smb_collar_sram, smb_collar_rf,      N        built
+=======================  ===================================  =======
+Unit                     Modules                              Count
+=======================  ===================================  =======
+Access                   smb_apb_slave, smb_cmd_arbiter,      1
+                         smb_tap, smb_tap_cdc
+Registers                smb_csr, smb_csr_ucode,              1
+                         smb_log_regs, smb_rom_sig_regs,
+                         smb_repair_regs
+Scheduler                smb_scheduler                        1
+Controller               smb_controller, smb_ctrl_lane,       4
+                         smb_sequencer, smb_addr_lane,
+                         smb_data_gen, smb_march_rom
+Collar and comparator    smb_collar_sram, smb_collar_rf,      N
                          smb_collar_rom, smb_lane_select,
                          smb_data_expand, smb_comparator
-Wrappers                 smb_sync, smb_reset_sync,            --       built
-                         smb_ram_1r1w
-TAP and crossing         smb_tap, smb_tap_cdc                 1        not built
-Diagnostic log           smb_fail_tree, smb_diag_log,         1        not built
+Diagnostic log           smb_fail_tree, smb_diag_log,         1
                          smb_bitmap_stream
-Redundancy analysis      smb_ra_slice                         40       not built
-Repair and fuse          smb_repair_seg, smb_fuse_ctrl        40, 1    not built
-ROM test                 smb_rom_misr                         2        not built
-=======================  ===================================  =======  =========
+ROM test                 smb_rom_misr                         2
+Redundancy analysis      smb_ra_slice, smb_ra_table,          40
+                         smb_ra_final
+Repair and fuse          smb_repair_seg, smb_fuse_ctrl        40, 1
+Wrappers                 smb_sync, smb_reset_sync,            --
+                         smb_ram_1r1w
+=======================  ===================================  =======
 
 2 Command path
 ==============
@@ -142,6 +153,114 @@ n-1      lane bus register at the controller (gated by the freeze)
 n        macro input register, read at the macro pins
 n+1      macro read data, expected word and mask registers
 n+2      comparator stage 1, masked difference
-n+3      comparator stage 2, ``mbist_dyn_fail`` and the sticky flags
-n+4      group and global fail registers
+n+3      comparator stage 2, ``mbist_dyn_fail`` and the sticky flags, the
+         fail enters redundancy analysis stage 1 and the fail tree
+n+4      group and global fail registers, redundancy analysis stage 2,
+         fail tree stage 1
+n+5      fail tree stage 2
+n+6      log write or overflow count at the latest
 =======  ===================================================================
+
+7 TAP and crossing
+==================
+
+The TAP is a 16-state controller on ``tck`` with ``trst_n`` as its
+asynchronous reset, a 5-bit instruction register and one shift register
+shared by BYPASS, IDCODE and the 50-bit access register. ``tdo`` is
+registered on the falling edge. A request leaves at the falling edge in
+Update-DR, as the standard's update latches do, so it crosses even when TCK
+stops there. The whole TCK half of the crossing runs on that edge.
+
+The crossing is a four-phase request and acknowledge through ``smb_sync``.
+The clk side turns a request into one command port access with all byte
+strobes and returns the response with the acknowledge. A clk domain reset
+does not reach the TCK side as a bare level. The clk side answers a request
+that it sees under its reset flag with an acknowledge that carries a refused
+status, and it keeps the flag until it has seen the request low. The clk
+side's request synchronizer is left without a reset, so that right after a
+reset it shows the true request level rather than its reset value. A
+register after the acknowledge synchronizer makes a capture with no
+Run-Test/Idle cycle at 100 MHz return busy. A request reaches the command
+port 6 to 9 clk cycles after it is launched, and the response is at the TCK
+side at most 60 ns after the Update-DR edge, so the 8 Run-Test/Idle cycles
+of the specification leave more than 4 TCK periods of margin.
+
+8 Diagnostic log
+================
+
+The fail tree selects within groups of eight instances in its first stage
+and among the groups in its second, and it takes the record's tag from the
+owning controller's lane in the first stage. A registered popcount of the
+cycle's fails, less the one logged, is added to the 32-bit overflow counter
+one cycle later. The 32 records of 180 bits sit behind ``smb_ram_1r1w``,
+which reads the next head every cycle. A pop selects between the head and
+its successor, which is kept in a register, because the pop arrives late
+from the command port.
+
+In stop and stream mode the log counts the owning controller's reads of the
+diagnosis instance from its lane bus. A read is in flight for 6 cycles, from
+the lane bus to the log write. The log holds the controller when the records
+held, the reads in flight and the read on the lane bus reach 32. A stop is
+shown as STOPPED only once the reads in flight have drained. The stream has
+a buffer of one record, which loads from the log only when it is empty, so
+``m_bitmap_tready`` stays off the log's pop path. A record takes four cycles
+at full rate. The log reports the fails on their way through the tree, and
+the scheduler does not raise DONE while there are any.
+
+9 ROM signature
+===============
+
+Each ROM has a 64-bit MISR that is cleared at the group's start and steps on
+every test read the collar returns. At the lanes' end it is compared with
+EXP_SIG. The compare holds ``final_busy`` for one cycle, which ends before
+the fixed done delay does, so a ROM group keeps its exact count.
+
+10 Redundancy analysis
+======================
+
+A slice is three modules. ``smb_ra_slice`` is stage 1: it drops the bits in
+committed columns and marks reads in committed rows, counts the remaining
+failing I/Os against the good columns left, keeps the lowest and highest
+failing I/O, and holds the spare bookkeeping (used, bad, and the failing
+I/O set of each spare row, kept as up to two I/Os and a full flag). It also
+checks each main-pass read against the lines the repair register already
+replaces. ``smb_ra_table`` is stage 2: the fail table is flops with a valid
+bit per cell, the read is checked again against lines committed since stage
+1, and every line of the table is checked against that cycle's budgets, so
+a cascade of must-repairs finishes a few cycles later. Up to two lines of
+each kind commit in one cycle. ``smb_ra_final`` tries the empty row set,
+each single row and each pair of rows, one candidate per cycle, taking each
+distinct row from the first table slot that holds it, and a short pipeline
+keeps the best candidate under the order of the specification. The longest
+final allocation seen in the unit bench is 58 cycles for shape A and 11 for
+shape B.
+
+11 Repair chain and fuse controller
+===================================
+
+A chain segment holds its instance's repair fields, low bit first: row
+enables, rows, column enables and column I/O indices (38 bits for shape A,
+28 for shape B). Bit 0 shifts out first, and the fuse controller drives the
+top of the chain and reads instance 0's bit 0, so the chain runs in
+ascending instance order in both directions. A capture loads every segment
+from its slice's result, and an update loads every collar's repair register
+in one cycle, so the macros never see the chain shift.
+
+After reset the fuse controller waits 17 cycles, so that the answer to a
+read issued before the reset cannot be taken as word 0, and then reads the
+header, the records and the check word. A valid image is expanded into the
+chain one bit per cycle, the repair registers are updated once, the slices
+are cleared and ``repair_ready`` rises. Programming captures the chain,
+shifts it out, writes the records of the instances with an enabled line,
+then the check word and last the header. Each word is held on the pins for
+FUSE_PULSE cycles with one cycle of set-up and hold, read back, and
+programmed again up to FUSE_RETRY times.
+
+12 Scan isolation
+=================
+
+The collars gate the macro enables after the macro input register, so the
+pins fall idle in the cycle ``scan_mode`` rises while the register keeps
+loading and shows the memory inputs to the scan chain. The fake word
+register of the SRAM and register file collars changes only in scan mode
+outside a run.
