@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elaboration, simulation and mutant runs
+# Makefile : lint, elaboration, simulation, mutant and formal runs
 # ============================================================================
 
 SHELL       := bash
@@ -32,7 +32,7 @@ export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
 
-.PHONY: all lint elab test mutants clean FORCE
+.PHONY: all lint elab test mutants formal clean FORCE
 all: lint elab test
 
 # ----------------------------------------------------------------------------
@@ -172,6 +172,14 @@ MUTANT_JOBS ?= $(shell echo $$(( $(NPROC) > 1 ? $(NPROC) / 2 : 1 )))
 
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+# Every dv/formal/*.sby runs with all of its tasks, each in its own folder
+# under $(BUILD)/formal. A task that does not pass fails the target.
+formal:
+	bash dv/formal/run_proofs.sh $(BUILD)/formal
 
 # ----------------------------------------------------------------------------
 # Synthesis and unplaced timing (outside CI)

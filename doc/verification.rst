@@ -94,7 +94,91 @@ copy of the tree, builds the binary of its catching test and runs that test
 alone. A build error or a wall-clock time-out is not a kill. A survivor gets
 a new test or, at most twice, a written waiver.
 
-4 Not covered in this release
+4 Formal proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at a small
+configuration (NUM_A to NUM_D of 1 where a unit takes them). Each proof binds
+a formal checker to one unit. The checker holds the environment as
+assumptions, keeps the history it needs in its own registers and states every
+property as a single expression over that history, because the flow accepts
+no implication or sequence. Every property also has a concurrent SVA twin in
+a bound checker of ``rtl/sva``, so it is checked in every Verilator test as
+well. Each task prints one summary line, and a task that fails, is undecided
+or does not run fails the target.
+
+The environment of each proof is given in the following table.
+
+==============  ==============================================================
+Proof           Assumptions
+==============  ==============================================================
+arbiter         The register file answers two cycles after acceptance and
+                drops ready only in the cycle after an access. In the
+                ``apb_wait`` and ``tap_wait`` tasks the source under test holds
+                its request until it is accepted and then waits two cycles,
+                and the other source is free.
+diag_log        The lock spans the run and falls after the last fail has left
+                the collars. A group selects its collars under the lock, once
+                per run, and drops them in the abort cycle. A controller issues
+                no read in the cycle after a log hold, and a diagnosis fail
+                follows a read of its lane by four cycles. The log is cleared
+                with no fail in the four cycles before, and the overflow count
+                is below saturation. The record store is cut free.
+scheduler       The configuration is stable while BUSY, and invoke and abort
+                never come in one cycle. The ``budget`` task assumes the single
+                winner proven by ``admit`` and cuts the candidate registers
+                free.
+tap_cdc         Both domains start in reset, TCK and clk are free clocks, and
+                the register file answers two cycles after acceptance.
+==============  ==============================================================
+
+The proven properties are listed in the following table. Helper assertions
+(``h_`` names) that strengthen an induction are proven with their property and
+are not listed.
+
+============================  =========  =====================================  ===============  ======
+Property                      Unit       SVA twin                               Proof            Result
+============================  =========  =====================================  ===============  ======
+one grant per cycle, every    arbiter    ``smb_arbiter_checker``:               k-induction,     pass
+access from one source                   ``a_one_grant``,                       depth 8
+                                         ``a_access_has_source``
+response to the issuing       arbiter    ``smb_arbiter_checker``:               k-induction,     pass
+source                                   ``a_apb_response_routed``,             depth 8
+                                         ``a_tap_response_routed``
+waiting source granted        arbiter    ``smb_arbiter_checker``:               k-induction,     pass
+within 2 cycles                          ``a_apb_granted_in_two``,              depth 8
+                                         ``a_tap_granted_in_two``
+every fail logged or counted  diag_log   ``smb_log_checker``:                   k-induction,     pass
+exactly once                             ``a_fail_accounted``,                  depth 8
+                                         ``a_overflow_model``
+no diagnosis fail counted in  diag_log   ``smb_log_checker``:                   k-induction,     pass
+stop or stream mode                      ``a_diag_never_counted``               depth 16
+at most 32 records            diag_log   ``smb_log_checker``:                   k-induction,     pass
+                                         ``a_count_bound``                      depth 8
+active weight within budget   scheduler  ``smb_scheduler_checker``:             k-induction,     pass
+                                         ``a_active_in_budget``                 depth 3
+one admission every two       scheduler  ``smb_scheduler_checker``:             k-induction,     pass
+cycles                                   ``a_start_onehot``,                    depth 3
+                                         ``a_start_spacing``
+request fields stable while   tap_cdc    ``smb_tap_checker``:                   PDR, unbounded   pass
+the request line is high                 ``a_fields_stable``,
+                                         ``a_request_held``
+one access and one            tap_cdc    ``smb_tap_checker``:                   PDR, unbounded   pass
+acknowledge per request                  ``a_take_needs_request``,
+                                         ``a_one_access_per_take``,
+                                         ``a_one_ack_per_request``
+============================  =========  =====================================  ===============  ======
+
+The log accounting uses a balance of fails in minus records written minus
+overflow increments. It must lie between the fails of the last two cycles and
+those of the last four, so it is zero once no fail has arrived for four
+cycles. A lost fail leaves it too high and a duplicated one too low.
+
+The budget proof takes about three minutes and the others a few seconds each.
+The tasks run in parallel, so the target takes about as long as the budget
+proof.
+
+5 Not covered in this release
 =============================
 
 The TAP, the diagnostic log, redundancy analysis, the repair chain and fuse
@@ -106,4 +190,4 @@ covered by the collar bench alone.
 ``make coverage`` measures Verilator line and branch coverage over every
 test binary, with the exclusions of ``dv/coverage_waivers.txt``, but it is
 not part of CI yet. Verilator counts one point per code block, which is
-coarser than a statement count. No formal proof is run yet.
+coarser than a statement count. ``make formal`` is not part of CI yet.

@@ -1,4 +1,5 @@
 rtl/sva/smb_apb_checker.sv
+rtl/sva/smb_arbiter_checker.sv
 rtl/sva/smb_collar_checker.sv
 rtl/sva/smb_controller_checker.sv
 rtl/sva/smb_csr_checker.sv

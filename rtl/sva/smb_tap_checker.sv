@@ -153,6 +153,36 @@ module smb_tap_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (cmd_valid && !cmd_ready) |=> cmd_valid && $stable({cmd_write, cmd_addr, cmd_wdata}));
 
+  // A new access is presented one edge after the clk side takes a request,
+  // and a request is taken once. A request dropped after its take still
+  // completes its access.
+  reg  take_armed_reg;
+  reg  valid_reg;
+
+  wire take = cmd_valid & ~valid_reg;
+
+  always @(posedge clk) begin
+    valid_reg <= rst_n & cmd_valid;
+    if (!rst_n) begin
+      take_armed_reg <= 1'b0;
+    end else begin
+      if (!req_sync) begin
+        take_armed_reg <= 1'b0;
+      end else if (req_low_seen_reg) begin
+        take_armed_reg <= 1'b1;
+      end
+      if (take) begin
+        take_armed_reg <= 1'b0;
+      end
+    end
+  end
+
+  a_take_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> take_armed_reg);
+
+  a_one_access_per_take :
+  assert property (@(posedge clk) disable iff (!rst_n) accepted |=> !cmd_valid);
+
   a_all_strobes :
   assert property (@(posedge clk) cmd_valid |-> cmd_wstrb == 4'hf);
 
