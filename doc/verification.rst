@@ -30,14 +30,29 @@ The reference model is a March interpreter over a copy of the same faulty
 macro model. It yields every operation of every lane with its cycle offset
 from the group start, the fails with their cycles and classes, and the
 closed-form cost of section 10.3 of the interface specification. A separate
-scheduler model gives the start order of groups under the budget. Neither
-model reads the RTL.
+scheduler model gives the start order of groups under the budget. The log
+model turns the interpreter's fails into the fail tree order, the log
+records, the overflow count, the stops and the stream beats, and holds the
+ROM MISR. The repair model holds the slice's spare bookkeeping, the
+allocation rule of section 20 and an exhaustive solver that judges
+repairability on its own, and the fuse image model encodes and checks the
+image of section 21. No model reads the RTL.
+
+Pin agents model the far side of three port groups in every test: a fuse
+array with a read latency, one-time programmable bits that blow only under a
+long enough strobe and injectable weak bits; a bitmap stream sink with
+programmable backpressure that checks the stream rules; and, where a test
+attaches it, a JTAG host whose TCK runs asynchronously to ``clk`` at a given
+period, with its edges placed between ``clk`` edges. A remote_bitbang server
+on the loopback address lets OpenOCD drive the same pins.
 
 The hardest units also have their own benches, each with a model written
 from the specification: the controller (every lane bus operation, tag and
 done pulse, cycle by cycle), the scheduler (start order, budget, abort, in
-both configurations) and the collars (pin behaviour, fail timing, repair
-masking).
+both configurations), the collars (pin behaviour, fail timing, repair
+masking, scan isolation) and the redundancy analysis slice (directed cases
+and the repair target over 1,000 random fault maps per shape, fed with March
+C+ fail streams and judged by the exhaustive solver).
 
 2 Test plan
 ===========
@@ -76,6 +91,42 @@ Tests                                             Cases
 ``random_*``                                      constrained-random user programs, faults,
                                                   concurrent groups with holds, waits, runs
                                                   back to back, resets at random cycles
+``tap_*``                                         IDCODE and BYPASS, every register block
+                                                  through MBIST_ACCESS against its APB view, a
+                                                  March C+ polled through MBIST_STATUS, back-
+                                                  to-back accesses at 100 MHz TCK with and
+                                                  without Run-Test/Idle cycles, overrun,
+                                                  unshifted and short scans, several TCK
+                                                  ratios, rst_n and trst_n alone in mid-
+                                                  access, an access at each reset exit, APB
+                                                  and TAP in the same cycles, and OpenOCD over
+                                                  remote_bitbang
+``scan_*``                                        every isolation mode on every collar kind,
+                                                  no macro enable in scan mode, the functional
+                                                  path after scan mode, scan mode rising in a
+                                                  run
+``log_*``, ``stream_*``, ``release_*``            fail on every cycle in stop and stream mode
+                                                  across many stops and resumes, count mode
+                                                  with many fails per cycle, credits, hold
+                                                  during a credit stall, abort while stopped,
+                                                  invoke as DONE rises, resume in its first
+                                                  cycle, stream backpressure with a column
+                                                  fault, stream buffer over CLEAR, invoke and
+                                                  mode writes, register refusals, release
+                                                  refused during a stop
+``misr_*``, ``fault_rom_signature``               a good ROM passes, every ROM fault type the
+                                                  model injects is detected, the signature
+                                                  record and pulse cycle
+``repair_*``                                      RA result, soft repair and a clean repeat
+                                                  March, fuse programming, boot load and
+                                                  repair pins, faulty spare row, stuck I/O
+                                                  with a row repair, twisted rows, in-field
+                                                  test over a used repair, bad magic and check
+                                                  word, blank array, read time-out, weak bits,
+                                                  refusals, reset during the boot load, abort
+                                                  of an invoke held for the load, functional
+                                                  writes before repair_ready, boot time, full-
+                                                  tile images
 ================================================  ============================================
 
 The bound checkers run in every test. They cover the APB protocol and the
@@ -178,16 +229,14 @@ The budget proof takes about three minutes and the others a few seconds each.
 The tasks run in parallel, so the target takes about as long as the budget
 proof.
 
-5 Not covered in this release
-=============================
+5 Not covered
+=============
 
-The TAP, the diagnostic log, redundancy analysis, the repair chain and fuse
-controller, the ROM MISR and scan isolation are not built, so their cases in
-section 2 of the design review wait for them. The repair register can be
-loaded only by the repair chain, so repair masking of spare columns is
-covered by the collar bench alone.
+An APPLY or PROGRAM after an aborted group, an APB transfer that waits
+behind a TAP microcode write and a programming read-back that never returns
+have no test (rows 28, 36 and 37 of the design review).
 
 ``make coverage`` measures Verilator line and branch coverage over every
 test binary, with the exclusions of ``dv/coverage_waivers.txt``, but it is
-not part of CI yet. Verilator counts one point per code block, which is
-coarser than a statement count. ``make formal`` is not part of CI yet.
+not part of CI. Verilator counts one point per code block, which is coarser
+than a statement count.
