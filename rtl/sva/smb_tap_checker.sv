@@ -96,10 +96,10 @@ module smb_tap_checker #(
   // ==========================================================================
   // Crossing, clk side
   // ==========================================================================
-  // A request is new once the synchronized line has been seen low and then
-  // high. Every access needs one, and every acknowledge answers one.
+  // Every acknowledge answers one request. That every access needs one is
+  // checked on the take below, because an access taken before trst_n drops
+  // the request still completes afterwards.
   reg  req_low_seen_reg;
-  reg  armed_reg;
   reg  answered_reg;
   reg  accepted_reg;
   reg  ack_reg;
@@ -110,18 +110,12 @@ module smb_tap_checker #(
   always @(posedge clk) begin
     if (!rst_n) begin
       req_low_seen_reg <= 1'b0;
-      armed_reg        <= 1'b0;
       answered_reg     <= 1'b0;
     end else begin
       if (!req_sync) begin
         req_low_seen_reg <= 1'b1;
-        armed_reg        <= 1'b0;
       end else if (req_low_seen_reg) begin
         req_low_seen_reg <= 1'b0;
-        armed_reg        <= 1'b1;
-      end
-      if (accepted) begin
-        armed_reg <= 1'b0;
       end
       if (!req_sync) begin
         answered_reg <= 1'b0;
@@ -135,9 +129,6 @@ module smb_tap_checker #(
     accepted_reg <= rst_n & accepted;
     ack_reg      <= rst_n & ack;
   end
-
-  a_access_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n) accepted |-> armed_reg);
 
   a_one_ack_per_request :
   assert property (@(posedge clk) disable iff (!rst_n) ack_rise |-> $past(req_sync) && !answered_reg);
