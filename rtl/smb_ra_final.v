@@ -384,71 +384,71 @@ module smb_ra_final #(
   end
 
   // ==========================================================================
-  // Evaluation 3 : row assignment
+  // Evaluation 3 : row assignment, first spare row
   // ==========================================================================
   // Rows go in ascending order to the candidate spare rows in ascending
   // order. A spare row whose failing I/Os do not fit Y is skipped, and the
-  // walk stops once every row is placed.
+  // walk stops once every row is placed. The first spare row has a stage of
+  // its own, because Y after it feeds the fit check of the next one.
   reg                           e3_valid_reg;
   reg                           e3_ok_reg;
   reg [              CNT_W-1:0] e3_size_reg;
   reg [           ROW_BITS-1:0] e3_lo_reg;
   reg [           ROW_BITS-1:0] e3_hi_reg;
+  reg [              CNT_W-1:0] e3_lcount_reg;
+  reg [           ROW_BITS-1:0] e3_l0_reg;
+  reg [           ROW_BITS-1:0] e3_l1_reg;
+  reg [              CNT_W-1:0] e3_placed_reg;
   reg [         SPARE_ROWS-1:0] e3_row_en_reg;
   reg [SPARE_ROWS*ROW_BITS-1:0] e3_row_reg;
   reg [              CNT_W-1:0] e3_ycount_reg;
   reg [           IO_IDX_W-1:0] e3_y0_reg;
   reg [           IO_IDX_W-1:0] e3_y1_reg;
 
-  reg                           e3_ok_next;
+  reg [              CNT_W-1:0] e3_placed_next;
   reg [         SPARE_ROWS-1:0] e3_row_en_next;
   reg [SPARE_ROWS*ROW_BITS-1:0] e3_row_next;
   reg [              CNT_W-1:0] e3_ycount_next;
   reg [           IO_IDX_W-1:0] e3_y0_next;
   reg [           IO_IDX_W-1:0] e3_y1_next;
 
-  always @(*) begin : eval_rows
-    integer k;
+  always @(*) begin : eval_first_row
     integer j;
-    reg [CNT_W-1:0] placed;
     reg [CNT_W-1:0] y_count;
     reg [IO_IDX_W-1:0] y_io[0:1];
     reg [1:0] add;
     reg [2:0] y_after;
     reg [IO_IDX_W-1:0] member;
 
-    placed         = 2'd0;
     y_count        = e2_ycount_reg;
     y_io[0]        = e2_y0_reg;
     y_io[1]        = e2_y1_reg;
+    e3_placed_next = 2'd0;
     e3_row_en_next = {SPARE_ROWS{1'b0}};
     e3_row_next    = {(SPARE_ROWS * ROW_BITS) {1'b0}};
 
-    for (k = 0; k < SPARE_ROWS; k = k + 1) begin
-      for (j = 0; j < 2; j = j + 1) begin
-        member = s_of[k*SPARE_IO+j];
-        add[j] = srow_valid[k*SPARE_IO+j] &
-                 ~((y_count != 2'd0) & (y_io[0] == member)) &
-                 ~((y_count == 2'd2) & (y_io[1] == member));
+    for (j = 0; j < 2; j = j + 1) begin
+      member = s_of[j];
+      add[j] = srow_valid[j] &
+               ~((y_count != 2'd0) & (y_io[0] == member)) &
+               ~((y_count == 2'd2) & (y_io[1] == member));
+    end
+    y_after = {1'b0, y_count} + {2'b0, add[0]} + {2'b0, add[1]};
+    if (e2_ok_reg && e2_lcount_reg != 2'd0 && cand[0] && y_after <= {1'b0, good_count}) begin
+      e3_row_en_next[0]         = 1'b1;
+      e3_row_next[ROW_BITS-1:0] = e2_l0_reg;
+      e3_placed_next            = 2'd1;
+      // Y stays within the good columns, so at most two members
+      if (add[0]) begin
+        y_io[y_count[0]] = s_of[0];
+        y_count          = y_count + 2'd1;
       end
-      y_after = {1'b0, y_count} + {2'b0, add[0]} + {2'b0, add[1]};
-      if (e2_ok_reg && placed < e2_lcount_reg && cand[k] && y_after <= {1'b0, good_count}) begin
-        e3_row_en_next[k]                 = 1'b1;
-        e3_row_next[k*ROW_BITS+:ROW_BITS] = (placed == 2'd0) ? e2_l0_reg : e2_l1_reg;
-        placed                            = placed + 2'd1;
-        // Y stays within the good columns, so at most two members
-        if (add[0]) begin
-          y_io[y_count[0]] = s_of[k*SPARE_IO];
-          y_count          = y_count + 2'd1;
-        end
-        if (add[1]) begin
-          y_io[y_count[0]] = s_of[k*SPARE_IO+1];
-          y_count          = y_count + 2'd1;
-        end
+      if (add[1]) begin
+        y_io[y_count[0]] = s_of[1];
+        y_count          = y_count + 2'd1;
       end
     end
 
-    e3_ok_next     = e2_ok_reg & (placed == e2_lcount_reg);
     e3_ycount_next = y_count;
     e3_y0_next     = y_io[0];
     e3_y1_next     = y_io[1];
@@ -463,10 +463,14 @@ module smb_ra_final #(
   end
 
   always @(posedge clk) begin
-    e3_ok_reg     <= e3_ok_next;
+    e3_ok_reg     <= e2_ok_reg;
     e3_size_reg   <= e2_size_reg;
     e3_lo_reg     <= e2_lo_reg;
     e3_hi_reg     <= e2_hi_reg;
+    e3_lcount_reg <= e2_lcount_reg;
+    e3_l0_reg     <= e2_l0_reg;
+    e3_l1_reg     <= e2_l1_reg;
+    e3_placed_reg <= e3_placed_next;
     e3_row_en_reg <= e3_row_en_next;
     e3_row_reg    <= e3_row_next;
     e3_ycount_reg <= e3_ycount_next;
@@ -475,7 +479,94 @@ module smb_ra_final #(
   end
 
   // ==========================================================================
-  // Evaluation 4 : columns and the best candidate
+  // Evaluation 4 : row assignment, other spare rows
+  // ==========================================================================
+  reg                           e4_valid_reg;
+  reg                           e4_ok_reg;
+  reg [              CNT_W-1:0] e4_size_reg;
+  reg [           ROW_BITS-1:0] e4_lo_reg;
+  reg [           ROW_BITS-1:0] e4_hi_reg;
+  reg [         SPARE_ROWS-1:0] e4_row_en_reg;
+  reg [SPARE_ROWS*ROW_BITS-1:0] e4_row_reg;
+  reg [              CNT_W-1:0] e4_ycount_reg;
+  reg [           IO_IDX_W-1:0] e4_y0_reg;
+  reg [           IO_IDX_W-1:0] e4_y1_reg;
+
+  reg                           e4_ok_next;
+  reg [         SPARE_ROWS-1:0] e4_row_en_next;
+  reg [SPARE_ROWS*ROW_BITS-1:0] e4_row_next;
+  reg [              CNT_W-1:0] e4_ycount_next;
+  reg [           IO_IDX_W-1:0] e4_y0_next;
+  reg [           IO_IDX_W-1:0] e4_y1_next;
+
+  always @(*) begin : eval_other_rows
+    integer k;
+    integer j;
+    reg [CNT_W-1:0] placed;
+    reg [CNT_W-1:0] y_count;
+    reg [IO_IDX_W-1:0] y_io[0:1];
+    reg [1:0] add;
+    reg [2:0] y_after;
+    reg [IO_IDX_W-1:0] member;
+
+    placed         = e3_placed_reg;
+    y_count        = e3_ycount_reg;
+    y_io[0]        = e3_y0_reg;
+    y_io[1]        = e3_y1_reg;
+    e4_row_en_next = e3_row_en_reg;
+    e4_row_next    = e3_row_reg;
+
+    for (k = 1; k < SPARE_ROWS; k = k + 1) begin
+      for (j = 0; j < 2; j = j + 1) begin
+        member = s_of[k*SPARE_IO+j];
+        add[j] = srow_valid[k*SPARE_IO+j] &
+                 ~((y_count != 2'd0) & (y_io[0] == member)) &
+                 ~((y_count == 2'd2) & (y_io[1] == member));
+      end
+      y_after = {1'b0, y_count} + {2'b0, add[0]} + {2'b0, add[1]};
+      if (e3_ok_reg && placed < e3_lcount_reg && cand[k] && y_after <= {1'b0, good_count}) begin
+        e4_row_en_next[k]                 = 1'b1;
+        e4_row_next[k*ROW_BITS+:ROW_BITS] = (placed == 2'd0) ? e3_l0_reg : e3_l1_reg;
+        placed                            = placed + 2'd1;
+        if (add[0]) begin
+          y_io[y_count[0]] = s_of[k*SPARE_IO];
+          y_count          = y_count + 2'd1;
+        end
+        if (add[1]) begin
+          y_io[y_count[0]] = s_of[k*SPARE_IO+1];
+          y_count          = y_count + 2'd1;
+        end
+      end
+    end
+
+    e4_ok_next     = e3_ok_reg & (placed == e3_lcount_reg);
+    e4_ycount_next = y_count;
+    e4_y0_next     = y_io[0];
+    e4_y1_next     = y_io[1];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || stop || start) begin
+      e4_valid_reg <= 1'b0;
+    end else begin
+      e4_valid_reg <= e3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e4_ok_reg     <= e4_ok_next;
+    e4_size_reg   <= e3_size_reg;
+    e4_lo_reg     <= e3_lo_reg;
+    e4_hi_reg     <= e3_hi_reg;
+    e4_row_en_reg <= e4_row_en_next;
+    e4_row_reg    <= e4_row_next;
+    e4_ycount_reg <= e4_ycount_next;
+    e4_y0_reg     <= e4_y0_next;
+    e4_y1_reg     <= e4_y1_next;
+  end
+
+  // ==========================================================================
+  // Evaluation 5 : columns and the best candidate
   // ==========================================================================
   reg                           best_valid_reg;
   reg [              CNT_W-1:0] best_size_reg;
@@ -486,9 +577,9 @@ module smb_ra_final #(
   reg [           SPARE_IO-1:0] best_col_en_reg;
   reg [  SPARE_IO*IO_IDX_W-1:0] best_col_reg;
 
-  reg [           SPARE_IO-1:0] e4_col_en;
-  reg [  SPARE_IO*IO_IDX_W-1:0] e4_col;
-  reg                           e4_better;
+  reg [           SPARE_IO-1:0] e5_col_en;
+  reg [  SPARE_IO*IO_IDX_W-1:0] e5_col;
+  reg                           e5_better;
 
   always @(*) begin : eval_best
     integer k;
@@ -496,50 +587,50 @@ module smb_ra_final #(
     reg [IO_IDX_W-1:0] y_low;
     reg [IO_IDX_W-1:0] y_high;
 
-    if (e3_ycount_reg == 2'd2 && e3_y1_reg < e3_y0_reg) begin
-      y_low  = e3_y1_reg;
-      y_high = e3_y0_reg;
+    if (e4_ycount_reg == 2'd2 && e4_y1_reg < e4_y0_reg) begin
+      y_low  = e4_y1_reg;
+      y_high = e4_y0_reg;
     end else begin
-      y_low  = e3_y0_reg;
-      y_high = e3_y1_reg;
+      y_low  = e4_y0_reg;
+      y_high = e4_y1_reg;
     end
 
     taken     = 2'd0;
-    e4_col_en = {SPARE_IO{1'b0}};
-    e4_col    = {(SPARE_IO * IO_IDX_W) {1'b0}};
+    e5_col_en = {SPARE_IO{1'b0}};
+    e5_col    = {(SPARE_IO * IO_IDX_W) {1'b0}};
     for (k = 0; k < SPARE_IO; k = k + 1) begin
-      if (good[k] && taken < e3_ycount_reg) begin
-        e4_col_en[k]                 = 1'b1;
-        e4_col[k*IO_IDX_W+:IO_IDX_W] = (taken == 2'd0) ? y_low : y_high;
+      if (good[k] && taken < e4_ycount_reg) begin
+        e5_col_en[k]                 = 1'b1;
+        e5_col[k*IO_IDX_W+:IO_IDX_W] = (taken == 2'd0) ? y_low : y_high;
         taken                        = taken + 2'd1;
       end
     end
 
     // fewest rows first, then the sorted rows in lexicographic order
-    e4_better = e3_valid_reg & e3_ok_reg &
-                (~best_valid_reg | (e3_size_reg < best_size_reg) |
-                 ((e3_size_reg == best_size_reg) &
-                  ((e3_lo_reg < best_lo_reg) |
-                   ((e3_lo_reg == best_lo_reg) & (e3_hi_reg < best_hi_reg)))));
+    e5_better = e4_valid_reg & e4_ok_reg &
+                (~best_valid_reg | (e4_size_reg < best_size_reg) |
+                 ((e4_size_reg == best_size_reg) &
+                  ((e4_lo_reg < best_lo_reg) |
+                   ((e4_lo_reg == best_lo_reg) & (e4_hi_reg < best_hi_reg)))));
   end
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
       best_valid_reg <= 1'b0;
-    end else if (e4_better) begin
+    end else if (e5_better) begin
       best_valid_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (e4_better) begin
-      best_size_reg   <= e3_size_reg;
-      best_lo_reg     <= e3_lo_reg;
-      best_hi_reg     <= e3_hi_reg;
-      best_row_en_reg <= e3_row_en_reg;
-      best_row_reg    <= e3_row_reg;
-      best_col_en_reg <= e4_col_en;
-      best_col_reg    <= e4_col;
+    if (e5_better) begin
+      best_size_reg   <= e4_size_reg;
+      best_lo_reg     <= e4_lo_reg;
+      best_hi_reg     <= e4_hi_reg;
+      best_row_en_reg <= e4_row_en_reg;
+      best_row_reg    <= e4_row_reg;
+      best_col_en_reg <= e5_col_en;
+      best_col_reg    <= e5_col;
     end
   end
 
@@ -548,7 +639,8 @@ module smb_ra_final #(
   // ==========================================================================
   wire drained;
 
-  assign drained = ~enum_active_reg & ~e1_valid_reg & ~e2_valid_reg & ~e3_valid_reg;
+  assign drained = ~enum_active_reg & ~e1_valid_reg & ~e2_valid_reg & ~e3_valid_reg &
+                   ~e4_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || stop) begin

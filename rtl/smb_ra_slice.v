@@ -52,10 +52,14 @@ module smb_ra_slice #(
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam             CNT_W   = 2;
-  localparam [CNT_W-1:0] CNT_MAX = 2'd3;
-  localparam             PAD_W   = 1 << IO_IDX_W;
-  localparam             SET_W   = SPARE_ROWS * SPARE_IO;
+  localparam             CNT_W            = 2;
+  localparam [CNT_W-1:0] CNT_MAX          = 2'd3;
+  localparam             PAD_W            = 1 << IO_IDX_W;
+  localparam             SET_W            = SPARE_ROWS * SPARE_IO;
+  localparam integer     SPARE_ROWS_COUNT = SPARE_ROWS;
+  localparam [CNT_W-1:0] ROWS_ALL         = SPARE_ROWS_COUNT[CNT_W-1:0];
+  localparam integer     SPARE_IO_COUNT   = SPARE_IO;
+  localparam [CNT_W-1:0] COLS_ALL         = SPARE_IO_COUNT[CNT_W-1:0];
 
   localparam               STATE_W   = 2;
   localparam [STATE_W-1:0] ST_IDLE   = 2'd0;
@@ -154,13 +158,27 @@ module smb_ra_slice #(
   reg  [         SPARE_ROWS-1:0] set_over_reg;
   reg                            unrep_reg;
 
+  reg  [         SPARE_ROWS-1:0] used_row_next;
+  reg  [           SPARE_IO-1:0] used_col_next;
+  reg  [           SPARE_IO-1:0] bad_col_next;
+
   // ==========================================================================
   // Budgets
   // ==========================================================================
-  reg  [           SPARE_IO-1:0] good;
-  reg  [              CNT_W-1:0] good_count;
-  reg  [         SPARE_ROWS-1:0] cand;
-  reg  [              CNT_W-1:0] cand_count;
+  // The good columns and candidate rows are kept in flops, loaded from the
+  // spare state of the next cycle, so they always match the spare state. The
+  // budgets then reach the must-repair checks of the table without the counts
+  // in front of them.
+  reg  [           SPARE_IO-1:0] good_reg;
+  reg  [              CNT_W-1:0] good_count_reg;
+  reg  [         SPARE_ROWS-1:0] cand_reg;
+  reg  [              CNT_W-1:0] cand_count_reg;
+
+  reg  [           SPARE_IO-1:0] good_next;
+  reg  [              CNT_W-1:0] good_count_next;
+  reg  [         SPARE_ROWS-1:0] cand_next;
+  reg  [              CNT_W-1:0] cand_count_next;
+
   reg  [              CNT_W-1:0] cr_count;
   reg  [              CNT_W-1:0] cc_count;
   reg  [              CNT_W-1:0] col_budget;
@@ -168,27 +186,18 @@ module smb_ra_slice #(
 
   always @(*) begin : budgets
     integer k;
-    reg [CNT_W-1:0] members;
 
-    good       = ~used_col_reg & ~bad_col_reg;
-    good_count = 2'd0;
-    cc_count   = 2'd0;
+    cc_count = 2'd0;
     for (k = 0; k < SPARE_IO; k = k + 1) begin
-      good_count = good_count + {1'b0, good[k]};
-      cc_count   = cc_count + {1'b0, cc_valid[k]};
+      cc_count = cc_count + {1'b0, cc_valid[k]};
     end
-
-    cand_count = 2'd0;
-    cr_count   = 2'd0;
+    cr_count = 2'd0;
     for (k = 0; k < SPARE_ROWS; k = k + 1) begin
-      members    = {1'b0, set_valid_reg[k*SPARE_IO]} + {1'b0, set_valid_reg[k*SPARE_IO+1]};
-      cand[k]    = ~used_row_reg[k] & ~set_over_reg[k] & (members <= good_count);
-      cand_count = cand_count + {1'b0, cand[k]};
-      cr_count   = cr_count + {1'b0, cr_valid[k]};
+      cr_count = cr_count + {1'b0, cr_valid[k]};
     end
 
-    col_budget = (good_count > cc_count) ? good_count - cc_count : 2'd0;
-    row_budget = cand_count;
+    col_budget = (good_count_reg > cc_count) ? good_count_reg - cc_count : 2'd0;
+    row_budget = cand_count_reg;
   end
 
   // ==========================================================================
@@ -390,25 +399,67 @@ module smb_ra_slice #(
         end
       end
     end
+
+    if (clear) begin
+      set_valid_next = {SET_W{1'b0}};
+      set_over_next  = {SPARE_ROWS{1'b0}};
+    end
   end
 
+  always @(*) begin : spare_next
+    if (clear) begin
+      used_row_next = rep_row_en;
+      used_col_next = rep_col_en;
+      bad_col_next  = {SPARE_IO{1'b0}};
+    end else begin
+      used_row_next = used_row_reg;
+      used_col_next = used_col_reg;
+      bad_col_next  = bad_col_reg | (s1_spare_bits_reg & {SPARE_IO{s1_valid_reg}});
+    end
+  end
+
+  always @(*) begin : budgets_next
+    integer k;
+    reg [CNT_W-1:0] members;
+
+    good_next       = ~used_col_next & ~bad_col_next;
+    good_count_next = 2'd0;
+    for (k = 0; k < SPARE_IO; k = k + 1) begin
+      good_count_next = good_count_next + {1'b0, good_next[k]};
+    end
+
+    cand_count_next = 2'd0;
+    for (k = 0; k < SPARE_ROWS; k = k + 1) begin
+      members         = {1'b0, set_valid_next[k*SPARE_IO]} +
+                        {1'b0, set_valid_next[k*SPARE_IO+1]};
+      cand_next[k]    = ~used_row_next[k] & ~set_over_next[k] & (members <= good_count_next);
+      cand_count_next = cand_count_next + {1'b0, cand_next[k]};
+    end
+  end
+
+  // With no spare used or bad and empty sets, every spare is good or a
+  // candidate.
   always @(posedge clk) begin
     if (!rst_n) begin
-      used_row_reg  <= {SPARE_ROWS{1'b0}};
-      used_col_reg  <= {SPARE_IO{1'b0}};
-      bad_col_reg   <= {SPARE_IO{1'b0}};
-      set_valid_reg <= {SET_W{1'b0}};
-      set_over_reg  <= {SPARE_ROWS{1'b0}};
-    end else if (clear) begin
-      used_row_reg  <= rep_row_en;
-      used_col_reg  <= rep_col_en;
-      bad_col_reg   <= {SPARE_IO{1'b0}};
-      set_valid_reg <= {SET_W{1'b0}};
-      set_over_reg  <= {SPARE_ROWS{1'b0}};
+      used_row_reg   <= {SPARE_ROWS{1'b0}};
+      used_col_reg   <= {SPARE_IO{1'b0}};
+      bad_col_reg    <= {SPARE_IO{1'b0}};
+      set_valid_reg  <= {SET_W{1'b0}};
+      set_over_reg   <= {SPARE_ROWS{1'b0}};
+      good_reg       <= {SPARE_IO{1'b1}};
+      good_count_reg <= COLS_ALL;
+      cand_reg       <= {SPARE_ROWS{1'b1}};
+      cand_count_reg <= ROWS_ALL;
     end else begin
-      bad_col_reg   <= bad_col_reg | (s1_spare_bits_reg & {SPARE_IO{s1_valid_reg}});
-      set_valid_reg <= set_valid_next;
-      set_over_reg  <= set_over_next;
+      used_row_reg   <= used_row_next;
+      used_col_reg   <= used_col_next;
+      bad_col_reg    <= bad_col_next;
+      set_valid_reg  <= set_valid_next;
+      set_over_reg   <= set_over_next;
+      good_reg       <= good_next;
+      good_count_reg <= good_count_next;
+      cand_reg       <= cand_next;
+      cand_count_reg <= cand_count_next;
     end
   end
 
@@ -438,7 +489,8 @@ module smb_ra_slice #(
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       unrep_reg <= 1'b0;
-    end else if (tab_overflow || used_fail || cr_count > cand_count || cc_count > good_count) begin
+    end else if (tab_overflow || used_fail || cr_count > cand_count_reg ||
+                 cc_count > good_count_reg) begin
       unrep_reg <= 1'b1;
     end
   end
@@ -476,9 +528,9 @@ module smb_ra_slice #(
       .cr_row    (cr_row),
       .cc_valid  (cc_valid),
       .cc_io     (cc_io),
-      .cand      (cand),
-      .good      (good),
-      .good_count(good_count),
+      .cand      (cand_reg),
+      .good      (good_reg),
+      .good_count(good_count_reg),
       .srow_valid(set_valid_reg),
       .srow_io   (set_io_reg),
       .done      (final_done),
@@ -625,7 +677,7 @@ module smb_ra_slice #(
   assign result_state  = res_state_reg;
   assign result_row_en = used_row_reg | res_row_en_reg;
   assign result_col_en = used_col_reg | res_col_en_reg;
-  assign row_bad       = ~cand;
+  assign row_bad       = ~cand_reg;
   assign col_bad       = bad_col_reg;
 
 endmodule
