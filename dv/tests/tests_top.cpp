@@ -157,15 +157,18 @@ SMB_TEST(reset_mid_traffic_and_run, CFG_REDUCED) {
     const int low_cycles = 6;
     const uint64_t m = tb.cycle();
     std::map<uint64_t, std::pair<bool, bool>> seen;
+    unsigned paused_seen = 0;
     tb.set_rst_n(false);
     for (int k = 0; k < low_cycles; ++k) {
         tb.tick();
         seen[tb.cycle() - 1] = {tb.repair_ready(), tb.busy()};
+    paused_seen |= tb.paused();
     }
     const uint64_t f = tb.cycle();
     tb.set_rst_n(true);
     tb.tick();
     seen[tb.cycle() - 1] = {tb.repair_ready(), tb.busy()};
+    paused_seen |= tb.paused();
 
     // cycle f+1: APB setup, so the access phase opens in the first cycle after the internal reset
     ctx.check(tb.cycle() == f + 1, "cycle bookkeeping");
@@ -179,10 +182,12 @@ SMB_TEST(reset_mid_traffic_and_run, CFG_REDUCED) {
     read.raddr = 0x155;
     tb.func_request(dropped_inst, read);
     seen[tb.cycle() - 1] = {tb.repair_ready(), tb.busy()};
+    paused_seen |= tb.paused();
     tb.tick();
 
     // cycle f+3: the boot load runs, so a functional write is dropped
     seen[tb.cycle() - 1] = {tb.repair_ready(), tb.busy()};
+    paused_seen |= tb.paused();
     Tb::FuncReq early;
     early.wr = true;
     early.waddr = 0x0A5;
@@ -191,10 +196,14 @@ SMB_TEST(reset_mid_traffic_and_run, CFG_REDUCED) {
     tb.func_request(served_inst, early);
     tb.tick();
     seen[tb.cycle() - 1] = {tb.repair_ready(), tb.busy()};
+    paused_seen |= tb.paused();
     for (int i = 0; i < 20 && tb.apb_busy(); ++i) tb.tick();
 
     // the first cycle with repair_ready high serves a functional write
-    for (int i = 0; i < 1000 && !tb.repair_ready(); ++i) tb.tick();
+    for (int i = 0; i < 1000 && !tb.repair_ready(); ++i) {
+        tb.tick();
+        paused_seen |= tb.paused();
+    }
     ctx.check(tb.repair_ready(), "repair_ready did not rise within 1000 cycles of the reset");
     const uint64_t ready = tb.cycle() - 1;
     Tb::FuncReq write;
@@ -219,6 +228,7 @@ SMB_TEST(reset_mid_traffic_and_run, CFG_REDUCED) {
         trace += " m+" + std::to_string(n - m) + ":" + (ready ? "R" : "-") + (busy ? "B" : "-");
         if (n >= m + 3) as_expected &= !busy && !ready;
     }
+    ctx.check(paused_seen == 0, "mbist_paused 0x%x seen between the reset and repair_ready", paused_seen);
     ctx.check(as_expected, "repair_ready (R) and mbist_busy (B) with rst_n low in m..m+%d:%s", low_cycles - 1,
               trace.c_str());
 
