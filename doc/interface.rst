@@ -21,9 +21,7 @@ and a comparator checks every read at speed.
 
 This document is the reference for the RTL, the testbench and the reference
 model. Where it and the RTL disagree, this document decides which one is
-fixed. Units marked *not built in this release* are specified here and are
-listed in the README's known issues. Their registers answer as unmapped and
-their outputs are held inactive.
+fixed.
 
 Cycle numbering used throughout: "cycle n" is the interval after rising edge
 n of ``clk``. A value "at the macro pins in cycle n" is held by the macro
@@ -272,9 +270,9 @@ write and for a refused read.
 PSLVERR is asserted with PREADY in each of these cases, and the write then
 has no effect:
 
-* the address is unmapped, including entries of instances or controllers
-  that the configuration does not have, and registers of units not built in
-  this release;
+* the address is unmapped, including entries of instances, controllers and
+  ROMs that the configuration does not have, and offsets inside a register
+  block that hold no register;
 * the register is read-only;
 * the register is locked (section 6.3);
 * a field value is reserved or out of range (section 7);

@@ -1,30 +1,30 @@
 # Smithers-MBIST
 
-Smithers-MBIST is a memory built-in self-test subsystem for one compute tile
-of an inference accelerator. It tests the tile's 48 SRAM, register file and
-ROM instances with four concurrent March controllers at 533 MHz, under a
-programmable power budget, and is controlled through an APB4 slave. It is
-written in Verilog-2005 and verified with a C++ Verilator harness.
+Smithers-MBIST is a memory built-in self-test and repair subsystem for one
+compute tile of an inference accelerator. It tests the tile's 48 SRAM,
+register file and ROM instances with four concurrent March controllers at
+533 MHz under a programmable power budget, analyses two-dimensional
+redundancy on the fly, logs fails for diagnosis, checks the ROMs by
+signature and repairs through fuses. It is controlled through an APB4 slave
+and an IEEE 1149.1 TAP. It is written in Verilog-2005 and verified with a
+C++ Verilator harness.
 
 ```
-            +-------------+    +-------------+    +---------+    +-----------+
- APB ------>| apb_slave   |--->| cmd_arbiter |--->|   csr   |--->| scheduler |
-            +-------------+    +-------------+    +---------+    +-----------+
-                                      ^                |               |
-              TAP (not built) --------+                v               v
-                                               +--------------------------+
-                                               | controller 0..3          |
-                                               | lanes A, B, C, D         |
-                                               +--------------------------+
-                                                        | lane buses
-                                                        v
-       functional side ----------------------> +------------------+ --> macros
-                                               | collar 0..N-1    |
-                                               | comparator       | <-- read data
-                                               +------------------+
-                                                  | sticky and dynamic fails
-                                                  v
-                                      mbist_done, mbist_fail, mbist_dyn_fail
+ APB  --> apb_slave --+
+                      +--> cmd_arbiter --> csr --> scheduler --> controller 0..3
+ JTAG --> tap --> tap_cdc                  |                        | lane buses
+                                           |                        v
+ functional side ------------------------> | ------------------> collar 0..N-1 <--> macros
+                                           |                     comparator
+                                           |                        |
+                     +---------------------+------------------------+
+                     |                     |                        |
+                fail tree -> diag_log   ra_slice 0..39          rom_misr 0..1
+                     |        | bitmap     |
+                     |        v stream     v
+                     |    m_bitmap_*    repair_seg chain <--> fuse_ctrl <--> fuse array
+                     v
+        mbist_done, mbist_fail, mbist_dyn_fail, repair_ready
 ```
 
 ## Features
@@ -32,6 +32,7 @@ written in Verilog-2005 and verified with a C++ Verilator harness.
 | Feature | Release state |
 |---|---|
 | APB4 slave with two wait states, command arbiter, register lock, PSLVERR rules | built |
+| IEEE 1149.1 TAP with IDCODE, BYPASS, MBIST_ACCESS and MBIST_STATUS over a request and acknowledge crossing | built |
 | Scheduler: 16 groups, banked invocation, power budget with registered headroom, abort | built |
 | Four controllers with one lane per shape, built-in March C+ and ROM read, 64-word user microcode | built |
 | Address orders column-fast, row-fast and address complement, up and down, per-shape topology tables | built |
@@ -39,11 +40,11 @@ written in Verilog-2005 and verified with a C++ Verilator harness.
 | Spare-row pass and spare I/O columns tested, spare-only fails reported apart | built |
 | Hold within two cycles, exact retention pause, wait for release across lanes | built |
 | Collars for SRAM, register file and ROM with a plain one-register functional path | built |
-| IEEE 1149.1 TAP and command crossing | not built |
-| Diagnostic log, stop and resume, bitmap stream | not built |
-| Redundancy analysis, repair chain and fuse controller | not built |
-| ROM MISR test | not built |
-| Scan isolation modes | not built |
+| Scan isolation modes black box, transparency and fake word | built |
+| Fail tree, 32-record diagnostic log, overflow count, stop on the Nth fail, resume, 64-bit bitmap stream | built |
+| ROM test by 64-bit MISR against an expected-signature register | built |
+| Redundancy analysis per repairable instance: must-repair during the test, exhaustive final cover | built |
+| Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
 
 ## Layout
 
@@ -51,7 +52,8 @@ written in Verilog-2005 and verified with a C++ Verilator harness.
 |---|---|
 | rtl/ | RTL and include files; `smb_tile.f` is the full tile and `smb_reduced.f` the reduced test build |
 | rtl/sva/ | bound SystemVerilog checkers |
-| dv/ | Verilator harness, reference model, top-level tests, unit benches and the mutant table |
+| dv/ | Verilator harness, reference models, top-level tests, unit benches and the mutant table |
+| dv/tests/cases/ | test inputs written for the project (the OpenOCD script) |
 | doc/ | interface specification, architecture, design review and verification plan |
 | syn/ | lint waivers, elaboration script, ASAP7 synthesis set-up |
 | sw/ | C register header |
@@ -61,11 +63,10 @@ written in Verilog-2005 and verified with a C++ Verilator harness.
 `make test` builds and runs every test and ends with a line `N passed, M failed`.
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs
 the Yosys elaboration checks and `make mutants` runs the mutant table.
-`bash .ci/run` installs what is missing and runs all four. From a fresh
-clone on 8 cores they took 13 s, 7 s, 83 s and 61 s. `make synth`
-synthesizes the full tile for ASAP7 and times it at both corners (set
-`SMB_CONFIG=reduced` for the reduced build); it needs `FLOW_HOME` and is not
-part of CI.
+`bash .ci/run` installs what is missing (OpenOCD among it) and runs all four.
+`make synth` synthesizes the full tile for ASAP7 and times it at both corners
+(set `SMB_CONFIG=reduced` for the reduced build); it needs `FLOW_HOME` and is
+not part of CI.
 
 ## Measured results
 
@@ -77,27 +78,30 @@ that measured it.
 | One operation per clock inside an element, read-write-read on one address in consecutive cycles | met on every shape | `make test` (`cycle_count_*`, `cycle_read_write_read_pins`) |
 | Built-in March C+ exactly 14 operations per word | met on every shape, alone and in mixed groups | `make test` (`cycle_count_*`) |
 | No more than 4 cycles between elements | 0 idle cycles between elements, 1 across a background loop, 2 from the spare to the main pass | `make test` (`cycle_count_*`) |
-| Group cycle count equal to the specification's formula | exact for every built-in run, e.g. shape A at full depth: lane cost 114,916 cycles | `make test` (`cycle_count_full_depth_a`, `tb_controller`) |
+| Group cycle count equal to the specification's formula | exact for every built-in run whose RA slices hold no fail cell, e.g. shape A at full depth: lane cost 114,916 cycles; with RA work done rises within the 96 extra cycles the specification allows (55 at most in the repair tests) | `make test` (`cycle_count_full_depth_a`, `tb_controller`, checker `a_builtin_exact`) |
 | Retention pause of exactly the programmed count | exact for 1, 2 and 100 cycles on every shape | `make test` (`retention_pause`) |
 | External hold stops memory operations within 2 cycles | no operation from the second edge after the hold is sampled | `make test` (`hold_*`, checker `a_hold_pins_idle`) |
+| Redundancy analysis finds a valid repair for at least 98% of repairable random maps, 1,000 seeds per shape | shape A 574 of 574 repairable maps (100.0%), shape B 423 of 423 (100.0%), no miss, no map declared repaired that the exhaustive solver finds unrepairable | `make test` (`tb_ra`: `ra_target_a`, `ra_target_b`) |
+| With a fail on every cycle the log loses and duplicates no entry, and stop and resume continue from the exact operation | 384 of 384 records equal to the model in stop mode (32 stops and resumes) and in stream mode under random backpressure (19,356 stall cycles), every operation at the pins exactly once | `make test` (`log_stop_every_cycle*`, `stream_every_cycle_*`) |
+| Each detected fail reaches the log or the overflow count exactly once | 992 fails in count mode, 797 of them sharing a cycle: 32 logged and 960 counted, equal to the model | `make test` (`log_count_same_cycle`, checker `a_fail_accounted`) |
 | Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `sched_budget_contention_seeds`) |
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
-| Redundancy analysis 98% of repairable maps | not measured, unit not built | |
-| Log loses and duplicates no entry | not measured, unit not built | |
-| 533 MHz (1.876 ns) at the slow corner | full tile 184,857 cells, worst setup slack +634.8 ps at WC with no failing endpoint, worst hold slack +36.7 ps at BC, unplaced with ideal clocks | `make synth` |
-| RTL line and branch coverage of 90% | 227 of 227 line points and 282 of 282 branch points (Verilator block coverage, two exclusions for the tied-off TAP port) | `make coverage` |
-| Mutants caught | 30 of 30 one-line mutants killed by their named tests | `make mutants` |
+| TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
+| 533 MHz (1.876 ns) at the slow corner | SYNTH_RESULT | `make synth` |
+| Mutants caught | MUTANT_RESULT | `make mutants` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| TAP, diagnostic log, redundancy analysis, repair chain and fuse controller, ROM MISR, scan isolation | not built in this release; their registers answer as unmapped and their outputs are held inactive |
-| `repair_ready` rises in the first cycle after reset with no repair applied | the fuse controller is not built |
-| ROM instances are read but not checked | the MISR is not built, so a ROM fault is never reported |
-| `scan_mode` and `scan_iso_mode` have no effect | scan isolation is not built |
-| The repair register of an SRAM collar can only be loaded by the repair chain | the chain is not built, so spare-column masking is tested in the collar bench only |
-| Coverage is not part of CI and no formal proof is run | both join CI once every unit runs at the top level |
-| `make pnr` has not been run | layout is a release step and the release is not complete |
+| Full-tile synthesis with every unit | FULL_TILE_STATUS |
+| `make pnr` has not been run | layout is a release step that needs hours of routing; it is not part of this landing |
 | Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
+| The synthesized netlist has not been simulated in Icarus from X | the gate-level test belongs with `make pnr` |
+| Coverage is not part of CI and was not measured with the new units | `make coverage` builds every binary again with coverage, which does not fit the CI time together with the mutants |
+| An APPLY or PROGRAM after an aborted group, an APB transfer behind a TAP microcode write, and a fuse read-back that never returns have no test | the fixes are in the specification and the RTL (design review rows 28, 36 and 37) |
+| The clk-side request synchronizer of the TAP crossing is not reset | a reset value would show a false request level right after a clk domain reset; the reason is written in `smb_tap_cdc.v` |
+| A spare row whose failing I/Os are repaired only by a column that the repair register already uses is not counted as usable | the allocation rule of section 20.3 counts only new columns; the exhaustive solver would use it, so such a map would count as a miss (none arose in the target runs) |
+| A stop raised by the last fails of a group holds the owning controller's next group until RESUME | specified behaviour of section 18.4, listed because it can surprise software that resumes only while a group runs |
+| The scheduler unit bench drives `log_busy` low | the wait of DONE for the log is tested at the top level only (`log_invoke_as_done_rises`) |
 | A user program whose consecutive instruction pairs last under 8 cycles can stall | the lanes share one microcode read port; the bound of the specification covers it |
