@@ -1,6 +1,9 @@
 // ============================================================================
 // tb_ra.cpp : RA slice unit testbench
 // ============================================================================
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include <algorithm>
 #include <cstdio>
 #include <functional>
@@ -827,13 +830,31 @@ int main(int argc, char** argv) {
       printf("%s\n", test.name.c_str());
       continue;
     }
-    RaBench bench;
-    const std::string error = test.run(bench);
-    if (error.empty()) {
-      printf("PASS %s\n", test.name.c_str());
+    // Each test runs in a child process, so a checker assertion that stops
+    // the simulation fails that test alone and is reported by name.
+    fflush(stdout);
+    const pid_t child = fork();
+    if (child == 0) {
+      RaBench bench;
+      const std::string error = test.run(bench);
+      if (error.empty())
+        printf("PASS %s\n", test.name.c_str());
+      else
+        printf("FAIL %s: %s\n", test.name.c_str(), error.c_str());
+      fflush(stdout);
+      _exit(error.empty() ? 0 : 2);
+    }
+    int status = 0;
+    if (child < 0 || waitpid(child, &status, 0) != child) {
+      printf("FAIL %s: could not run the test process\n", test.name.c_str());
+      ++failed;
+    } else if (WIFEXITED(status) && WEXITSTATUS(status) == 0) {
       ++passed;
+    } else if (WIFEXITED(status) && WEXITSTATUS(status) == 2) {
+      ++failed;
     } else {
-      printf("FAIL %s: %s\n", test.name.c_str(), error.c_str());
+      printf("FAIL %s: simulation stopped by an assertion or a crash (status 0x%x)\n", test.name.c_str(),
+             status);
       ++failed;
     }
     fflush(stdout);
