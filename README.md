@@ -63,7 +63,9 @@ C++ Verilator harness.
 `make test` builds and runs every test and ends with a line `N passed, M failed`.
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs
 the Yosys elaboration checks and `make mutants` runs the mutant table.
-`bash .ci/run` installs what is missing (OpenOCD among it) and runs all four.
+`bash .ci/run` installs what is missing (OpenOCD among it) and runs lint,
+elab, the formal proofs (`make formal`), mutants and tests. From a fresh
+clone on 8 cores it took 40 minutes, with a synthesis run beside it.
 `make synth` synthesizes the full tile for ASAP7 and times it at both corners
 (set `SMB_CONFIG=reduced` for the reduced build); it needs `FLOW_HOME` and is
 not part of CI.
@@ -87,14 +89,15 @@ that measured it.
 | Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `sched_budget_contention_seeds`) |
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | SYNTH_RESULT | `make synth` |
-| Mutants caught | MUTANT_RESULT | `make mutants` |
+| 533 MHz (1.876 ns) at the slow corner | reduced build with every unit: 214,474 cells, worst setup slack +89.2 ps at WC and worst hold slack +36.2 ps at BC, no failing endpoint, unplaced with ideal clocks; the full tile with every unit has not been measured yet | `make synth SMB_CONFIG=reduced` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, scheduler budget and spacing, TAP crossing | 8 of 8 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
+| Mutants caught | 43 of 44 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table (16 of the 44 drawn this release over the new units) | `make mutants` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Full-tile synthesis with every unit | FULL_TILE_STATUS |
+| Full-tile synthesis with every unit has not finished | the run with the 40 RA slices was started but had not finished when this release was written; the last full-tile figure (184,857 cells, +634.8 ps at WC) predates the new units and is no longer valid |
 | `make pnr` has not been run | layout is a release step that needs hours of routing; it is not part of this landing |
 | Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
 | The synthesized netlist has not been simulated in Icarus from X | the gate-level test belongs with `make pnr` |
