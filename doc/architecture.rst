@@ -53,7 +53,8 @@ Controller               smb_controller, smb_ctrl_lane,       4
                          smb_data_gen, smb_march_rom
 Collar and comparator    smb_collar_sram, smb_collar_rf,      N
                          smb_collar_rom, smb_lane_select,
-                         smb_data_expand, smb_comparator
+                         smb_data_expand, smb_comparator,
+                         smb_scan_iso
 Diagnostic log           smb_fail_tree, smb_diag_log,         1
                          smb_bitmap_stream
 ROM test                 smb_rom_misr                         2
@@ -261,6 +262,7 @@ programmed again up to FUSE_RETRY times.
 
 The collars gate the macro enables after the macro input register, so the
 pins fall idle in the cycle ``scan_mode`` rises while the register keeps
-loading and shows the memory inputs to the scan chain. The fake word
-register of the SRAM and register file collars changes only in scan mode
-outside a run.
+loading and shows the memory inputs to the scan chain. The SRAM and
+register file collars share one isolation module (smb_scan_iso), which
+holds the fake word register and selects the functional read data. The fake
+word register changes only in scan mode outside a run.

@@ -207,42 +207,22 @@ module smb_collar_sram #(
   // ==========================================================================
   // Scan isolation
   // ==========================================================================
-  reg  [DATA_W-1:0] fake_word_reg;
-  reg  [DATA_W-1:0] fake_rdata_reg;
-  reg  [DATA_W-1:0] func_rdata;
-
-  wire              fake_write = scan_mode & ~test_sel & s_func_ce & s_func_we;
-  wire              fake_read = scan_mode & mem_ce_reg & ~mem_we_reg & ~mem_test_rd_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fake_word_reg <= {DATA_W{1'b0}};
-    end else if (fake_write) begin
-      fake_word_reg <= (fake_word_reg & ~s_func_wmask) | (s_func_wdata & s_func_wmask);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fake_rdata_reg <= {DATA_W{1'b0}};
-    end else if (fake_read) begin
-      fake_rdata_reg <= fake_word_reg;
-    end
-  end
-
-  always @(*) begin
-    if (!scan_mode) begin
-      func_rdata = m_mem_rdata[DATA_W-1:0];
-    end else begin
-      case (scan_iso_mode)
-        `SMB_ISO_TRANSPARENT: func_rdata = mem_wdata_reg[DATA_W-1:0];
-        `SMB_ISO_FAKE_WORD:   func_rdata = fake_rdata_reg;
-        default:              func_rdata = {DATA_W{1'b0}};
-      endcase
-    end
-  end
-
-  assign s_func_rdata = func_rdata;
+  smb_scan_iso #(
+      .DATA_W(DATA_W)
+  ) u_scan_iso (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .test_sel     (test_sel),
+      .scan_mode    (scan_mode),
+      .scan_iso_mode(scan_iso_mode),
+      .func_wr      (s_func_ce & s_func_we),
+      .func_wmask   (s_func_wmask),
+      .func_wdata   (s_func_wdata),
+      .reg_func_rd  (mem_ce_reg & ~mem_we_reg & ~mem_test_rd_reg),
+      .reg_wdata    (mem_wdata_reg[DATA_W-1:0]),
+      .mem_rdata    (m_mem_rdata[DATA_W-1:0]),
+      .func_rdata   (s_func_rdata)
+  );
 
   // ==========================================================================
   // Read tracking

@@ -28,6 +28,7 @@ rtl/smb_repair_seg.v
 rtl/smb_reset_sync.v
 rtl/smb_rom_misr.v
 rtl/smb_rom_sig_regs.v
+rtl/smb_scan_iso.v
 rtl/smb_scheduler.v
 rtl/smb_sequencer.v
 rtl/smb_sync.v
