@@ -74,6 +74,20 @@ void FuseModel::set_silent(int addr, bool on) {
     silent_[size_t(addr)] = on;
 }
 
+void FuseModel::set_silent_reads(int addr, int count) {
+    check_addr(addr);
+    if (count < 0) throw std::invalid_argument("silent fuse read count");
+    if (count == 0)
+        silent_reads_.erase(addr);
+    else
+        silent_reads_[addr] = count;
+}
+
+int FuseModel::silent_reads_left(int addr) const {
+    auto it = silent_reads_.find(addr);
+    return it == silent_reads_.end() ? 0 : it->second;
+}
+
 void FuseModel::set_min_pulse(int cycles) {
     if (cycles < 1) throw std::invalid_argument("fuse strobe length");
     min_pulse_ = cycles;
@@ -135,7 +149,15 @@ void FuseModel::sample(const Vsmb_top& top, uint64_t cycle) {
         if (prog || prog_active_) tb_.error("fuse: read of word " + std::to_string(addr) + " while programming");
     }
     if (pending_ && pending_cycle_ <= cycle) pending_ = false;
-    if (rd && !pending_ && silent_[size_t(addr)]) {
+    bool unanswered = rd && !pending_ && silent_[size_t(addr)];
+    if (rd && !pending_) {
+        auto counted = silent_reads_.find(addr);
+        if (counted != silent_reads_.end()) {
+            unanswered = true;
+            if (--counted->second == 0) silent_reads_.erase(counted);
+        }
+    }
+    if (unanswered) {
         reads_.push_back(Read{cycle, addr, 0, false});
     } else if (rd && !pending_) {
         pending_ = true;

@@ -51,6 +51,9 @@ class FuseModel : public PinAgent {
     void set_reset_cancels_read(bool on) { reset_cancels_read_ = on; }
     // reads of a silent word are never answered and do not stay outstanding
     void set_silent(int addr, bool on);
+    // the next `count` reads of the word are left unanswered in the same way
+    void set_silent_reads(int addr, int count);
+    int silent_reads_left(int addr) const;
 
     // ------------------------------------------------------------------------
     // Activity
@@ -96,6 +99,7 @@ class FuseModel : public PinAgent {
     std::map<BitKey, int> weak_;           // strobes needed per weak bit
     std::map<BitKey, int> strikes_;        // full strobes seen per bit
     std::vector<bool> silent_;
+    std::map<int, int> silent_reads_;      // unanswered reads still to come per word
 
     int latency_ = 2;
     int min_pulse_ = kPulseReset;
