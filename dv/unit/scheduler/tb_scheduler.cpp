@@ -4,6 +4,7 @@
 #include <sys/wait.h>
 #include <unistd.h>
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
@@ -146,6 +147,8 @@ class Harness {
   uint64_t cycle = 0;
   PortView view;
   bool invoke = false, abort = false, repair_ready = true;
+  bool log_busy = false;
+  bool use_model = true;
   int duration[kGroups];
   int busy_tail_max = 0;
   std::vector<bool> fail, spare;
@@ -177,7 +180,7 @@ class Harness {
     t.cmd_invoke = invoke;
     t.cmd_abort = abort;
     t.repair_ready = repair_ready;
-    t.log_busy = 0;  // no log in this bench
+    t.log_busy = log_busy;
     unsigned busy = 0, done = 0;
     for (int c = 0; c < kCtrls; ++c) {
       const FakeController& f = ctrl[c];
@@ -271,7 +274,7 @@ class Harness {
     top->eval();
     if (observe) {
       sample();
-      model.observe(cycle, view);
+      if (use_model) model.observe(cycle, view);
       advance();
     }
     top->clk = 1;
@@ -551,6 +554,102 @@ static void test_invoke_first_cycle(Harness& h) {
 }
 
 // ----------------------------------------------------------------------------
+// Done and the log
+// ----------------------------------------------------------------------------
+// Group 0 on controller 0 ends before group 1 on controller 1. log_busy is
+// high from the invoke until `release` cycles after the last ctl_done
+// (negative: before it), and an abort comes `abort_at` cycles after that done
+// when not negative. The model expects done right after the last controller
+// done, so it is left out and the run is checked here.
+struct LogWait {
+  uint64_t last_done = 0;       // cycle of the last ctl_done
+  uint64_t done_rise = 0;       // first cycle with run_done high
+  uint64_t group_done_set = 0;  // first cycle with group_done[1] set
+  bool busy_gap = false;        // run_busy low before done rose
+  bool abort_pulse = false;     // ctl_abort seen
+};
+
+static LogWait log_wait_run(Harness& h, int release, int abort_at) {
+  h.clear_config();
+  h.group(0, 0);
+  h.group(1, 1);
+  h.add(0, 0, 10);
+  h.add(first_of(1), 1, 10);
+  h.duration[0] = 30;
+  h.duration[1] = 50;
+
+  LogWait w;
+  const uint64_t invoke_cycle = h.cycle;
+  h.invoke = true;
+  while (h.cycle < invoke_cycle + 2000 && !w.done_rise) {
+    if (!w.last_done && h.ctrl[0].start > invoke_cycle && h.ctrl[1].start > invoke_cycle)
+      w.last_done = std::max(h.ctrl[0].done_at, h.ctrl[1].done_at);
+    h.log_busy = !w.last_done || (int64_t)h.cycle < (int64_t)w.last_done + release;
+    if (abort_at >= 0 && w.last_done && h.cycle == w.last_done + abort_at) h.abort = true;
+    h.tick();
+
+    const uint64_t n = h.cycle - 1;
+    if (n <= invoke_cycle) continue;
+    if (h.view.ctl_abort) w.abort_pulse = true;
+    if (!w.group_done_set && (h.view.group_done >> 1 & 1)) w.group_done_set = n;
+    if (h.view.run_done) {
+      w.done_rise = n;
+      h.check(!h.view.run_busy, "release %+d: run_busy high in the cycle run_done rose", release);
+    } else if (n > invoke_cycle + 1 && !h.view.run_busy) {
+      w.busy_gap = true;
+    }
+  }
+  h.log_busy = false;
+  h.tick(3);
+  return w;
+}
+
+// run_done rises in the cycle after the first cycle, from the last ctl_done
+// on, in which log_busy is low (sections 14.3 and 18.2), so a log that drains
+// in time keeps the fixed done cycle.
+static void test_done_waits_for_log(Harness& h) {
+  h.use_model = false;
+  for (int release : {-8, -1, 0, 1, 2, 9, 40}) {
+    const LogWait w = log_wait_run(h, release, -1);
+    if (!w.last_done || !w.done_rise) {
+      h.check(false, "release %+d: run did not finish", release);
+      continue;
+    }
+    const uint64_t want = w.last_done + (uint64_t)std::max(release, 0) + 1;
+    h.check(w.done_rise == want, "release %+d: run_done rose %lld cycles after the last ctl_done, expected %lld",
+            release, (long long)(w.done_rise - w.last_done), (long long)(want - w.last_done));
+    h.check(w.group_done_set == w.last_done + 1, "release %+d: group_done[1] set %lld cycles after its ctl_done",
+            release, (long long)(w.group_done_set - w.last_done));
+    h.check(!w.busy_gap, "release %+d: run_busy fell before run_done rose", release);
+    h.check(!h.view.run_aborted && h.view.group_done == 0x3 && h.view.group_aborted == 0,
+            "release %+d: run status aborted %d, group_done %04x, group_aborted %04x", release, h.view.run_aborted,
+            h.view.group_done, h.view.group_aborted);
+  }
+}
+
+// Section 11.4: an abort when every group is done and done waits only for
+// the log has no effect. The log drains within the abort's 16-cycle bound,
+// as it does at the top level.
+static void test_abort_during_log_wait(Harness& h) {
+  h.use_model = false;
+  for (int abort_at : {1, 3, 6}) {
+    const int release = 8;
+    const LogWait w = log_wait_run(h, release, abort_at);
+    if (!w.last_done || !w.done_rise) {
+      h.check(false, "abort at %+d: run did not finish", abort_at);
+      continue;
+    }
+    h.check(w.done_rise == w.last_done + release + 1,
+            "abort at %+d: run_done rose %lld cycles after the last ctl_done, expected %d", abort_at,
+            (long long)(w.done_rise - w.last_done), release + 1);
+    h.check(!w.abort_pulse, "abort at %+d: ctl_abort pulsed with every group done", abort_at);
+    h.check(!h.view.run_aborted && h.view.group_done == 0x3 && h.view.group_aborted == 0,
+            "abort at %+d: run status aborted %d, group_done %04x, group_aborted %04x", abort_at,
+            h.view.run_aborted, h.view.group_done, h.view.group_aborted);
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Random runs
 // ----------------------------------------------------------------------------
 static void random_runs(Harness& h, int runs, int busy_tail_max) {
@@ -630,6 +729,8 @@ int main(int argc, char** argv) {
       {"invoke_after_done", test_invoke_after_done},
       {"reset_mid_run", test_reset_mid_run},
       {"invoke_first_cycle", test_invoke_first_cycle},
+      {"done_waits_for_log", test_done_waits_for_log},
+      {"abort_during_log_wait", test_abort_during_log_wait},
       {"random_a", [](Harness& h) { random_runs(h, 60, 0); }},
       {"random_b", [](Harness& h) { random_runs(h, 60, 2); }},
       {"random_c", [](Harness& h) { random_runs(h, 60, 8); }},
