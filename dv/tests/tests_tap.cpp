@@ -893,6 +893,119 @@ SMB_TEST(tap_apb_same_cycles, CFG_REDUCED) {
     check_tdo_en(ctx, *jtag);
 }
 
+// A TAP microcode write and an APB write of byte 0 of the same microcode
+// word, the APB transfer started `offset` cycles after the Update-DR. The
+// word shows the grant order: the TAP's upper bytes under the APB byte when
+// the TAP went first, the TAP word alone when the APB did. With tap_last, a
+// TAP read of ID is the last access before the race.
+enum class Grant { ApbFirst, TapFirst, Lost };
+
+struct UcodeRace {
+    int offset;
+    Grant grant;
+    int waits;
+};
+
+UcodeRace ucode_race(Tb& tb, TestCtx& ctx, JtagDriver& jtag, TapAccess& access, int word, int offset,
+                     bool tap_last = false) {
+    const uint16_t addr = uint16_t(SMB_UCODE(1, word));
+    const uint32_t tap_value = 0xC3A50000u | uint32_t(word) << 8 | 0x3Cu;
+    const uint32_t apb_value = 0x80u | uint32_t(word);
+    const uint32_t merged = (tap_value & ~0xFFu) | apb_value;
+    char what[64];
+    std::snprintf(what, sizeof what, "APB at update %+d", offset);
+
+    if (tap_last) ctx.check(tap_read_ok(ctx, access, SMB_ID, "ID") == reg::ID_VALUE, "%s: TAP read of ID", what);
+    const int handle = access.queue(tap::IR_ACCESS, tap_request(true, true, addr, tap_value));
+    const uint64_t update = jtag.scan(handle).update_ps / tap::CLK_PERIOD_PS;
+    tick_until(tb, uint64_t(int64_t(update) + offset));
+    tb.apb_start(true, addr, apb_value, 0x1);
+    while (tb.apb_busy() || !jtag.scan(handle).complete) tb.tick();
+    ctx.check(!tb.apb_last_err(), "%s: APB write refused", what);
+    const int waits = tb.apb_last_waits();
+
+    const TapResponse r = access.collect();
+    expect_state(ctx, r, tap::ST_DONE, what);
+    ctx.check(!r.error, "%s: TAP write refused", what);
+
+    const uint32_t seen = apb_read_ok(tb, ctx, addr, "UCODE");
+    const Grant grant = seen == merged ? Grant::TapFirst : seen == tap_value ? Grant::ApbFirst : Grant::Lost;
+    ctx.check(grant != Grant::Lost, "%s: microcode word 0x%08x, expected 0x%08x (TAP first) or 0x%08x (APB first)", what,
+              seen, merged, tap_value);
+    return UcodeRace{offset, grant, waits};
+}
+
+// Section 6.1: a TAP microcode write granted in the cycle the APB access is
+// presented costs it four wait states, and one granted a cycle earlier three,
+// because the command port takes nothing in the cycle after a microcode
+// write. The sweep finds the offset at which both meet from that one-cycle
+// step, and further rounds at that offset repeat the race.
+SMB_TEST(apb_waits_behind_tap_ucode_write, CFG_REDUCED) {
+    auto jtag = attach(tb, TCK_100MHZ);
+    TapAccess access(*jtag);
+    jtag->reset_trst();
+    access.select(tap::IR_ACCESS);
+    tb.set_apb_expect_waits(-1);
+
+    // sweep across the TAP grant
+    std::vector<UcodeRace> sweep;
+    int word = 0;
+    for (int offset = -4; offset <= 8; ++offset) sweep.push_back(ucode_race(tb, ctx, *jtag, access, word++, offset));
+    size_t first_tap = sweep.size();
+    for (size_t k = 0; k < sweep.size() && first_tap == sweep.size(); ++k)
+        if (sweep[k].grant == Grant::TapFirst) first_tap = k;
+    std::string text;
+    for (const UcodeRace& r : sweep)
+        text += std::to_string(r.offset) + (r.grant == Grant::TapFirst ? ":T" : r.grant == Grant::ApbFirst ? ":A" : ":?") +
+                std::to_string(r.waits) + " ";
+    ctx.note("offset:first source and APB wait states %s", text.c_str());
+    if (!ctx.check(first_tap > 0 && first_tap < sweep.size(), "the sweep did not cross the TAP grant (%s)",
+                   text.c_str()))
+        return;
+
+    // APB first with two wait states, then TAP first with 4, 3, 2, ... or,
+    // when the APB won the cycle both met, with 3, 2, ...
+    for (size_t k = 0; k < first_tap; ++k)
+        ctx.check(sweep[k].grant == Grant::ApbFirst && sweep[k].waits == 2,
+                  "APB at update %+d ahead of the TAP write: %d wait states, expected 2", sweep[k].offset,
+                  sweep[k].waits);
+    const bool met = sweep[first_tap].waits == 4;
+    for (size_t k = first_tap; k < sweep.size(); ++k) {
+        const int behind = int(k - first_tap) + (met ? 0 : 1);
+        const int want = behind == 0 ? 4 : behind == 1 ? 3 : 2;
+        ctx.check(sweep[k].grant == Grant::TapFirst && sweep[k].waits == want,
+                  "APB at update %+d, TAP write granted %d cycles before it: %s first, %d wait states, expected TAP "
+                  "first and %d",
+                  sweep[k].offset, behind, sweep[k].grant == Grant::ApbFirst ? "APB" : "TAP", sweep[k].waits, want);
+    }
+
+    // Both meet in one cycle again, after an APB access and after a TAP
+    // access. The grant alternates, so each source must win some of these.
+    const int meet = sweep[first_tap].offset - (met ? 0 : 1);
+    int tap_first = met ? 1 : 0;
+    int apb_first = met ? 0 : 1;
+    for (int round = 0; round < 4; ++round) {
+        const UcodeRace r = ucode_race(tb, ctx, *jtag, access, word++, meet, (round & 1) != 0);
+        if (r.grant == Grant::TapFirst) {
+            ++tap_first;
+            ctx.check(r.waits == 4, "round %d at update %+d, TAP first: %d wait states, expected 4", round, meet,
+                      r.waits);
+        } else if (r.grant == Grant::ApbFirst) {
+            ++apb_first;
+            ctx.check(r.waits == 2, "round %d at update %+d, APB first: %d wait states, expected 2", round, meet,
+                      r.waits);
+        }
+    }
+    ctx.check(tap_first > 0, "the TAP write never won the cycle in which both met (%d rounds at update %+d)",
+              apb_first, meet);
+    ctx.check(apb_first > 0, "the APB write never won the cycle in which both met (%d rounds at update %+d)",
+              tap_first, meet);
+    ctx.note("both met at update %+d: TAP first %d times, APB first %d times", meet, tap_first, apb_first);
+
+    tb.set_apb_expect_waits(0);
+    check_tdo_en(ctx, *jtag);
+}
+
 // ============================================================================
 // OpenOCD over remote_bitbang
 // ============================================================================
