@@ -950,3 +950,361 @@ SMB_TEST(repair_full_ra_high_instances, CFG_FULL) {
     tb.tick(4);
     check_pins(tb, ctx, want, "after APPLY");
 }
+
+// ============================================================================
+// APPLY and PROGRAM after an aborted group
+// ============================================================================
+namespace {
+
+// An incomplete slice shows only the repair register entries of its last
+// clear (section 20.3). The RA model keeps the fields of its last allocation
+// through an abort, so those are replaced here.
+ra::RaResult shown_result(const RaExpect& expect, int inst) {
+    ra::RaResult result = expect.result(inst);
+    if (result.state != ra::RaState::Incomplete) return result;
+    const ra::RepairRegister rep = register_of(expect.used(inst));
+    result.row_en = rep.row_en;
+    result.col_en = rep.col_en;
+    for (int k = 0; k < ra::kMaxSpareRows; ++k) result.row[k] = rep.row[k];
+    for (int k = 0; k < ra::kMaxSpareCols; ++k) result.col[k] = rep.col[k];
+    return result;
+}
+
+std::vector<RepairFields> shown_fields(const RaExpect& expect) {
+    std::vector<RepairFields> out;
+    for (int inst = 0; inst < expect.repairable(); ++inst) out.push_back(fields_of(shown_result(expect, inst)));
+    return out;
+}
+
+// check_ra with the incomplete slices shown as above
+void check_ra_shown(Tb& tb, TestCtx& ctx, const RaExpect& expect, const char* when) {
+    uint64_t repaired = 0, unrepairable = 0;
+    for (int inst = 0; inst < expect.repairable(); ++inst) {
+        const ra::RaState state = expect.result(inst).state;
+        if (state == ra::RaState::Repaired) repaired |= 1ull << inst;
+        if (state == ra::RaState::Unrepairable) unrepairable |= 1ull << inst;
+    }
+    const uint64_t seen_repaired = apb_read_ok(tb, ctx, SMB_RA_REPAIRED_LO, "RA_REPAIRED_LO") |
+                                   uint64_t(apb_read_ok(tb, ctx, SMB_RA_REPAIRED_HI, "RA_REPAIRED_HI")) << 32;
+    const uint64_t seen_unrep = apb_read_ok(tb, ctx, SMB_RA_UNREP_LO, "RA_UNREP_LO") |
+                                uint64_t(apb_read_ok(tb, ctx, SMB_RA_UNREP_HI, "RA_UNREP_HI")) << 32;
+    ctx.check(seen_repaired == repaired, "%s: RA_REPAIRED 0x%llx, expected 0x%llx", when,
+              (unsigned long long)seen_repaired, (unsigned long long)repaired);
+    ctx.check(seen_unrep == unrepairable, "%s: RA_UNREP 0x%llx, expected 0x%llx", when,
+              (unsigned long long)seen_unrep, (unsigned long long)unrepairable);
+
+    for (int inst = 0; inst < expect.repairable(); ++inst) {
+        const ra::RaResult want = shown_result(expect, inst);
+        const uint32_t want_result = expected_ra_result(want, expect.used(inst));
+        const RaRegs seen = read_ra(tb, ctx, inst);
+        const std::string shape_text = want.text(ra_shape_of(tb.shape_of(inst)));
+        ctx.check(seen.result == want_result, "%s: instance %d RA_RESULT 0x%08x, expected 0x%08x (%s)", when, inst,
+                  seen.result, want_result, shape_text.c_str());
+        const RepairFields got = seen.fields().canonical();
+        const RepairFields exp = fields_of(want);
+        ctx.check(got == exp, "%s: instance %d RA fields %s, expected %s", when, inst, got.text().c_str(),
+                  exp.text().c_str());
+    }
+}
+
+// Runs the group and aborts it once every instance of `watch` has reported
+// `fails` fails, which must come before the lanes end. The members' slices
+// are then incomplete.
+bool aborted_run(Tb& tb, TestCtx& ctx, RaExpect& expect, V2Run& run, const std::vector<int>& watch, size_t fails) {
+    march_program(tb, ctx, run.plan);
+    march_invoke(tb, ctx, run);
+    if (!march_wait_start(tb, ctx, run, 4000)) return false;
+
+    auto seen = [&]() {
+        for (int inst : watch)
+            if (tb.dyn_fail_cycles(inst).size() < fails) return false;
+        return true;
+    };
+    const uint64_t limit = tb.cycle() + march_watchdog(run);
+    while (!seen() && !tb.done() && tb.cycle() < limit) tb.tick();
+    if (!ctx.check(seen() && !tb.done(), "the watched members did not fail %zu times before done", fails))
+        return false;
+
+    apb_write_ok(tb, ctx, SMB_CMD, SMB_CMD_ABORT, "CMD");
+    const uint64_t edge = tb.apb_last_ready_cycle();
+    while (!tb.done() && tb.cycle() < edge + 64) tb.tick();
+    if (!ctx.check(tb.done(), "mbist_done not high 64 cycles after the abort")) return false;
+    tb.tick(4);
+    expect.abort_run(run);
+
+    const uint32_t status = apb_read_ok(tb, ctx, SMB_STATUS, "STATUS");
+    ctx.check((status & (SMB_ST_DONE | SMB_ST_ABORTED | SMB_ST_BUSY)) == (SMB_ST_DONE | SMB_ST_ABORTED),
+              "STATUS 0x%08x after the abort, expected DONE and ABORTED", status);
+    const uint32_t group = 1u << run.plan.group;
+    const uint32_t aborted = apb_read_ok(tb, ctx, SMB_GROUP_ABORTED, "GROUP_ABORTED");
+    const uint32_t done = apb_read_ok(tb, ctx, SMB_GROUP_DONE, "GROUP_DONE");
+    return ctx.check(aborted == group && !(done & group), "GROUP_ABORTED 0x%04x GROUP_DONE 0x%04x, group %d not aborted",
+                     aborted, done, run.plan.group);
+}
+
+void check_program_status(Tb& tb, TestCtx& ctx, const std::vector<uint32_t>& image) {
+    const uint32_t status = fuse_status(tb, ctx);
+    ctx.check((status & (SMB_FST_BUSY | SMB_FST_IMAGE | SMB_FST_BOOT_ERR | SMB_FST_PROG_DONE | SMB_FST_VERIFY_ERR)) ==
+                  (SMB_FST_IMAGE | SMB_FST_PROG_DONE),
+              "FUSE_STATUS 0x%08x after programming, expected IMAGE and PROG_DONE", status);
+    ctx.check(SMB_FST_WORDS(status) == image.size(), "FUSE_STATUS.WORDS %u, image has %zu words",
+              SMB_FST_WORDS(status), image.size());
+}
+
+// one strobe per word from word 1 on, the check word, then the header
+void check_program_order(Tb& tb, TestCtx& ctx, const std::vector<uint32_t>& image, int repeat_word = -1) {
+    std::vector<int> order;
+    for (const FuseModel::Strobe& s : tb.fuse().strobes()) order.push_back(s.addr);
+    std::vector<int> want;
+    for (int w = 1; w < int(image.size()); ++w) {
+        want.push_back(w);
+        if (w == repeat_word) want.push_back(w);
+    }
+    want.push_back(0);
+    std::string text;
+    for (int w : order) text += std::to_string(w) + " ";
+    ctx.check(order == want, "strobed words %s, expected %zu strobes from word 1 with the header last", text.c_str(),
+              want.size());
+}
+
+}  // namespace
+
+SMB_TEST(repair_apply_after_abort, CFG_REDUCED) {
+    std::vector<RepairFields> boot(size_t(num_repairable(tb)));
+    boot[kInstA0] = rows_fields(6, -1);
+    boot[size_t(inst_b(tb, 1))] = cols_fields(-1, 100);
+    preload_image(tb, boot);
+    if (!reboot(tb, ctx)) return;
+    check_pins(tb, ctx, boot, "after the boot load");
+
+    fault_row(tb.mem(kInstA0), 2, {3, 17, 40});
+    fault_row(tb.mem(kInstA1), 4, {2, 12, 22});
+    tb.mem(inst_b(tb, 0)).add_fault(stuck_main(tb.mem(inst_b(tb, 0)), 3u << 2 | 1u, 20, 1));
+    RaExpect expect(tb);
+    expect.clear_all(tb);
+
+    // allocations of a completed group, not applied
+    first_run(tb, ctx, expect, "March C+");
+    for (int inst : {kInstA0, kInstA1, inst_b(tb, 0)})
+        if (!model_state(ctx, expect, inst, ra::RaState::Repaired)) return;
+
+    // A0, A1 and B1 aborted after their first fails, A2, A3 and B0 complete
+    V2Run run;
+    run.plan = march_group(0, 0, {kInstA0, kInstA1, inst_b(tb, 1)}, kRowBits);
+    if (!aborted_run(tb, ctx, expect, run, {kInstA0, kInstA1}, 2)) return;
+    check_ra_shown(tb, ctx, expect, "after the abort");
+    check_pins(tb, ctx, boot, "after the abort");
+
+    const std::vector<RepairFields> want = shown_fields(expect);
+    ctx.check(want[kInstA0] == boot[kInstA0].canonical() && !want[kInstA1].any() &&
+                  want[size_t(inst_b(tb, 1))] == boot[size_t(inst_b(tb, 1))].canonical() &&
+                  want[size_t(inst_b(tb, 0))] == fields_of(expect.result(inst_b(tb, 0))),
+              "expected APPLY fields do not separate the aborted members from the completed ones");
+    apb_write_ok(tb, ctx, SMB_RA_CMD, SMB_RA_CMD_APPLY, "RA_CMD");
+    tb.tick(4);
+    check_pins(tb, ctx, want, "after APPLY");
+    expect.clear_all(tb);
+    check_ra(tb, ctx, expect, "after APPLY");
+
+    // the aborted stretch is gone, so a full March allocates A0 and A1 again
+    first_run(tb, ctx, expect, "March C+ after APPLY");
+    model_state(ctx, expect, kInstA0, ra::RaState::Repaired);
+    model_state(ctx, expect, kInstA1, ra::RaState::Repaired);
+    model_state(ctx, expect, inst_b(tb, 0), ra::RaState::Clean);
+    apply_and_recheck(tb, ctx, expect);
+}
+
+SMB_TEST(repair_program_after_abort, CFG_REDUCED) {
+    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
+    faults_a0_b0(tb);
+    RaExpect expect(tb);
+    expect.clear_all(tb);
+
+    // A0 and B0 repaired and applied, so their registers hold entries
+    first_run(tb, ctx, expect, "March C+");
+    if (!model_state(ctx, expect, kInstA0, ra::RaState::Repaired)) return;
+    const std::vector<RepairFields> applied = expect.fields();
+    apb_write_ok(tb, ctx, SMB_RA_CMD, SMB_RA_CMD_APPLY, "RA_CMD");
+    tb.tick(4);
+    check_pins(tb, ctx, applied, "after APPLY");
+    expect.clear_all(tb);
+
+    // new rows in A1 and A3, allocated by a completed group and not applied
+    fault_row(tb.mem(kInstA1), 4, {2, 12, 22});
+    fault_row(tb.mem(kInstA3), 1, {0, 1, 2, 3});
+    first_run(tb, ctx, expect, "March C+ with new faults");
+    if (!model_state(ctx, expect, kInstA1, ra::RaState::Repaired)) return;
+    if (!model_state(ctx, expect, kInstA3, ra::RaState::Repaired)) return;
+
+    // A0, A1 and B0 aborted, A3 keeps its allocation
+    V2Run run;
+    run.plan = march_group(0, 0, {kInstA0, kInstA1, inst_b(tb, 0)}, kRowBits);
+    if (!aborted_run(tb, ctx, expect, run, {kInstA1}, 2)) return;
+    check_ra_shown(tb, ctx, expect, "after the abort");
+
+    const std::vector<RepairFields> want = shown_fields(expect);
+    ctx.check(want[kInstA0] == applied[kInstA0].canonical() && !want[kInstA1].any() && want[kInstA3].any(),
+              "expected image fields do not separate the aborted members from the completed ones");
+    const std::vector<uint32_t> image = fuse_encode(fuse_layout_of(tb), want);
+    tb.fuse().clear_activity();
+    apb_write_ok(tb, ctx, SMB_FUSE_CMD, SMB_FUSE_CMD_PROGRAM, "FUSE_CMD");
+    if (!wait_fuse_idle(tb, ctx, kProgWait)) return;
+    check_program_status(tb, ctx, image);
+    const std::vector<uint32_t> burnt = array_words(tb, int(image.size()));
+    ctx.check(burnt == image, "fuse array %s, image %s", words_text(burnt).c_str(), words_text(image).c_str());
+    check_rest_blank(tb, ctx, int(image.size()));
+    check_program_order(tb, ctx, image);
+
+    // PROGRAM neither updates the repair registers nor clears RA
+    check_pins(tb, ctx, applied, "after PROGRAM");
+    check_ra_shown(tb, ctx, expect, "after PROGRAM");
+
+    if (!reboot(tb, ctx)) return;
+    const FuseDecoded decoded = fuse_decode(fuse_layout_of(tb), tb.fuse().words(0, kFuseWords));
+    ctx.check(decoded.check == FuseCheck::Valid, "programmed image is %s", fuse_check_name(decoded.check));
+    check_boot_outcome(tb, ctx, true, false, int(image.size() / 2) - 1);
+    check_pins(tb, ctx, want, "after the boot load");
+    expect.clear_all(tb);
+    check_ra(tb, ctx, expect, "after the boot load");
+}
+
+// ============================================================================
+// Programming read-back with no answer
+// ============================================================================
+namespace {
+
+constexpr uint64_t kReadTimeout  = 64;
+constexpr uint64_t kTimeoutSlack = 16;     // allowed from the time-out to the next step
+
+// first cycle with FUSE_STATUS.BUSY read clear, polled back to back
+uint64_t fuse_idle_cycle(Tb& tb, TestCtx& ctx, uint64_t max_cycles) {
+    const uint64_t limit = tb.cycle() + max_cycles;
+    while (tb.cycle() < limit) {
+        const uint64_t from = tb.cycle();
+        if (!(fuse_status(tb, ctx) & SMB_FST_BUSY)) return from;
+    }
+    ctx.fail("FUSE_STATUS.BUSY still set after %llu cycles", (unsigned long long)max_cycles);
+    return ~0ull;
+}
+
+std::vector<FuseModel::Read> reads_of(Tb& tb, int addr) {
+    std::vector<FuseModel::Read> out;
+    for (const FuseModel::Read& read : tb.fuse().reads())
+        if (read.addr == addr) out.push_back(read);
+    return out;
+}
+
+std::vector<FuseModel::Strobe> strobes_of(Tb& tb, int addr) {
+    std::vector<FuseModel::Strobe> out;
+    for (const FuseModel::Strobe& s : tb.fuse().strobes())
+        if (s.addr == addr) out.push_back(s);
+    return out;
+}
+
+// A time-out may be taken only once cycle read + 64 has shown no rvalid, so
+// the next strobe rises from read + 65 on.
+void check_timeout_gap(TestCtx& ctx, uint64_t read, uint64_t next, const char* what) {
+    ctx.check(next > read + kReadTimeout && next <= read + kReadTimeout + kTimeoutSlack,
+              "%s %llu cycles after the unanswered read, expected %llu to %llu", what,
+              (unsigned long long)(next - read), (unsigned long long)(kReadTimeout + 1),
+              (unsigned long long)(kReadTimeout + kTimeoutSlack));
+    ctx.note("%s %llu cycles after the unanswered read", what, (unsigned long long)(next - read));
+}
+
+}  // namespace
+
+SMB_TEST(repair_program_readback_lost_once, CFG_REDUCED) {
+    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
+    faults_a0_b0(tb);
+    RaExpect expect(tb);
+    expect.clear_all(tb);
+    first_run(tb, ctx, expect, "March C+");
+    const std::vector<uint32_t> image = fuse_encode(fuse_layout_of(tb), expect.fields());
+    if (!ctx.check(image.size() > 3, "image %s has no record", words_text(image).c_str())) return;
+
+    tb.fuse().clear_activity();
+    tb.fuse().set_silent_reads(1, 1);
+    apb_write_ok(tb, ctx, SMB_FUSE_CMD, SMB_FUSE_CMD_PROGRAM, "FUSE_CMD");
+    if (!wait_fuse_idle(tb, ctx, kProgWait)) return;
+
+    check_program_status(tb, ctx, image);
+    const std::vector<uint32_t> burnt = array_words(tb, int(image.size()));
+    ctx.check(burnt == image, "fuse array %s, image %s", words_text(burnt).c_str(), words_text(image).c_str());
+    check_program_order(tb, ctx, image, 1);
+    for (const FuseModel::Strobe& s : tb.fuse().strobes())
+        ctx.check(s.fall - s.rise == 0x100, "strobe on word %d lasted %llu cycles, FUSE_PULSE 256", s.addr,
+                  (unsigned long long)(s.fall - s.rise));
+
+    // the first read-back of word 1 goes unanswered, the one after the retry is answered
+    const std::vector<FuseModel::Read> reads = reads_of(tb, 1);
+    const std::vector<FuseModel::Strobe> strobes = strobes_of(tb, 1);
+    if (!ctx.check(reads.size() == 2 && strobes.size() == 2, "word 1: %zu reads and %zu strobes, expected 2 each",
+                   reads.size(), strobes.size()))
+        return;
+    ctx.check(!reads[0].answered && reads[1].answered, "word 1 read-backs answered %d and %d, expected 0 and 1",
+              reads[0].answered, reads[1].answered);
+    ctx.check(reads[0].cycle >= strobes[0].fall && reads[1].cycle >= strobes[1].fall,
+              "word 1 read back before its strobe ended");
+    check_timeout_gap(ctx, reads[0].cycle, strobes[1].rise, "retry strobe of word 1");
+    ctx.check(tb.fuse().silent_reads_left(1) == 0, "silent read of word 1 not used");
+}
+
+SMB_TEST(repair_program_readback_never_returns, CFG_REDUCED) {
+    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
+    faults_a0_b0(tb);
+    RaExpect expect(tb);
+    expect.clear_all(tb);
+    first_run(tb, ctx, expect, "March C+");
+    const std::vector<uint32_t> image = fuse_encode(fuse_layout_of(tb), expect.fields());
+    if (!ctx.check(image.size() > 3 && image[2] != 0, "image %s has no row record", words_text(image).c_str()))
+        return;
+
+    const int retries = 1;
+    tb.fuse().clear_activity();
+    tb.fuse().set_silent(2, true);
+    apb_write_ok(tb, ctx, SMB_FUSE_RETRY, uint32_t(retries), "FUSE_RETRY");
+    apb_write_ok(tb, ctx, SMB_FUSE_CMD, SMB_FUSE_CMD_PROGRAM, "FUSE_CMD");
+    const uint64_t idle = fuse_idle_cycle(tb, ctx, kProgWait);
+    if (idle == ~0ull) return;
+
+    const uint32_t status = fuse_status(tb, ctx);
+    ctx.check((status & (SMB_FST_BUSY | SMB_FST_IMAGE | SMB_FST_PROG_DONE | SMB_FST_VERIFY_ERR)) ==
+                  (SMB_FST_IMAGE | SMB_FST_VERIFY_ERR),
+              "FUSE_STATUS 0x%08x after read-backs that never return, expected IMAGE and VERIFY_ERR", status);
+    ctx.check(SMB_FST_WORDS(status) == 1u, "FUSE_STATUS.WORDS %u, only word 1 was verified", SMB_FST_WORDS(status));
+
+    // word 1 once, word 2 once and once per retry, nothing after it
+    const std::vector<FuseModel::Strobe> strobes = strobes_of(tb, 2);
+    const std::vector<FuseModel::Read> reads = reads_of(tb, 2);
+    ctx.check(tb.fuse().strobes_at(1) == 1, "word 1 strobed %d times", tb.fuse().strobes_at(1));
+    ctx.check(int(strobes.size()) == retries + 1, "word 2 strobed %zu times with FUSE_RETRY %d", strobes.size(),
+              retries);
+    ctx.check(tb.fuse().strobe_count() == uint64_t(retries + 2), "%llu strobes in all, expected %d",
+              (unsigned long long)tb.fuse().strobe_count(), retries + 2);
+    ctx.check(tb.fuse().word(0) == 0 && tb.fuse().strobes_at(0) == 0, "header written (0x%08x)", tb.fuse().word(0));
+    ctx.check(tb.fuse().word(2) == image[2], "word 2 holds 0x%08x, its strobes carried 0x%08x", tb.fuse().word(2),
+              image[2]);
+    if (!ctx.check(reads.size() == strobes.size(), "word 2: %zu read-backs for %zu strobes", reads.size(),
+                   strobes.size()))
+        return;
+    for (size_t k = 0; k < reads.size(); ++k) {
+        ctx.check(!reads[k].answered && reads[k].cycle >= strobes[k].fall, "word 2 read-back %zu answered or early", k);
+        if (k + 1 < strobes.size()) check_timeout_gap(ctx, reads[k].cycle, strobes[k + 1].rise, "retry strobe of word 2");
+    }
+
+    // BUSY read clear within the slack and one status read of the time-out
+    const uint64_t last = reads.back().cycle;
+    ctx.check(idle > last + kReadTimeout && idle <= last + kReadTimeout + kTimeoutSlack + 8,
+              "FUSE_STATUS.BUSY read clear %llu cycles after the last unanswered read",
+              (unsigned long long)(idle - last));
+
+    bool err = false;
+    tb.apb_write(SMB_FUSE_CMD, SMB_FUSE_CMD_PROGRAM, &err);
+    ctx.check(err, "PROGRAM accepted after a started programming");
+
+    // no header, so no image at the next boot
+    tb.fuse().set_silent(2, false);
+    if (!reboot(tb, ctx)) return;
+    check_boot_outcome(tb, ctx, false, false, 0);
+    check_pins(tb, ctx, std::vector<RepairFields>(size_t(num_repairable(tb))), "after booting a partial image");
+}
