@@ -91,8 +91,9 @@ No.   Failing case                                 Severity  Fix                
       already replaces gets a second entry, which                                                            ``ra_fail_in_used_row_b``,
       the macro ignores, and is reported                                                                     ``ra_fail_in_used_io`` (RA unit bench)
       repaired.
-28    APPLY and PROGRAM accept an aborted slice    Serious   An incomplete result carries the repair         RA unit bench abort cases check the state
-      whose result fields are undefined.                     register entries taken at the last clear.       only (section 2)
+28    APPLY and PROGRAM accept an aborted slice    Serious   An incomplete result carries the repair         ``repair_apply_after_abort``,
+      whose result fields are undefined.                     register entries taken at the last clear.       ``repair_program_after_abort``, RA unit
+                                                                                                             bench (``ra_abort_*``)
 29    An invoke, CLEAR or mode change cuts a       Serious   One-record stream buffer that only rst_n        ``stream_buffer_kept_over_clear``,
       stream record whose first beats are sent.              empties.                                        ``stream_buffer_kept_over_invoke``,
                                                                                                              ``stream_buffer_kept_over_mode_write``
@@ -110,10 +111,10 @@ No.   Failing case                                 Severity  Fix                
                                                              W of the bound.
 35    A short DR scan leaves response bits in the  Minor     Update-DR launches only after a scan of         ``tap_update_without_shift``
       request fields and launches them.                      exactly 50 bits.
-36    An APB transfer sees four wait states when   Minor     The specification states four for that case.    none (section 2)
+36    An APB transfer sees four wait states when   Minor     The specification states four for that case.    ``apb_waits_behind_tap_ucode_write``
       a TAP microcode write is granted first.
-37    The programming read-back has no time-out,   Minor     A read-back with no ``m_fuse_rvalid`` within    none (section 2)
-      so the fuse controller can hang.                       64 cycles counts as a wrong word.
+37    The programming read-back has no time-out,   Minor     A read-back with no ``m_fuse_rvalid`` within    ``repair_program_readback_lost_once``,
+      so the fuse controller can hang.                       64 cycles counts as a wrong word.               ``repair_program_readback_never_returns``
 38    A TAP request is never launched when TCK     Serious   The request is launched at the falling edge in  ``tap_launch_tck_stopped``,
       stops right after Update-DR.                           Update-DR.                                      ``tap_rst_n_tck_stopped``
 39    The RA result took its existing entries      Minor     The result keeps the register taken at the      ``ra_clear_takes_register`` (RA unit bench)
@@ -136,8 +137,9 @@ the full tile) all held. Rows 38 and 39 were found by the unit's own tests.
 2 Cases without a test
 ======================
 
-Three fixes are in the specification and the RTL but have no test of their
-own: an APPLY or PROGRAM after an aborted group (row 28, the RA bench checks
-only the incomplete state), an APB transfer that waits behind a TAP
-microcode write (row 36), and a programming read-back that never returns
-(row 37). They are listed in the README's known issues.
+Every fix in the table now has a test of its own. The tests of row 28 fail
+on the current RTL. After an aborted group, the RA result of its members
+does not read as incomplete but keeps the result of the last completed
+group (clean after a clear), so APPLY applies and PROGRAM burns the earlier
+allocations. The slice itself reports incomplete in the RA unit bench, where
+its abort input is driven directly.

@@ -232,10 +232,6 @@ proof.
 5 Not covered
 =============
 
-An APPLY or PROGRAM after an aborted group, an APB transfer that waits
-behind a TAP microcode write and a programming read-back that never returns
-have no test (rows 28, 36 and 37 of the design review).
-
 ``make coverage`` measures Verilator line and branch coverage over every
 test binary, with the exclusions of ``dv/coverage_waivers.txt``, but it is
 not part of CI. Verilator counts one point per code block, which is coarser
