@@ -957,8 +957,8 @@ SMB_TEST(repair_full_ra_high_instances, CFG_FULL) {
 namespace {
 
 // An incomplete slice shows only the repair register entries of its last
-// clear (section 20.3). The RA model keeps the fields of its last allocation
-// through an abort, so those are replaced here.
+// clear. The RA model keeps the fields of its last allocation through an
+// abort, so those are replaced here.
 ra::RaResult shown_result(const RaExpect& expect, int inst) {
     ra::RaResult result = expect.result(inst);
     if (result.state != ra::RaState::Incomplete) return result;

@@ -935,11 +935,11 @@ UcodeRace ucode_race(Tb& tb, TestCtx& ctx, JtagDriver& jtag, TapAccess& access, 
     return UcodeRace{offset, grant, waits};
 }
 
-// Section 6.1: a TAP microcode write granted in the cycle the APB access is
-// presented costs it four wait states, and one granted a cycle earlier three,
-// because the command port takes nothing in the cycle after a microcode
-// write. The sweep finds the offset at which both meet from that one-cycle
-// step, and further rounds at that offset repeat the race.
+// A TAP microcode write granted in the cycle the APB access is presented
+// costs it four wait states, and one granted a cycle earlier three, because
+// the command port takes nothing in the cycle after a microcode write. The
+// sweep finds the offset at which both meet from that one-cycle step, and
+// further rounds at that offset repeat the race.
 SMB_TEST(apb_waits_behind_tap_ucode_write, CFG_REDUCED) {
     auto jtag = attach(tb, TCK_100MHZ);
     TapAccess access(*jtag);

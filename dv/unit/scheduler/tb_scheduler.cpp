@@ -605,8 +605,8 @@ static LogWait log_wait_run(Harness& h, int release, int abort_at) {
 }
 
 // run_done rises in the cycle after the first cycle, from the last ctl_done
-// on, in which log_busy is low (sections 14.3 and 18.2), so a log that drains
-// in time keeps the fixed done cycle.
+// on, in which log_busy is low, so a log that drains in time keeps the fixed
+// done cycle.
 static void test_done_waits_for_log(Harness& h) {
   h.use_model = false;
   for (int release : {-8, -1, 0, 1, 2, 9, 40}) {
@@ -627,8 +627,8 @@ static void test_done_waits_for_log(Harness& h) {
   }
 }
 
-// Section 11.4: an abort when every group is done and done waits only for
-// the log has no effect. The log drains within the abort's 16-cycle bound,
+// An abort when every group is done and done waits only for the log has no
+// effect. The log drains within the abort's 16-cycle bound,
 // as it does at the top level.
 static void test_abort_during_log_wait(Harness& h) {
   h.use_model = false;
