@@ -185,6 +185,7 @@ formal:
 # Synthesis and unplaced timing (outside CI)
 # ----------------------------------------------------------------------------
 include syn/synth.mk
+include syn/gatesim.mk
 
 # ----------------------------------------------------------------------------
 # RTL coverage (outside CI)
