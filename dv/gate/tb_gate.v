@@ -50,6 +50,7 @@ module tb_gate;
   localparam WATCHDOG_CYCLES = 4000;
   localparam FUSE_LATENCY    = 4;
   localparam REPORT_LIMIT    = 20;
+  localparam APB_WAIT_LIMIT  = 16;
 
   // rst_n is low from cycle 0 and sampled at edge 1, so edge 3 is the first
   // reset edge and every control output must be known from cycle 3 on
@@ -445,12 +446,14 @@ module tb_gate;
   integer cycle;
   integer errors;
   integer reports;
+  integer unknown_samples;
 
   initial begin
-    clk     = 1'b0;
-    cycle   = 0;
-    errors  = 0;
-    reports = 0;
+    clk             = 1'b0;
+    cycle           = 0;
+    errors          = 0;
+    reports         = 0;
+    unknown_samples = 0;
   end
 
   always #(CLOCK_HALF) clk = ~clk;
@@ -493,7 +496,8 @@ module tb_gate;
     input [63:0] value;
     begin
       if (^value === 1'bx) begin
-        errors = errors + 1;
+        errors          = errors + 1;
+        unknown_samples = unknown_samples + 1;
         if (reports < REPORT_LIMIT) begin
           $display("ERROR cycle %0d: %0s is 0x%0h", cycle, name, value);
         end
@@ -579,19 +583,17 @@ module tb_gate;
   // ==========================================================================
   // Run monitor
   // ==========================================================================
-  integer          first_op_cycle;
-  integer          done_cycle;
-  integer          dyn_fail_count [0:NI-1];
-  reg     [NI-1:0] dyn_fail_seen;
-  reg              done_before;
-  reg              monitor_on;
-  integer          instance_index;
+  integer first_op_cycle;
+  integer done_cycle;
+  integer dyn_fail_count [0:NI-1];
+  reg     done_before;
+  reg     monitor_on;
+  integer instance_index;
 
   task monitor_clear;
     begin
       first_op_cycle = -1;
       done_cycle     = -1;
-      dyn_fail_seen  = {NI{1'b0}};
       for (instance_index = 0; instance_index < NI; instance_index = instance_index + 1) begin
         dyn_fail_count[instance_index] = 0;
       end
@@ -615,7 +617,6 @@ module tb_gate;
       for (instance_index = 0; instance_index < NI; instance_index = instance_index + 1) begin
         if (mbist_dyn_fail[instance_index] === 1'b1) begin
           dyn_fail_count[instance_index] = dyn_fail_count[instance_index] + 1;
-          dyn_fail_seen[instance_index]  = 1'b1;
         end
       end
     end
@@ -650,7 +651,7 @@ module tb_gate;
       #(SETTLE);
       while (s_apb_pready !== 1'b1) begin
         apb_waits = apb_waits + 1;
-        if (apb_waits > 16) begin
+        if (apb_waits > APB_WAIT_LIMIT) begin
           fatal("PREADY did not rise");
         end
         @(negedge clk);
@@ -955,7 +956,8 @@ module tb_gate;
     run_march(1'b1);
 
     repeat (4) @(negedge clk);
-    $display("%0d cycles simulated", cycle);
+    $display("%0d cycles simulated, %0d unknown control output samples from cycle %0d on", cycle,
+             unknown_samples, FIRST_RESET_CYCLE);
     if (errors == 0) begin
 `ifdef GATE_RTL
       $display("PASS tb_gate (RTL)");
