@@ -35,8 +35,8 @@ module gate_sram #(
   localparam SPARE_WORDS = SPARE_ROWS * COLUMNS;
 
   // Bits DATA_W and up of every word are the spare I/O columns.
-  reg [            MACRO_W-1:0] main_array     [      0:WORDS-1];
-  reg [            MACRO_W-1:0] spare_array    [0:SPARE_WORDS-1];
+  reg [MACRO_W-1:0] main_array [0:WORDS-1];
+  reg [MACRO_W-1:0] spare_array[0:SPARE_WORDS-1];
 
   // ==========================================================================
   // Pin sampling
