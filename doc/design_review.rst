@@ -120,6 +120,10 @@ No.   Failing case                                 Severity  Fix                
 39    The RA result took its existing entries      Minor     The result keeps the register taken at the      ``ra_clear_takes_register`` (RA unit bench)
       from the live repair pins, not from the                clear.
       register of the last clear.
+40    An abort never reached the RA slices,        Serious   The slices take the selection of the cycle      ``repair_apply_after_abort``,
+      because the scheduler drops the selection              before ``ctl_abort``.                           ``repair_program_after_abort``
+      in the cycle that raises ``ctl_abort``, so
+      aborted members kept their last result.
 ====  ===========================================  ========  ==============================================  ============================================
 
 Row 25 was found by reading the RTL against the specification after the plan
@@ -132,14 +136,6 @@ fuse, TAP and scan isolation units, made after those units were first
 written. Its budget checks (8 Run-Test/Idle TCK
 cycles for a TAP response, at most 14 log entries reserved by credits, about
 65 of the 96 cycles of the RA final allocation, and the boot load bound for
-the full tile) all held. Rows 38 and 39 were found by the unit's own tests.
-
-2 Cases without a test
-======================
-
-Every fix in the table now has a test of its own. The tests of row 28 fail
-on the current RTL. After an aborted group, the RA result of its members
-does not read as incomplete but keeps the result of the last completed
-group (clean after a clear), so APPLY applies and PROGRAM burns the earlier
-allocations. The slice itself reports incomplete in the RA unit bench, where
-its abort input is driven directly.
+the full tile) all held. Rows 38 and 39 were found by the unit's own tests,
+and row 40 by the top-level tests of row 28. Every fix in the table has a
+test of its own.

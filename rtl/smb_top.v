@@ -589,6 +589,21 @@ module smb_top #(
       .group_started   (group_started)
   );
 
+  // ctl_abort is raised in the cycle after the scheduler has dropped the
+  // selection, so the RA slices take the selection of the cycle before.
+  reg  [NI-1:0] abort_sel_reg;
+  wire [NI-1:0] inst_abort;
+
+  always @(posedge clk) begin
+    if (!rst_n_sync) begin
+      abort_sel_reg <= {NI{1'b0}};
+    end else begin
+      abort_sel_reg <= inst_test_sel;
+    end
+  end
+
+  assign inst_abort = {NI{ctl_abort}} & abort_sel_reg;
+
   // STATUS.PAUSED and mbist_paused also show controllers stopped by the log
   assign paused         = ctrl_paused | log_stopped;
 
@@ -880,7 +895,7 @@ module smb_top #(
           .rst_n        (rst_n_sync),
           .clear        (ra_clear),
           .group_end    (lanes_end[owner] & inst_test_sel[i]),
-          .abort        (ctl_abort & inst_test_sel[i]),
+          .abort        (inst_abort[i]),
           .rep_row_en   (rep_row_en),
           .rep_row      (m_mem_a_rep_row[i*SR_A*RB_A+:SR_A*RB_A]),
           .rep_col_en   (rep_col_en),
@@ -1038,7 +1053,7 @@ module smb_top #(
           .rst_n        (rst_n_sync),
           .clear        (ra_clear),
           .group_end    (lanes_end[owner] & inst_test_sel[(BASE_B+i)]),
-          .abort        (ctl_abort & inst_test_sel[(BASE_B+i)]),
+          .abort        (inst_abort[BASE_B+i]),
           .rep_row_en   (rep_row_en),
           .rep_row      (m_mem_b_rep_row[i*SR_B*RB_B+:SR_B*RB_B]),
           .rep_col_en   (rep_col_en),

@@ -277,9 +277,8 @@ void RaModel::feed(bool main_pass, uint32_t addr, const Bits& vec) {
 
 void RaModel::abort() {
   aborted_ = true;
+  result_ = base_result();
   result_.state = RaState::Incomplete;
-  result_.row_bad = ((1u << in_.shape.spare_rows) - 1) & ~candidate_rows();
-  result_.col_bad = fails_.bad_cols;
 }
 
 bool RaModel::has_work() const {

@@ -956,57 +956,6 @@ SMB_TEST(repair_full_ra_high_instances, CFG_FULL) {
 // ============================================================================
 namespace {
 
-// An incomplete slice shows only the repair register entries of its last
-// clear. The RA model keeps the fields of its last allocation through an
-// abort, so those are replaced here.
-ra::RaResult shown_result(const RaExpect& expect, int inst) {
-    ra::RaResult result = expect.result(inst);
-    if (result.state != ra::RaState::Incomplete) return result;
-    const ra::RepairRegister rep = register_of(expect.used(inst));
-    result.row_en = rep.row_en;
-    result.col_en = rep.col_en;
-    for (int k = 0; k < ra::kMaxSpareRows; ++k) result.row[k] = rep.row[k];
-    for (int k = 0; k < ra::kMaxSpareCols; ++k) result.col[k] = rep.col[k];
-    return result;
-}
-
-std::vector<RepairFields> shown_fields(const RaExpect& expect) {
-    std::vector<RepairFields> out;
-    for (int inst = 0; inst < expect.repairable(); ++inst) out.push_back(fields_of(shown_result(expect, inst)));
-    return out;
-}
-
-// check_ra with the incomplete slices shown as above
-void check_ra_shown(Tb& tb, TestCtx& ctx, const RaExpect& expect, const char* when) {
-    uint64_t repaired = 0, unrepairable = 0;
-    for (int inst = 0; inst < expect.repairable(); ++inst) {
-        const ra::RaState state = expect.result(inst).state;
-        if (state == ra::RaState::Repaired) repaired |= 1ull << inst;
-        if (state == ra::RaState::Unrepairable) unrepairable |= 1ull << inst;
-    }
-    const uint64_t seen_repaired = apb_read_ok(tb, ctx, SMB_RA_REPAIRED_LO, "RA_REPAIRED_LO") |
-                                   uint64_t(apb_read_ok(tb, ctx, SMB_RA_REPAIRED_HI, "RA_REPAIRED_HI")) << 32;
-    const uint64_t seen_unrep = apb_read_ok(tb, ctx, SMB_RA_UNREP_LO, "RA_UNREP_LO") |
-                                uint64_t(apb_read_ok(tb, ctx, SMB_RA_UNREP_HI, "RA_UNREP_HI")) << 32;
-    ctx.check(seen_repaired == repaired, "%s: RA_REPAIRED 0x%llx, expected 0x%llx", when,
-              (unsigned long long)seen_repaired, (unsigned long long)repaired);
-    ctx.check(seen_unrep == unrepairable, "%s: RA_UNREP 0x%llx, expected 0x%llx", when,
-              (unsigned long long)seen_unrep, (unsigned long long)unrepairable);
-
-    for (int inst = 0; inst < expect.repairable(); ++inst) {
-        const ra::RaResult want = shown_result(expect, inst);
-        const uint32_t want_result = expected_ra_result(want, expect.used(inst));
-        const RaRegs seen = read_ra(tb, ctx, inst);
-        const std::string shape_text = want.text(ra_shape_of(tb.shape_of(inst)));
-        ctx.check(seen.result == want_result, "%s: instance %d RA_RESULT 0x%08x, expected 0x%08x (%s)", when, inst,
-                  seen.result, want_result, shape_text.c_str());
-        const RepairFields got = seen.fields().canonical();
-        const RepairFields exp = fields_of(want);
-        ctx.check(got == exp, "%s: instance %d RA fields %s, expected %s", when, inst, got.text().c_str(),
-                  exp.text().c_str());
-    }
-}
-
 // Runs the group and aborts it once every instance of `watch` has reported
 // `fails` fails, which must come before the lanes end. The members' slices
 // are then incomplete.
@@ -1092,10 +1041,10 @@ SMB_TEST(repair_apply_after_abort, CFG_REDUCED) {
     V2Run run;
     run.plan = march_group(0, 0, {kInstA0, kInstA1, inst_b(tb, 1)}, kRowBits);
     if (!aborted_run(tb, ctx, expect, run, {kInstA0, kInstA1}, 2)) return;
-    check_ra_shown(tb, ctx, expect, "after the abort");
+    check_ra(tb, ctx, expect, "after the abort");
     check_pins(tb, ctx, boot, "after the abort");
 
-    const std::vector<RepairFields> want = shown_fields(expect);
+    const std::vector<RepairFields> want = expect.fields();
     ctx.check(want[kInstA0] == boot[kInstA0].canonical() && !want[kInstA1].any() &&
                   want[size_t(inst_b(tb, 1))] == boot[size_t(inst_b(tb, 1))].canonical() &&
                   want[size_t(inst_b(tb, 0))] == fields_of(expect.result(inst_b(tb, 0))),
@@ -1140,9 +1089,9 @@ SMB_TEST(repair_program_after_abort, CFG_REDUCED) {
     V2Run run;
     run.plan = march_group(0, 0, {kInstA0, kInstA1, inst_b(tb, 0)}, kRowBits);
     if (!aborted_run(tb, ctx, expect, run, {kInstA1}, 2)) return;
-    check_ra_shown(tb, ctx, expect, "after the abort");
+    check_ra(tb, ctx, expect, "after the abort");
 
-    const std::vector<RepairFields> want = shown_fields(expect);
+    const std::vector<RepairFields> want = expect.fields();
     ctx.check(want[kInstA0] == applied[kInstA0].canonical() && !want[kInstA1].any() && want[kInstA3].any(),
               "expected image fields do not separate the aborted members from the completed ones");
     const std::vector<uint32_t> image = fuse_encode(fuse_layout_of(tb), want);
@@ -1157,7 +1106,7 @@ SMB_TEST(repair_program_after_abort, CFG_REDUCED) {
 
     // PROGRAM neither updates the repair registers nor clears RA
     check_pins(tb, ctx, applied, "after PROGRAM");
-    check_ra_shown(tb, ctx, expect, "after PROGRAM");
+    check_ra(tb, ctx, expect, "after PROGRAM");
 
     if (!reboot(tb, ctx)) return;
     const FuseDecoded decoded = fuse_decode(fuse_layout_of(tb), tb.fuse().words(0, kFuseWords));
