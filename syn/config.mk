@@ -34,6 +34,13 @@ export SDC_FILE             = $(SMB_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 
+# Modules above 2,000 NAND2 equivalents keep their hierarchy, so ABC maps each
+# of them on its own. On the flat full tile (about 640,000 cells) one ABC run
+# did not finish within 40 minutes, while the kept modules take 25 minutes in
+# all. Paths across a kept boundary lose some optimization for it.
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+
 # The diagnostic log holds 32 records of 180 bits (5,760 bits). The platform
 # has no RAM macro of that shape, so the log stays in flops, and the limit on
 # arrays kept as flops is raised just above it.

@@ -53,12 +53,15 @@ while {[gets $channel line] >= 0} {
 }
 close $channel
 
+# A netlist synthesized with its hierarchy kept is flattened when it is
+# linked, with / between the levels. Those are turned into dots so that the
+# names match the instance paths of the RTLIL.
 proc cell_of {pin_name} {
   set cut [string last / $pin_name]
   if {$cut < 0} {
     return $pin_name
   }
-  return [string range $pin_name 0 [expr {$cut - 1}]]
+  return [string map {/ .} [string range $pin_name 0 [expr {$cut - 1}]]]
 }
 
 # Longest instance path that holds the cell, and its module
@@ -137,7 +140,7 @@ proc unit_of {cell_name} {
 
 set unit_registers [dict create]
 foreach register [all_registers -cells] {
-  set unit [unit_of [get_full_name $register]]
+  set unit [unit_of [string map {/ .} [get_full_name $register]]]
   if {$unit ne {}} {
     dict lappend unit_registers $unit $register
   }
