@@ -95,7 +95,8 @@ Tests                                             Cases
                                                   through MBIST_ACCESS against its APB view, a
                                                   March C+ polled through MBIST_STATUS, back-
                                                   to-back accesses at 100 MHz TCK with and
-                                                  without Run-Test/Idle cycles, overrun,
+                                                  without Run-Test/Idle cycles, APB wait
+                                                  states behind a TAP microcode write, overrun,
                                                   unshifted and short scans, several TCK
                                                   ratios, rst_n and trst_n alone in mid-
                                                   access, an access at each reset exit, APB
@@ -126,7 +127,9 @@ Tests                                             Cases
                                                   refusals, reset during the boot load, abort
                                                   of an invoke held for the load, functional
                                                   writes before repair_ready, boot time, full-
-                                                  tile images
+                                                  tile images, APPLY and PROGRAM after an
+                                                  aborted group, a programming read-back lost
+                                                  once and never returned
 ================================================  ============================================
 
 The bound checkers run in every test. They cover the APB protocol and the

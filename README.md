@@ -70,6 +70,20 @@ clone on 8 cores it took 40 minutes, with a synthesis run beside it.
 (set `SMB_CONFIG=reduced` for the reduced build); it needs `FLOW_HOME` and is
 not part of CI.
 
+`make gatesim` runs the reduced netlist that `make synth SMB_CONFIG=reduced`
+left in the same `BUILD` folder in Icarus Verilog, with the ASAP7 cell models
+and the testbench's own SRAM, register file, ROM and fuse models
+(`dv/gate/`). Every register starts from X. The testbench applies `rst_n`
+and `trst_n`, checks that the 27 control outputs of `smb_top` are known from
+the first reset edge on, and runs one March C+ group and one ROM group
+through APB, first on fault-free memories and then with one stuck-at cell.
+DONE, STATUS, the group and instance fails, the ROM signatures and the RA
+result are compared with the values of the specification. `make gatesim
+GATE_SOURCE=rtl` runs the same testbench on `rtl/smb_reduced.f`. Both pass
+with 1,334 cycles and the same figures; the netlist run takes about 2.5
+minutes. The simulation has no delays, so it checks the netlist's function
+and reset, not its timing.
+
 ## Measured results
 
 The targets are the requirements' figures. Each result names the make target
@@ -100,11 +114,8 @@ that measured it.
 | Full-tile synthesis with every unit has not finished | the run with the 40 RA slices was started but had not finished when this release was written; the last full-tile figure (184,857 cells, +634.8 ps at WC) predates the new units and is no longer valid |
 | `make pnr` has not been run | layout is a release step that needs hours of routing; it is not part of this landing |
 | Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
-| The synthesized netlist has not been simulated in Icarus from X | the gate-level test belongs with `make pnr` |
 | Coverage is not part of CI and was not measured with the new units | `make coverage` builds every binary again with coverage, which does not fit the CI time together with the mutants |
-| An APPLY or PROGRAM after an aborted group, an APB transfer behind a TAP microcode write, and a fuse read-back that never returns have no test | the fixes are in the specification and the RTL (design review rows 28, 36 and 37) |
 | The clk-side request synchronizer of the TAP crossing is not reset | a reset value would show a false request level right after a clk domain reset; the reason is written in `smb_tap_cdc.v` |
 | A spare row whose failing I/Os are repaired only by a column that the repair register already uses is not counted as usable | the allocation rule of section 20.3 counts only new columns; the exhaustive solver would use it, so such a map would count as a miss (none arose in the target runs) |
 | A stop raised by the last fails of a group holds the owning controller's next group until RESUME | specified behaviour of section 18.4, listed because it can surprise software that resumes only while a group runs |
-| The scheduler unit bench drives `log_busy` low | the wait of DONE for the log is tested at the top level only (`log_invoke_as_done_rises`) |
 | A user program whose consecutive instruction pairs last under 8 cycles can stall | the lanes share one microcode read port; the bound of the specification covers it |
