@@ -32,7 +32,7 @@ export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 endif
 
-.PHONY: all lint elab test mutants formal clean FORCE
+.PHONY: all lint elab test coverage mutants formal clean FORCE
 all: lint elab test
 
 # ----------------------------------------------------------------------------
@@ -125,25 +125,45 @@ $(UNIT_BINS): FORCE
 	  -CFLAGS "$(CXX_FLAGS) $(BENCH_CFLAGS)" $(BENCH_CPP)
 
 # ----------------------------------------------------------------------------
+# RTL coverage
+# ----------------------------------------------------------------------------
+# COVERAGE=1 makes the test target build the instrumented binaries of
+# dv/coverage.mk under $(BUILD)/coverage and run them in place of the plain
+# ones. The plain binaries, which make mutants builds, never depend on it.
+COVERAGE ?=
+COV_ON   := $(filter 1,$(COVERAGE))
+include dv/coverage.mk
+
+# ----------------------------------------------------------------------------
 # Test run
 # ----------------------------------------------------------------------------
 # Every binary prints PASS, FAIL or XFAIL lines and closes with
 # "N passed, M failed". A binary that crashes, times out, runs nothing or
-# prints no closing line is counted as one more failure.
+# prints no closing line is counted as one more failure. With COVERAGE=1 the
+# coverage summary comes before the test summary, so that the test summary
+# still closes the log, and a missed coverage target also fails the target.
+ifeq ($(COV_ON),1)
+TEST_BINS := $(COV_BINS)
+TEST_LOGS := $(COV_LOGS)
+else
 TEST_BINS := $(BUILD)/reduced/tb_reduced $(BUILD)/full/tb_full $(UNIT_BINS)
+TEST_LOGS := $(BUILD)/logs
+endif
 CLOSING   := ^[0-9]+ passed, [0-9]+ failed$$
 
 test: $(TEST_BINS)
-	@mkdir -p $(BUILD)/logs
+	@mkdir -p $(TEST_LOGS)
+	$(if $(COV_ON),@$(COV_PREPARE))
 	@for bin in $^; do \
-	  log=$(BUILD)/logs/$${bin##*/}.log; \
-	  { timeout -k 10 $(TEST_TIMEOUT) $$bin $(TEST_ARGS) > $$log 2>&1 && rc=0 || rc=$$?; \
+	  name=$${bin##*/}; log=$(TEST_LOGS)/$$name.log; \
+	  { $(if $(COV_ON),$(COV_ENV)) \
+	      timeout -k 10 $(TEST_TIMEOUT) $$bin $(TEST_ARGS) > $$log 2>&1 && rc=0 || rc=$$?; \
 	    echo "exit $$rc" >> $$log; } & \
 	done; \
 	wait
 	@total_passed=0; total_failed=0; summary=""; \
 	for bin in $^; do \
-	  name=$${bin##*/}; log=$(BUILD)/logs/$$name.log; \
+	  name=$${bin##*/}; log=$(TEST_LOGS)/$$name.log; \
 	  grep -Ev '$(CLOSING)|^exit [0-9]+$$' $$log || true; \
 	  rc=$$(tail -n 1 $$log | cut -d' ' -f2); \
 	  closing=$$(grep -E '$(CLOSING)' $$log | tail -n 1 || true); \
@@ -159,11 +179,14 @@ test: $(TEST_BINS)
 	  total_passed=$$((total_passed + passed)); total_failed=$$((total_failed + failed)); \
 	  summary+=$$(printf '%-24s %7d %7d %7d   %s' $$name $$passed $$failed $$xfail "$$status")$$'\n'; \
 	done; \
-	echo; \
-	printf '%-24s %7s %7s %7s   %s\n' binary passed failed xfail status; \
-	printf '%s' "$$summary"; \
-	echo "$$total_passed passed, $$total_failed failed"; \
-	[ $$total_failed -eq 0 ]
+	{ echo; \
+	  printf '%-24s %7s %7s %7s   %s\n' binary passed failed xfail status; \
+	  printf '%s' "$$summary"; \
+	  echo "$$total_passed passed, $$total_failed failed"; } > $(TEST_LOGS)/summary.txt
+	$(if $(COV_ON),@$(COV_REPORT))
+	@cat $(TEST_LOGS)/summary.txt; \
+	tail -n 1 $(TEST_LOGS)/summary.txt | grep -q ' 0 failed$$' \
+	$(if $(COV_ON),&& [ ! -s $(COV_VERDICT) ])
 
 # ----------------------------------------------------------------------------
 # Mutants
@@ -185,11 +208,6 @@ formal:
 # Synthesis and unplaced timing (outside CI)
 # ----------------------------------------------------------------------------
 include syn/synth.mk
-
-# ----------------------------------------------------------------------------
-# RTL coverage (outside CI)
-# ----------------------------------------------------------------------------
-include dv/coverage.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -1,5 +1,5 @@
 # ============================================================================
-# coverage.mk : RTL line and branch coverage with Verilator
+# coverage.mk : RTL line, branch and cover point coverage with Verilator
 # ============================================================================
 
 COV_DIR      := $(BUILD)/coverage
@@ -10,6 +10,7 @@ COV_LOGS     := $(COV_DIR)/logs
 COV_MERGED   := $(COV_DIR)/merged.dat
 COV_SUMMARY  := $(COV_DIR)/summary.txt
 COV_MISSED   := $(COV_DIR)/uncovered.txt
+COV_VERDICT  := $(COV_DIR)/verdict.txt
 COV_TARGET   := 90
 COV_SIM      := $(VERILATOR_SIM) --coverage-line --coverage-user $(abspath $(COV_VLT))
 
@@ -108,8 +109,10 @@ COV_BINS := $(COV_DIR)/reduced/tb_reduced $(COV_DIR)/full/tb_full $(COV_UNIT_BIN
 # ----------------------------------------------------------------------------
 # A point counts as covered when any instance of its module takes it in any
 # binary, so a branch that only a unit bench reaches is covered. The hierarchy
-# and parameter page are dropped from the key for that reason. Only the
-# shipped RTL (rtl/*.v) is counted. Checkers and benches are left out.
+# and parameter page are dropped from the key for that reason. Line and branch
+# figures count only the shipped RTL (rtl/*.v). Cover points are the cover
+# property statements of the checkers (rtl/sva/*.sv), summed over every
+# instance and binary, and each one must be hit at least once.
 define COV_SUMMARY_AWK
 /^C / {
   count = $$NF
@@ -121,6 +124,10 @@ define COV_SUMMARY_AWK
   for (i = 2; i <= pairs; i++) {
     split(pair[i], item, "\002")
     field[item[1]] = item[2]
+  }
+  if (field["t"] == "user" && field["f"] ~ /^rtl\/sva\/[^\/]+\.sv$$/) {
+    cover[field["f"] SUBSEP field["l"] SUBSEP field["o"]] += count
+    next
   }
   if (field["f"] !~ /^rtl\/[^\/]+\.v$$/) next
   if (field["t"] != "line" && field["t"] != "branch") next
@@ -147,6 +154,7 @@ END {
     print "no line or branch points of the RTL in the merged data" > "/dev/stderr"
     exit 1
   }
+
   printf "%-28s %18s %18s\n", "file", "lines", "branches"
   for (file in files)
     printf "%-28s %s %s\n", file, cell(covered[file, "line"], total[file, "line"]),
@@ -154,10 +162,29 @@ END {
   close("sort")
   printf "%-28s %s %s\n", "total", cell(grand_covered["line"], grand["line"]),
          cell(grand_covered["branch"], grand["branch"])
+
+  print ""
+  printf "%-36s %-28s %12s\n", "cover point", "checker", "hits"
+  points = 0
+  unhit = 0
+  for (point in cover) {
+    split(point, part, SUBSEP)
+    checker = part[1]
+    sub(/^.*\//, "", checker)
+    printf "%-36s %-28s %12d\n", part[3], checker ":" part[2], cover[point] | "sort"
+    points++
+    if (cover[point] == 0) unhit++
+  }
+  close("sort")
+  printf "%d of %d cover points hit\n", points - unhit, points
+
   line_rate = 100 * grand_covered["line"] / grand["line"]
   branch_rate = 100 * grand_covered["branch"] / grand["branch"]
-  printf "target %d%% lines and branches: %s\n", target,
-         (line_rate >= target && branch_rate >= target) ? "met" : "missed"
+  met = line_rate >= target && branch_rate >= target
+  printf "target %d%% lines and branches: %s\n", target, met ? "met" : "missed"
+  if (points == 0) print "no cover points in the merged data" >> verdict
+  if (unhit > 0) printf "%d cover points never hit\n", unhit >> verdict
+  if (!met) printf "line and branch target of %d%% missed\n", target >> verdict
 }
 
 function cell(hit, all) {
@@ -167,44 +194,53 @@ endef
 export COV_SUMMARY_AWK
 
 # ----------------------------------------------------------------------------
-# Run, merge and report
+# Merge and report
 # ----------------------------------------------------------------------------
-# Each binary gets its own data folder in SMB_COVERAGE_DIR and must write one
-# non-empty .dat file there per simulation context. A binary that leaves the
-# folder empty or gives no closing line fails the target, because its share
-# of the figures would be missing without notice. Failing tests still count
-# towards coverage, and the test target owns their verdict.
-coverage: $(COV_BINS)
-	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_DIR)/annotated
-	@mkdir -p $(COV_LOGS)
-	@for bin in $^; do \
-	  name=$${bin##*/}; mkdir -p $(COV_DATA)/$$name; \
-	  { SMB_COVERAGE_DIR=$(abspath $(COV_DATA))/$$name \
-	      timeout -k 10 $(TEST_TIMEOUT) $$bin $(TEST_ARGS) > $(COV_LOGS)/$$name.log 2>&1 && rc=0 || rc=$$?; \
-	    echo "exit $$rc" >> $(COV_LOGS)/$$name.log; } & \
-	done; \
-	wait
-	@broken=0; \
-	for bin in $^; do \
-	  name=$${bin##*/}; log=$(COV_LOGS)/$$name.log; \
-	  closing=$$(grep -E '$(CLOSING)' $$log | tail -n 1 || true); \
-	  written=$$(find $(COV_DATA)/$$name -name '*.dat' -size +0 | wc -l); \
-	  empty=$$(find $(COV_DATA)/$$name -name '*.dat' -empty | wc -l); \
-	  printf '%-24s %-24s %5d data files\n' $$name "$${closing:-no closing line}" $$written; \
-	  if [ -z "$$closing" ]; then echo "$$name: no closing line, see $$log" >&2; broken=1; fi; \
-	  if [ $$written -eq 0 ]; then echo "$$name: no coverage data in SMB_COVERAGE_DIR" >&2; broken=1; fi; \
-	  if [ $$empty -gt 0 ]; then echo "$$name: $$empty empty coverage files" >&2; broken=1; fi; \
-	done; \
-	[ $$broken -eq 0 ]
-	@find $(COV_DATA) -name '*.dat' | sort > $(COV_DIR)/inputs.txt
-	verilator_coverage --write $(COV_MERGED) $$(cat $(COV_DIR)/inputs.txt)
-	verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_MERGED)
-	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all --annotate-min 1 \
-	  $(COV_MERGED) > $(COV_LOGS)/annotate.log
-	@awk -v target=$(COV_TARGET) -v missed=$(COV_MISSED).tmp "$$COV_SUMMARY_AWK" \
-	  $(COV_MERGED) > $(COV_SUMMARY)
-	@touch $(COV_MISSED).tmp; sort -t: -k1,1 -k2,2n $(COV_MISSED).tmp > $(COV_MISSED); rm $(COV_MISSED).tmp
-	@echo; cat $(COV_SUMMARY)
-	@echo "$$(wc -l < $(COV_MISSED)) uncovered points in $(COV_MISSED)"
-	@echo "annotated sources in $(COV_DIR)/annotated"
-	@tail -n 1 $(COV_SUMMARY) | grep -q ': met$$'
+# The test target calls these steps when COVERAGE=1. COV_PREPARE empties the
+# data folders, COV_ENV gives each binary its own folder in SMB_COVERAGE_DIR,
+# and COV_REPORT merges the data and prints the summary. COV_REPORT does not
+# stop the recipe, because the test summary must still close the log. It
+# writes every reason for failing to $(COV_VERDICT) instead, and the test
+# target fails while that file is not empty.
+#
+# Every binary must write at least one non-empty .dat file per simulation
+# context. A binary that leaves its folder empty fails the run, because its
+# share of the figures would be missing without notice.
+COV_PREPARE = rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_VERDICT) && \
+              mkdir -p $(COV_DATA) && touch $(COV_VERDICT)
+
+COV_ENV = mkdir -p $(COV_DATA)/$$name && SMB_COVERAGE_DIR=$(abspath $(COV_DATA))/$$name
+
+define COV_REPORT
+for bin in $^; do \
+  name=$${bin##*/}; \
+  written=$$(find $(COV_DATA)/$$name -name '*.dat' -size +0 | wc -l); \
+  empty=$$(find $(COV_DATA)/$$name -name '*.dat' -empty | wc -l); \
+  if [ $$written -eq 0 ]; then echo "$$name wrote no coverage data" >> $(COV_VERDICT); fi; \
+  if [ $$empty -gt 0 ]; then echo "$$name wrote $$empty empty coverage files" >> $(COV_VERDICT); fi; \
+done; \
+find $(COV_DATA) -name '*.dat' -size +0 | sort > $(COV_DIR)/inputs.txt; \
+echo; \
+if [ ! -s $(COV_DIR)/inputs.txt ]; then \
+  echo "no coverage data to merge" >> $(COV_VERDICT); \
+elif ! { verilator_coverage --write $(COV_MERGED) $$(cat $(COV_DIR)/inputs.txt) && \
+         verilator_coverage --write-info $(COV_DIR)/coverage.info $(COV_MERGED) && \
+         verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all --annotate-min 1 \
+           $(COV_MERGED); } > $(COV_LOGS)/merge.log 2>&1; then \
+  cat $(COV_LOGS)/merge.log; \
+  echo "verilator_coverage failed, see $(COV_LOGS)/merge.log" >> $(COV_VERDICT); \
+elif ! awk -v target=$(COV_TARGET) -v missed=$(COV_MISSED).tmp -v verdict=$(COV_VERDICT) \
+         "$$COV_SUMMARY_AWK" $(COV_MERGED) > $(COV_SUMMARY); then \
+  echo "the coverage summary failed" >> $(COV_VERDICT); \
+else \
+  touch $(COV_MISSED).tmp; sort -t: -k1,1 -k2,2n $(COV_MISSED).tmp > $(COV_MISSED); rm $(COV_MISSED).tmp; \
+  cat $(COV_SUMMARY); \
+  echo "$$(wc -l < $(COV_MISSED)) uncovered points in $(COV_MISSED)"; \
+  echo "annotated sources in $(COV_DIR)/annotated"; \
+fi; \
+sed 's/^/coverage: /' $(COV_VERDICT)
+endef
+
+# The name of the instrumented test run before it became part of make test
+coverage:
+	$(MAKE) test COVERAGE=1
