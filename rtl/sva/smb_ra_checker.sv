@@ -214,6 +214,15 @@ module smb_ra_checker #(
   ) && res_state == `SMB_RA_REPAIRED) |-> (tab_valid != '0) || (cr_valid != '0) ||
       (cc_valid != '0));
 
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_must_repair_row :
+  cover property (rst_n && cr_valid != '0);
+
+  c_must_repair_column :
+  cover property (rst_n && cc_valid != '0);
+
 endmodule
 
 // ============================================================================

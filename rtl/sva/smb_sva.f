@@ -9,3 +9,4 @@ rtl/sva/smb_ra_checker.sv
 rtl/sva/smb_scheduler_checker.sv
 rtl/sva/smb_tap_checker.sv
 rtl/sva/smb_top_checker.sv
+rtl/sva/smb_cover.sv

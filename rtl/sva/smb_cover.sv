@@ -1,0 +1,228 @@
+// ============================================================================
+// smb_cover.sv : functional cover points of the tile
+// ============================================================================
+`include "smb_defs.vh"
+`include "smb_regs.vh"
+
+module smb_cover #(
+    parameter NAB = `SMB_FULL_NUM_A + `SMB_FULL_NUM_B
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         tck,
+    // lane sequencers, lane l of controller c at bit 4c+l
+    input wire [                 15:0] lane_current,
+    input wire [                 15:0] lane_element,
+    input wire [                 15:0] lane_loop,
+    input wire [                 15:0] lane_pause,
+    input wire [                 15:0] lane_wait,
+    input wire [                 15:0] lane_end,
+    // scheduler and run control
+    input wire [    `SMB_NUM_CTRL-1:0] ctrl_busy,
+    input wire [    `SMB_BUDGET_W-1:0] cfg_budget,
+    input wire [    `SMB_BUDGET_W-1:0] active_weight,
+    input wire                         run_busy,
+    input wire                         cmd_abort,
+    input wire                         invoke_pending,
+    input wire [    `SMB_NUM_CTRL-1:0] mbist_hold,
+    input wire [    `SMB_NUM_CTRL-1:0] mbist_paused,
+    input wire [    `SMB_NUM_CTRL-1:0] cmd_release,
+    // log and stream
+    input wire [    `SMB_NUM_CTRL-1:0] log_stopped,
+    input wire [    `SMB_NUM_CTRL-1:0] cmd_resume,
+    input wire [ `SMB_LOG_COUNT_W-1:0] overflow_add,
+    input wire                         m_bitmap_tvalid,
+    input wire                         m_bitmap_tready,
+    // redundancy analysis, two state bits per slice
+    input wire [              NAB-1:0] ra_busy,
+    input wire [            NAB*2-1:0] ra_state,
+    // fuse controller
+    input wire [                  1:0] fuse_mode,
+    input wire                         fuse_read_expired,
+    input wire [`SMB_FUSE_RETRY_W-1:0] fuse_retry,
+    input wire [`SMB_FUSE_RETRY_W-1:0] fuse_retry_next,
+    // TAP crossing, TCK side
+    input wire                         tap_refused,
+    // scan and APB
+    input wire                         scan_mode,
+    input wire [                  1:0] scan_iso_mode,
+    input wire                         s_apb_psel,
+    input wire                         s_apb_penable,
+    input wire                         s_apb_pready,
+    input wire                         s_apb_pslverr
+);
+
+  // MODE_BOOT of smb_fuse_ctrl
+  localparam [1:0] FUSE_MODE_BOOT = 2'd0;
+
+  // ==========================================================================
+  // Slice results
+  // ==========================================================================
+  reg ra_unrepairable;
+  reg ra_repaired;
+
+  always @(*) begin : slice_results
+    integer s;
+
+    ra_unrepairable = 1'b0;
+    ra_repaired     = 1'b0;
+    for (s = 0; s < NAB; s = s + 1) begin
+      ra_unrepairable = ra_unrepairable | (ra_state[s*2+:2] == `SMB_RA_UNREPAIRABLE);
+      ra_repaired     = ra_repaired | (ra_state[s*2+:2] == `SMB_RA_REPAIRED);
+    end
+  end
+
+  // ==========================================================================
+  // Programs
+  // ==========================================================================
+  c_kind_element :
+  cover property (@(posedge clk) rst_n && |(lane_current & lane_element));
+
+  c_kind_loop :
+  cover property (@(posedge clk) rst_n && |(lane_current & lane_loop));
+
+  c_kind_pause :
+  cover property (@(posedge clk) rst_n && |(lane_current & lane_pause));
+
+  c_kind_wait :
+  cover property (@(posedge clk) rst_n && |(lane_current & lane_wait));
+
+  c_kind_end :
+  cover property (@(posedge clk) rst_n && |(lane_current & lane_end));
+
+  // ==========================================================================
+  // Scheduling and run control
+  // ==========================================================================
+  c_all_busy_budget_full :
+  cover property (@(posedge clk) rst_n && (&ctrl_busy) && active_weight == cfg_budget);
+
+  c_abort_in_run :
+  cover property (@(posedge clk) rst_n && run_busy && cmd_abort);
+
+  c_invoke_held_for_repair :
+  cover property (@(posedge clk) rst_n && invoke_pending);
+
+  c_hold_in_run :
+  cover property (@(posedge clk) rst_n && |(mbist_hold & ctrl_busy));
+
+  c_release_from_wait :
+  cover property (@(posedge clk) rst_n && |(cmd_release & mbist_paused));
+
+  // ==========================================================================
+  // Log and stream
+  // ==========================================================================
+  c_log_overflow :
+  cover property (@(posedge clk) rst_n && overflow_add != 0);
+
+  c_log_stop :
+  cover property (@(posedge clk) rst_n && |log_stopped);
+
+  c_log_resume :
+  cover property (@(posedge clk) rst_n && |(cmd_resume & log_stopped));
+
+  c_stream_backpressure :
+  cover property (@(posedge clk) rst_n && m_bitmap_tvalid && !m_bitmap_tready);
+
+  // ==========================================================================
+  // Repair
+  // ==========================================================================
+  c_ra_final_allocation :
+  cover property (@(posedge clk) rst_n && |ra_busy);
+
+  c_ra_repaired :
+  cover property (@(posedge clk) rst_n && ra_repaired);
+
+  c_ra_unrepairable :
+  cover property (@(posedge clk) rst_n && ra_unrepairable);
+
+  // A retry loads a smaller count than the one in use, a new word a full one.
+  c_fuse_program_retry :
+  cover property (@(posedge clk) rst_n && fuse_retry_next < fuse_retry);
+
+  c_fuse_boot_timeout :
+  cover property (@(posedge clk) rst_n && fuse_mode == FUSE_MODE_BOOT && fuse_read_expired);
+
+  // ==========================================================================
+  // TAP, scan and APB
+  // ==========================================================================
+  c_tap_refused :
+  cover property (@(posedge tck) tap_refused);
+
+  c_scan_black_box :
+  cover property (@(posedge clk) scan_mode && scan_iso_mode == `SMB_ISO_BLACK_BOX);
+
+  c_scan_transparent :
+  cover property (@(posedge clk) scan_mode && scan_iso_mode == `SMB_ISO_TRANSPARENT);
+
+  c_scan_fake_word :
+  cover property (@(posedge clk) scan_mode && scan_iso_mode == `SMB_ISO_FAKE_WORD);
+
+  c_apb_error :
+  cover property (@(posedge clk) rst_n && s_apb_psel && s_apb_penable && s_apb_pready &&
+                  s_apb_pslverr);
+
+endmodule
+
+// ============================================================================
+// Binding
+// ============================================================================
+`define SMB_COVER_LANES(signal) { \
+  g_ctrl[3].u_controller.u_lane_d.u_sequencer.signal, \
+  g_ctrl[3].u_controller.u_lane_c.u_sequencer.signal, \
+  g_ctrl[3].u_controller.u_lane_b.u_sequencer.signal, \
+  g_ctrl[3].u_controller.u_lane_a.u_sequencer.signal, \
+  g_ctrl[2].u_controller.u_lane_d.u_sequencer.signal, \
+  g_ctrl[2].u_controller.u_lane_c.u_sequencer.signal, \
+  g_ctrl[2].u_controller.u_lane_b.u_sequencer.signal, \
+  g_ctrl[2].u_controller.u_lane_a.u_sequencer.signal, \
+  g_ctrl[1].u_controller.u_lane_d.u_sequencer.signal, \
+  g_ctrl[1].u_controller.u_lane_c.u_sequencer.signal, \
+  g_ctrl[1].u_controller.u_lane_b.u_sequencer.signal, \
+  g_ctrl[1].u_controller.u_lane_a.u_sequencer.signal, \
+  g_ctrl[0].u_controller.u_lane_d.u_sequencer.signal, \
+  g_ctrl[0].u_controller.u_lane_c.u_sequencer.signal, \
+  g_ctrl[0].u_controller.u_lane_b.u_sequencer.signal, \
+  g_ctrl[0].u_controller.u_lane_a.u_sequencer.signal}
+
+bind smb_top smb_cover #(
+    .NAB(NAB)
+) u_cover (
+    .clk              (clk),
+    .rst_n            (rst_n_sync),
+    .tck              (tck),
+    .lane_current     (`SMB_COVER_LANES(cur_valid_reg)),
+    .lane_element     (`SMB_COVER_LANES(cur_elem)),
+    .lane_loop        (`SMB_COVER_LANES(cur_loop)),
+    .lane_pause       (`SMB_COVER_LANES(cur_pause)),
+    .lane_wait        (`SMB_COVER_LANES(cur_wait)),
+    .lane_end         (`SMB_COVER_LANES(cur_end)),
+    .ctrl_busy        (ctrl_busy),
+    .cfg_budget       (cfg_budget),
+    .active_weight    (active_weight),
+    .run_busy         (run_busy),
+    .cmd_abort        (cmd_abort),
+    .invoke_pending   (invoke_pending),
+    .mbist_hold       (mbist_hold),
+    .mbist_paused     (mbist_paused),
+    .cmd_release      (cmd_release),
+    .log_stopped      (log_stopped),
+    .cmd_resume       (cmd_resume),
+    .overflow_add     (u_diag_log.ovf_add_reg),
+    .m_bitmap_tvalid  (m_bitmap_tvalid),
+    .m_bitmap_tready  (m_bitmap_tready),
+    .ra_busy          (ra_busy),
+    .ra_state         (ra_state),
+    .fuse_mode        (u_fuse_ctrl.mode_reg),
+    .fuse_read_expired(u_fuse_ctrl.read_expired),
+    .fuse_retry       (u_fuse_ctrl.retry_reg),
+    .fuse_retry_next  (u_fuse_ctrl.retry_next),
+    .tap_refused      (u_tap_cdc.refused_reg),
+    .scan_mode        (scan_mode),
+    .scan_iso_mode    (scan_iso_mode),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_pslverr    (s_apb_pslverr)
+);
+
+`undef SMB_COVER_LANES
