@@ -95,6 +95,14 @@ SMB_TEST(fuse_boot_records_descending, CFG_REDUCED) {
     boot_rejected(tb, ctx, image, FuseCheck::BadOrder, true);
 }
 
+// A second record after the last repairable instance is never read, so it is
+// the count that the walk must find short.
+SMB_TEST(fuse_boot_record_past_last_instance, CFG_REDUCED) {
+    const int last = num_repairable(tb) - 1;
+    const std::vector<uint32_t> image = image_of({{last, row_fields(3)}, {last, column_fields(2)}});
+    boot_rejected(tb, ctx, image, FuseCheck::BadOrder, true);
+}
+
 // ============================================================================
 // Header read that is never answered
 // ============================================================================

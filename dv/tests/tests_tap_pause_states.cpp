@@ -107,8 +107,8 @@ uint64_t dr_scan_paused(TapWalk& walk, uint64_t value, int count) {
 }  // namespace
 
 // ============================================================================
-// Pause-IR, Exit2-IR, Pause-DR and Exit2-DR in both directions, and the
-// Select-IR exit to Test-Logic-Reset
+// Pause-IR, Exit2-IR, Pause-DR and Exit2-DR in both directions, the Select-IR
+// exit to Test-Logic-Reset and an IR scan without Shift-IR
 // ============================================================================
 SMB_TEST(tap_pause_states, CFG_REDUCED) {
     auto jtag = std::make_shared<JtagDriver>(tb, kTckPeriod, 733);
@@ -145,6 +145,19 @@ SMB_TEST(tap_pause_states, CFG_REDUCED) {
     const uint64_t again = dr_scan_paused(walk, 0, tap::IDCODE_BITS);
     ctx.check(again == tap::IDCODE_VALUE, "IDCODE loaded across Pause-IR reads 0x%08llx, expected 0x%08x",
               (unsigned long long)again, tap::IDCODE_VALUE);
+
+    // An IR scan that leaves Capture-IR with TMS high updates the captured
+    // 00001, which is IDCODE.
+    ir_scan_paused(walk, tap::IR_BYPASS);
+    walk.clock(true);   // Select-DR
+    walk.clock(true);   // Select-IR
+    walk.clock(false);  // Capture-IR
+    walk.clock(true);   // Exit1-IR
+    walk.clock(true);   // Update-IR
+    walk.clock(false);  // Run-Test/Idle
+    const uint64_t unshifted = dr_scan_paused(walk, 0, tap::IDCODE_BITS);
+    ctx.check(unshifted == tap::IDCODE_VALUE, "IDCODE after an unshifted IR scan reads 0x%08llx, expected 0x%08x",
+              (unsigned long long)unshifted, tap::IDCODE_VALUE);
 
     // tdo_en is low outside the shift states
     walk.clock(false);
