@@ -48,3 +48,26 @@ Cover point                  Checker              Hit when
 ``c_scan_fake_word``         ``smb_cover``        scan mode with isolation fake word
 ``c_apb_error``              ``smb_cover``        an APB transfer ends with PSLVERR
 ===========================  ===================  ==============================================
+
+2 Line and branch coverage
+==========================
+
+``make test COVERAGE=1`` builds the instrumented binaries under
+``$(BUILD)/coverage``, runs the suite once and merges the data of every
+binary. A point counts as covered when any instance of its module takes it.
+Only ``rtl/*.v`` is counted, and the target is 90% of the lines and 90% of
+the branches. The files below 100% are given in the following table.
+
+=======================  ===============  ===============
+File                     Lines            Branches
+=======================  ===============  ===============
+``smb_diag_log.v``       16/16            25/26
+``smb_fuse_ctrl.v``      37/38            54/54
+``smb_ra_slice.v``       47/50            53/54
+``smb_ra_table.v``       34/34            41/44
+``smb_tap_cdc.v``        27/27            30/32
+total                    581/585 (99.3%)  691/698 (99.0%)
+=======================  ===============  ===============
+
+The RA unit bench writes no coverage data, so its share is missing from these
+figures and the run fails until it does.
