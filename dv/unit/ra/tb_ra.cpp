@@ -13,6 +13,7 @@
 #include <string>
 #include <vector>
 
+#include "coverage_dump.h"
 #include "ra_bench.h"
 #include "ra_maps.h"
 #include "repair_model.h"
@@ -842,6 +843,7 @@ int main(int argc, char** argv) {
       else
         printf("FAIL %s: %s\n", test.name.c_str(), error.c_str());
       fflush(stdout);
+      smb_write_coverage(Verilated::threadContextp());
       _exit(error.empty() ? 0 : 2);
     }
     int status = 0;

@@ -61,11 +61,16 @@ C++ Verilator harness.
 ## Use
 
 `make test` builds and runs every test and ends with a line `N passed, M failed`.
+`make test COVERAGE=1` runs the same tests once on binaries built with
+Verilator line, branch and user coverage, prints the coverage of `rtl/*.v`
+and every cover point, and fails when lines or branches are under 90% or a
+cover point is never hit; the test summary still closes its output.
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs
-the Yosys elaboration checks and `make mutants` runs the mutant table.
-`bash .ci/run` installs what is missing (OpenOCD among it) and runs lint,
-elab, the formal proofs (`make formal`), mutants and tests. From a fresh
-clone on 8 cores it took 40 minutes, with a synthesis run beside it.
+the Yosys elaboration checks, `make formal` the SymbiYosys proofs and
+`make mutants` the mutant table.
+`bash .ci/run` installs what is missing (OpenOCD and ccache among it) and
+runs lint, elab, formal, mutants, the gate-level testbench on the RTL and
+`make test COVERAGE=1`.
 `make synth` synthesizes the full tile for ASAP7 and times it at both corners
 (set `SMB_CONFIG=reduced` for the reduced build); it needs `FLOW_HOME` and is
 not part of CI.
@@ -106,6 +111,8 @@ that measured it.
 | 533 MHz (1.876 ns) at the slow corner | reduced build with every unit: 214,474 cells, worst setup slack +89.2 ps at WC and worst hold slack +36.2 ps at BC, no failing endpoint, unplaced with ideal clocks; the full tile with every unit has not been measured yet | `make synth SMB_CONFIG=reduced` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, scheduler budget and spacing, TAP crossing | 8 of 8 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
 | Mutants caught | 43 of 44 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table (16 of the 44 drawn this release over the new units) | `make mutants` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | lines 576 of 578 (99.7%), branches 691 of 694 (99.6%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
+| The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
 
 ## Known issues
 
@@ -114,7 +121,6 @@ that measured it.
 | Full-tile synthesis with every unit has not finished | the run with the 40 RA slices was started but had not finished when this release was written; the last full-tile figure (184,857 cells, +634.8 ps at WC) predates the new units and is no longer valid |
 | `make pnr` has not been run | layout is a release step that needs hours of routing; it is not part of this landing |
 | Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
-| Coverage is not part of CI and was not measured with the new units | `make coverage` builds every binary again with coverage, which does not fit the CI time together with the mutants |
 | The clk-side request synchronizer of the TAP crossing is not reset | a reset value would show a false request level right after a clk domain reset; the reason is written in `smb_tap_cdc.v` |
 | A spare row whose failing I/Os are repaired only by a column that the repair register already uses is not counted as usable | the allocation rule of section 20.3 counts only new columns; the exhaustive solver would use it, so such a map would count as a miss (none arose in the target runs) |
 | A stop raised by the last fails of a group holds the owning controller's next group until RESUME | specified behaviour of section 18.4, listed because it can surprise software that resumes only while a group runs |
