@@ -34,12 +34,11 @@ export SDC_FILE             = $(SMB_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 
-# Modules above 2,000 NAND2 equivalents keep their hierarchy, so ABC maps each
-# of them on its own. On the flat full tile (about 640,000 cells) one ABC run
-# did not finish within 40 minutes, while the kept modules take 25 minutes in
-# all. Paths across a kept boundary lose some optimization for it.
-export SYNTH_HIERARCHICAL      = 1
-export SYNTH_MINIMUM_KEEP_SIZE = 2000
+# The design is mapped flat. Keeping the hierarchy of modules above 2,000 NAND2
+# equivalents (SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000 on the make
+# command line) shortens the full tile's run from about 75 to about 52
+# minutes, but the RA slices then lose the optimization across their
+# submodules and their worst setup slack falls by 20 to 80 ps.
 
 # The diagnostic log holds 32 records of 180 bits (5,760 bits). The platform
 # has no RAM macro of that shape, so the log stays in flops, and the limit on
