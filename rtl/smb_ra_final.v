@@ -613,7 +613,10 @@ module smb_ra_final #(
     end
   end
 
-  assign done       = running_reg & ~start & ~stop & drained;
+  // done is not gated by stop. The slice reads it only in its search state
+  // after every stop condition has been checked, and the gate would put the
+  // table's change path in front of the result registers.
+  assign done       = running_reg & ~start & drained;
   assign found      = best_valid_reg;
   assign new_row_en = best_valid_reg ? best_row_en_reg : {SPARE_ROWS{1'b0}};
   assign new_row    = best_row_reg;

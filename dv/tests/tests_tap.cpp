@@ -1025,10 +1025,21 @@ std::string find_on_path(const std::string& program) {
     return "";
 }
 
+// ccache hands the compiler relative source paths, so __FILE__ may not name
+// the folder. The binary then looks for dv/tests/cases above its own path.
 std::string cases_dir() {
-    std::string file = __FILE__;
-    const size_t slash = file.rfind('/');
-    return (slash == std::string::npos ? std::string(".") : file.substr(0, slash)) + "/cases";
+    const std::string file = __FILE__;
+    if (!file.empty() && file[0] == '/') return file.substr(0, file.rfind('/')) + "/cases";
+
+    char exe[4096];
+    const ssize_t length = ::readlink("/proc/self/exe", exe, sizeof exe - 1);
+    std::string folder = length > 0 ? std::string(exe, size_t(length)) : std::string();
+    for (size_t slash = folder.rfind('/'); slash != std::string::npos && slash > 0; slash = folder.rfind('/')) {
+        folder.resize(slash);
+        const std::string candidate = folder + "/dv/tests/cases";
+        if (::access(candidate.c_str(), R_OK) == 0) return candidate;
+    }
+    return "dv/tests/cases";
 }
 
 // child process with stdout and stderr on one pipe
