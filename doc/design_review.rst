@@ -121,7 +121,8 @@ No.   Failing case                                 Severity  Fix                
       from the live repair pins, not from the                clear.
       register of the last clear.
 40    An abort never reached the RA slices,        Serious   The slices take the selection of the cycle      ``repair_apply_after_abort``,
-      because the scheduler drops the selection              before ``ctl_abort``.                           ``repair_program_after_abort``
+      because the scheduler drops the selection              before ``ctl_abort``.                           ``repair_program_after_abort``,
+                                                                                                             ``ra_abort_reads_incomplete``
       in the cycle that raises ``ctl_abort``, so
       aborted members kept their last result.
 ====  ===========================================  ========  ==============================================  ============================================
@@ -137,5 +138,5 @@ written. Its budget checks (8 Run-Test/Idle TCK
 cycles for a TAP response, at most 14 log entries reserved by credits, about
 65 of the 96 cycles of the RA final allocation, and the boot load bound for
 the full tile) all held. Rows 38 and 39 were found by the unit's own tests,
-and row 40 by the top-level tests of row 28. Every fix in the table has a
+and row 40 by the top-level tests of row 28 and of coverage. Every fix in the table has a
 test of its own.
