@@ -273,7 +273,7 @@ Cover point                  Checker              Hit when
                                                   ``m_bitmap_tready`` is low
 ``c_must_repair_row``        ``smb_ra_checker``   an RA slice commits a must-repair row
 ``c_must_repair_column``     ``smb_ra_checker``   an RA slice commits a must-repair column
-``c_ra_final_allocation``    ``smb_cover``        an RA slice runs its final allocation
+``c_ra_final_allocation``    ``smb_cover``        an RA slice is busy, settling or allocating
 ``c_ra_repaired``            ``smb_cover``        an RA slice holds the result repaired
 ``c_ra_unrepairable``        ``smb_cover``        an RA slice holds the result unrepairable
 ``c_fuse_program_retry``     ``smb_cover``        a fuse word that read back wrong is
