@@ -70,10 +70,12 @@ the Yosys elaboration checks, `make formal` the SymbiYosys proofs and
 `make mutants` the mutant table.
 `bash .ci/run` installs what is missing (OpenOCD and ccache among it) and
 runs lint, elab, formal, mutants, the gate-level testbench on the RTL and
-`make test COVERAGE=1`.
-`make synth` synthesizes the full tile for ASAP7 and times it at both corners
-(set `SMB_CONFIG=reduced` for the reduced build); it needs `FLOW_HOME` and is
-not part of CI.
+`make test COVERAGE=1`. From a fresh clone on 8 cores it took 35 minutes,
+with a full-tile synthesis running beside it.
+`make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
+corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
+`FLOW_HOME`, is not part of CI and takes about 75 minutes for the full tile
+and 17 for the reduced build, most of it in one flat ABC mapping.
 
 `make gatesim` runs the reduced netlist that `make synth SMB_CONFIG=reduced`
 left in the same `BUILD` folder in Icarus Verilog, with the ASAP7 cell models
@@ -108,7 +110,7 @@ that measured it.
 | Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `sched_budget_contention_seeds`) |
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | reduced build with every unit: 214,474 cells, worst setup slack +89.2 ps at WC and worst hold slack +36.2 ps at BC, no failing endpoint, unplaced with ideal clocks; the full tile with every unit has not been measured yet | `make synth SMB_CONFIG=reduced` |
+| 533 MHz (1.876 ns) at the slow corner | full tile with every unit: 628,103 cells, worst setup slack -17.6 ps at WC with 2 failing endpoints (not met, see the known issues) and worst hold slack +36.2 ps at BC; reduced build: 215,970 cells, +68.9 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, scheduler budget and spacing, TAP crossing | 8 of 8 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
 | Mutants caught | 43 of 44 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table (16 of the 44 drawn this release over the new units) | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | lines 576 of 578 (99.7%), branches 691 of 694 (99.6%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
@@ -118,8 +120,11 @@ that measured it.
 
 | Item | Reason |
 |---|---|
-| Full-tile synthesis with every unit has not finished | the run with the 40 RA slices was started but had not finished when this release was written; the last full-tile figure (184,857 cells, +634.8 ps at WC) predates the new units and is no longer valid |
-| `make pnr` has not been run | layout is a release step that needs hours of routing; it is not part of this landing |
+| There is no `make pnr` target and no layout has been run | layout of one controller with eight collars around ASAP7 SRAM macros needs its own wrapper and hours of routing, and was not built in this release |
+| The full tile misses 533 MHz by 17.6 ps at the slow corner | two endpoints fail, both on paths from the `s_apb_psel` input (375 ps input delay) to the record count of the diagnostic log (`count_reg[5]` and `count_reg[4]`); no RTL change has been tried on them yet. A run of the RTL before the last two fixes (RA abort selection, RA done gate) met timing at +36.5 ps, with at least that much on these paths |
+| The must-repair cascades inside the RA tables have almost no margin on the full tile (+1.9 ps in one slice, unplaced) | wire delays may take that margin, so layout must check these paths first |
+| Synthesis with the hierarchy kept (`SYNTH_HIERARCHICAL=1`) is not timed on this RTL | one such full-tile run on the RTL before the RA done fix missed 533 MHz by 12.2 ps in one RA slice; `make synth` maps flat |
+| Five coverage points are not reached | listed with their reasons in section 6 of the verification plan; the target is met without them |
 | Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
 | The clk-side request synchronizer of the TAP crossing is not reset | a reset value would show a false request level right after a clk domain reset; the reason is written in `smb_tap_cdc.v` |
 | A spare row whose failing I/Os are repaired only by a column that the repair register already uses is not counted as usable | the allocation rule of section 20.3 counts only new columns; the exhaustive solver would use it, so such a map would count as a miss (none arose in the target runs) |
