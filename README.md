@@ -121,7 +121,7 @@ that measured it.
 | Item | Reason |
 |---|---|
 | There is no `make pnr` target and no layout has been run | layout of one controller with eight collars around ASAP7 SRAM macros needs its own wrapper and hours of routing, and was not built in this release |
-| The full tile misses 533 MHz by 17.6 ps at the slow corner | two endpoints fail, both on paths from the `s_apb_psel` input (375 ps input delay) to the record count of the diagnostic log (`count_reg[5]` and `count_reg[4]`); no RTL change has been tried on them yet. A run of the RTL before the last two fixes (RA abort selection, RA done gate) met timing at +36.5 ps, with at least that much on these paths |
+| The full tile misses 533 MHz by 17.6 ps at the slow corner | two endpoints fail, both on paths from the `s_apb_psel` input (375 ps input delay) through the block address of the register access (`blk_addr`) and the write enable of the log store to the log's record count (`count_reg[5]` and `count_reg[4]`); no RTL change has been tried on them yet. A run of the RTL before the last two fixes (RA abort selection, RA done gate) met timing at +36.5 ps, with at least that much on these paths |
 | The must-repair cascades inside the RA tables have almost no margin on the full tile (+1.9 ps in one slice, unplaced) | wire delays may take that margin, so layout must check these paths first |
 | Synthesis with the hierarchy kept (`SYNTH_HIERARCHICAL=1`) is not timed on this RTL | one such full-tile run on the RTL before the RA done fix missed 533 MHz by 12.2 ps in one RA slice; `make synth` maps flat |
 | Five coverage points are not reached | listed with their reasons in section 6 of the verification plan; the target is met without them |
