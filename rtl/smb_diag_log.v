@@ -272,12 +272,33 @@ module smb_diag_log #(
 
   // A write and a pop in one cycle both act, so a full log takes the record
   // when its oldest entry leaves in the same cycle.
-  wire wr_en = rec_valid & (~log_full | pop_now) & ~clear_now;
+  wire wr_if_pop = rec_valid;
+  wire wr_if_stay = rec_valid & ~log_full;
+  wire wr_en = (pop_now ? wr_if_pop : wr_if_stay) & ~clear_now;
 
-  // The pop comes late from the command port and selects the store's read
+  // The pop and the clear come late from the command port, behind the
+  // address decode of an APB access in its first cycle. Every register that
+  // follows them takes a value prepared for both pop cases before they
+  // arrive, and they pick it last. The pop also selects the store's read
   // address, so the successor of the head is kept ready in a register.
   wire [PTR_W-1:0] head_ptr_next = clear_now ? {PTR_W{1'b0}} : pop_now ? head_succ_reg : head_ptr_reg;
-  wire [PTR_W-1:0] tail_ptr_next = clear_now ? {PTR_W{1'b0}} : tail_ptr_reg + {{(PTR_W - 1) {1'b0}}, wr_en};
+
+  wire [  PTR_W-1:0] tail_inc = tail_ptr_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
+  wire [  PTR_W-1:0] tail_if_pop = wr_if_pop ? tail_inc : tail_ptr_reg;
+  wire [  PTR_W-1:0] tail_if_stay = wr_if_stay ? tail_inc : tail_ptr_reg;
+  wire [  PTR_W-1:0] tail_ptr_next = clear_now ? {PTR_W{1'b0}} : pop_now ? tail_if_pop : tail_if_stay;
+
+  // A pop with a write keeps the count, a pop alone lowers it.
+  wire [COUNT_W-1:0] count_inc = count_reg + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire [COUNT_W-1:0] count_dec = count_reg - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire [COUNT_W-1:0] count_if_pop = wr_if_pop ? count_reg : count_dec;
+  wire [COUNT_W-1:0] count_if_stay = wr_if_stay ? count_inc : count_reg;
+  wire [COUNT_W-1:0] count_next = clear_now ? {COUNT_W{1'b0}} : pop_now ? count_if_pop : count_if_stay;
+
+  // A clear writes nothing, so the bypass stays empty.
+  wire bypass_if_pop = wr_if_pop & (tail_ptr_reg == head_succ_reg);
+  wire bypass_if_stay = wr_if_stay & (tail_ptr_reg == head_ptr_reg);
+  wire bypass_next = ~clear_now & (pop_now ? bypass_if_pop : bypass_if_stay);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -290,10 +311,8 @@ module smb_diag_log #(
       head_ptr_reg  <= head_ptr_next;
       head_succ_reg <= head_ptr_next + {{(PTR_W - 1) {1'b0}}, 1'b1};
       tail_ptr_reg  <= tail_ptr_next;
-      count_reg        <= clear_now ? {COUNT_W{1'b0}} :
-                          count_reg + {{(COUNT_W - 1) {1'b0}}, wr_en} -
-                          {{(COUNT_W - 1) {1'b0}}, pop_now};
-      bypass_valid_reg <= wr_en & (tail_ptr_reg == head_ptr_next);
+      count_reg        <= count_next;
+      bypass_valid_reg <= bypass_next;
     end
   end
 
@@ -330,7 +349,11 @@ module smb_diag_log #(
   // Every fail of a cycle that is not written is counted one cycle later.
   reg  [COUNT_W-1:0] ovf_add_reg;
 
-  wire [COUNT_W-1:0] ovf_add = fail_total - {{(COUNT_W - 1) {1'b0}}, wr_en};
+  // The register is cleared with the log, so only the pop picks late here.
+  wire [COUNT_W-1:0] fail_less = fail_total - {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire [COUNT_W-1:0] ovf_if_pop = wr_if_pop ? fail_less : fail_total;
+  wire [COUNT_W-1:0] ovf_if_stay = wr_if_stay ? fail_less : fail_total;
+  wire [COUNT_W-1:0] ovf_add = pop_now ? ovf_if_pop : ovf_if_stay;
   wire [    OVF_W:0] ovf_sum = {1'b0, overflow_reg} + {{(OVF_W + 1 - COUNT_W) {1'b0}}, ovf_add_reg};
   wire               ovf_carry = ovf_sum[OVF_W];
 
