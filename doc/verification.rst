@@ -178,6 +178,9 @@ diag_log        The lock spans the run and falls after the last fail has left
                 follows a read of its lane by four cycles. The log is cleared
                 with no fail in the four cycles before, and the overflow count
                 is below saturation. The record store is cut free.
+ra_slice        Reset in the first cycle, every other input free. The
+                ``shape_a`` and ``shape_b`` tasks take the tile's parameters
+                of shapes A and B.
 scheduler       The configuration is stable while BUSY, and invoke and abort
                 never come in one cycle. The ``budget`` task assumes the single
                 winner proven by ``admit`` and cuts the candidate registers
@@ -209,6 +212,8 @@ no diagnosis fail counted in  diag_log   ``smb_log_checker``:                   
 stop or stream mode                      ``a_diag_never_counted``               depth 16
 at most 32 records            diag_log   ``smb_log_checker``:                   k-induction,     pass
                                          ``a_count_bound``                      depth 8
+a search that finds a cover   ra_slice   ``smb_ra_checker``:                    k-induction,     pass
+reports a new row or column              ``a_lines_only_when_repaired``         depth 8
 active weight within budget   scheduler  ``smb_scheduler_checker``:             k-induction,     pass
                                          ``a_active_in_budget``                 depth 3
 one admission every two       scheduler  ``smb_scheduler_checker``:             k-induction,     pass
@@ -228,7 +233,7 @@ overflow increments. It must lie between the fails of the last two cycles and
 those of the last four, so it is zero once no fail has arrived for four
 cycles. A lost fail leaves it too high and a duplicated one too low.
 
-The budget proof takes about three minutes and the others a few seconds each.
+The budget proof takes about three minutes and the others under half a minute each.
 The tasks run in parallel, so the target takes about as long as the budget
 proof.
 
@@ -312,8 +317,5 @@ The five points that no test reaches are the following.
 * The ``default`` arm of the fuse controller's state case
   (``smb_fuse_ctrl.v``), which only an unused state encoding takes. Its text also
   stands on a covered line, so a text waiver would hide both.
-* A final allocation that ends with a cover and no new line
-  (``smb_ra_slice.v``). No test reaches it, and whether any fail map can has
-  not been shown.
 * The two deferred launch branches of the TAP crossing (``smb_tap_cdc.v``),
   which need TCK much faster than ``clk``.

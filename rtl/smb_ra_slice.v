@@ -607,13 +607,9 @@ module smb_ra_slice #(
             state_next      = ST_IDLE;
             res_load        = 1'b1;
             res_from_search = final_found;
-            if (!final_found) begin
-              res_state_next = `SMB_RA_UNREPAIRABLE;
-            end else if ((|final_row_en) || (|final_col_en)) begin
-              res_state_next = `SMB_RA_REPAIRED;
-            end else begin
-              res_state_next = `SMB_RA_CLEAN;
-            end
+            // A search starts only with table cells or committed lines, so
+            // a cover it finds always holds a new line (dv/formal/ra_slice.sby).
+            res_state_next  = final_found ? `SMB_RA_REPAIRED : `SMB_RA_UNREPAIRABLE;
           end
         end
         default: begin

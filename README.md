@@ -111,7 +111,7 @@ that measured it.
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile with every unit: 628,103 cells, worst setup slack -17.6 ps at WC with 2 failing endpoints (not met, see the known issues) and worst hold slack +36.2 ps at BC; reduced build: 215,970 cells, +68.9 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks | `make synth`, `make synth SMB_CONFIG=reduced` |
-| Formal proofs at small sizes: arbiter grants and progress, log accounting, scheduler budget and spacing, TAP crossing | 8 of 8 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, scheduler budget and spacing, TAP crossing | 10 of 10 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
 | Mutants caught | 43 of 44 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table (16 of the 44 drawn this release over the new units) | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | lines 576 of 578 (99.7%), branches 691 of 694 (99.6%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
