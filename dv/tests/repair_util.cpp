@@ -304,6 +304,39 @@ void check_run_fails(Tb& tb, TestCtx& ctx, const V2Run& run, bool expect_clean, 
     if (expect_clean) ctx.check(want_fail == 0, "%s: the model still fails 0x%llx", when, (unsigned long long)want_fail);
 }
 
+bool checked_repair_run(Tb& tb, TestCtx& ctx, RaExpect& expect, V2Run& run, bool expect_clean, const char* when,
+                        int watch, uint32_t* at_done) {
+    if (!repair_run(tb, ctx, run, watch, at_done)) return false;
+    expect.feed_run(tb, run);
+    check_done_cycle(tb, ctx, run, expect.work_at_end(), when);
+    check_run_fails(tb, ctx, run, expect_clean, when);
+    check_ra(tb, ctx, expect, when);
+    return true;
+}
+
+// ============================================================================
+// Shared set-up
+// ============================================================================
+RepairSetup repair_setup(Tb& tb, TestCtx& ctx, const RepairSetupOptions& options) {
+    ctx.check(wait_repair_ready(tb, options.ready_wait), "repair_ready low after the initial reset");
+    if (options.faults) options.faults(tb);
+    RepairSetup setup(tb);
+    setup.expect.clear_all(tb);
+
+    if (options.run) {
+        setup.run.plan = options.plan;
+        setup.ran = checked_repair_run(tb, ctx, setup.expect, setup.run, false, "March C+", options.watch,
+                                       &setup.at_done);
+        setup.image = fuse_encode(fuse_layout_of(tb), setup.expect.fields());
+    }
+
+    tb.fuse().clear_activity();
+    return setup;
+}
+
+// ============================================================================
+// Fuse
+// ============================================================================
 bool wait_repair_ready(Tb& tb, uint64_t max_cycles) {
     const uint64_t limit = tb.cycle() + max_cycles;
     while (!tb.repair_ready()) {

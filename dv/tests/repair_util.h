@@ -5,6 +5,7 @@
 #define REPAIR_UTIL_H
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -106,6 +107,41 @@ void check_done_cycle(Tb& tb, TestCtx& ctx, const V2Run& run, bool work, const c
 // INST_FAIL of the members and the fails the comparator must report
 void check_run_fails(Tb& tb, TestCtx& ctx, const V2Run& run, bool expect_clean, const char* when);
 
+// repair_run on run.plan, then the done cycle, the fails and the RA registers
+// against the model. False when the run did not finish.
+bool checked_repair_run(Tb& tb, TestCtx& ctx, RaExpect& expect, V2Run& run, bool expect_clean, const char* when,
+                        int watch = -1, uint32_t* at_done = nullptr);
+
+// ----------------------------------------------------------------------------
+// Shared set-up of the RA and programming tests
+// ----------------------------------------------------------------------------
+struct RepairSetupOptions {
+    std::function<void(Tb&)> faults;
+    V2Group  plan;                  // group of the first run
+    uint64_t ready_wait = 0;
+    bool     run        = true;     // false leaves the first run to the test
+    int      watch      = -1;       // RA_RESULT read right after mbist_done
+};
+
+struct RepairSetup {
+    explicit RepairSetup(const Tb& tb) : expect(tb) {}
+
+    RaExpect expect;
+    V2Run    run;
+    bool     ran     = false;
+    uint32_t at_done = 0;
+    std::vector<uint32_t> image;    // encoded from the model after the first run
+};
+
+// Waits for repair_ready, injects the faults, clears the RA model from the
+// pins and runs the first group with checked_repair_run. The fuse activity
+// record is cleared last, so the reads and strobes a test checks start at
+// its own PROGRAM.
+RepairSetup repair_setup(Tb& tb, TestCtx& ctx, const RepairSetupOptions& options);
+
+// ----------------------------------------------------------------------------
+// Fuse
+// ----------------------------------------------------------------------------
 bool wait_repair_ready(Tb& tb, uint64_t max_cycles);
 void fuse_reset(Tb& tb);
 

@@ -2,6 +2,7 @@
 // tests_repair.cpp : redundancy analysis, repair chain and fuse controller
 // ============================================================================
 #include <algorithm>
+#include <utility>
 
 #include "Vsmb_top.h"
 #include "repair_util.h"
@@ -168,15 +169,20 @@ void check_boot_outcome(Tb& tb, TestCtx& ctx, bool image, bool error, int record
 // ----------------------------------------------------------------------------
 // Runs
 // ----------------------------------------------------------------------------
+// set-up with a first run of every repairable instance
+RepairSetupOptions setup_options(const Tb& tb, std::function<void(Tb&)> faults, bool run = true) {
+    RepairSetupOptions options;
+    options.faults = std::move(faults);
+    options.plan = repair_group(tb, kRowBits);
+    options.ready_wait = kBootWait;
+    options.run = run;
+    return options;
+}
+
 V2Run first_run(Tb& tb, TestCtx& ctx, RaExpect& expect, const char* when) {
     V2Run run;
     run.plan = repair_group(tb, kRowBits);
-    if (repair_run(tb, ctx, run)) {
-        expect.feed_run(tb, run);
-        check_done_cycle(tb, ctx, run, expect.work_at_end(), when);
-        check_run_fails(tb, ctx, run, false, when);
-        check_ra(tb, ctx, expect, when);
-    }
+    checked_repair_run(tb, ctx, expect, run, false, when);
     return run;
 }
 
@@ -190,12 +196,7 @@ void apply_and_recheck(Tb& tb, TestCtx& ctx, RaExpect& expect) {
 
     V2Run again;
     again.plan = repair_group(tb, kRowBits);
-    if (repair_run(tb, ctx, again)) {
-        expect.feed_run(tb, again);
-        check_done_cycle(tb, ctx, again, expect.work_at_end(), "repeat March C+");
-        check_run_fails(tb, ctx, again, true, "repeat March C+");
-        check_ra(tb, ctx, expect, "repeat March C+");
-    }
+    checked_repair_run(tb, ctx, expect, again, true, "repeat March C+");
 }
 
 // Program with PROGRAM writes back to back from the invoke on. Every write
@@ -382,38 +383,29 @@ SMB_TEST(fuse_image_encode_decode, CFG_BOTH) {
 // RA and soft repair
 // ============================================================================
 SMB_TEST(repair_ra_soft_repair, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    faults_a0_b0(tb);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
-
     // RA_RESULT read from the first cycle after done
-    V2Run run;
-    run.plan = repair_group(tb, kRowBits);
-    uint32_t at_done = 0;
-    if (!repair_run(tb, ctx, run, kInstA0, &at_done)) return;
-    expect.feed_run(tb, run);
-    check_done_cycle(tb, ctx, run, expect.work_at_end(), "March C+");
+    RepairSetupOptions options = setup_options(tb, faults_a0_b0);
+    options.watch = kInstA0;
+    RepairSetup setup = repair_setup(tb, ctx, options);
+    RaExpect& expect = setup.expect;
+    if (!setup.ran) return;
+
     if (!model_state(ctx, expect, kInstA0, ra::RaState::Repaired)) return;
     model_state(ctx, expect, inst_b(tb, 0), ra::RaState::Repaired);
     const uint32_t want = expected_ra_result(expect.result(kInstA0), expect.used(kInstA0));
-    ctx.check(!(at_done & SMB_RAR_BUSY) && at_done == want, "RA_RESULT 0x%08x right after done, final 0x%08x",
-              at_done, want);
-
-    check_run_fails(tb, ctx, run, false, "March C+");
-    check_ra(tb, ctx, expect, "March C+");
+    ctx.check(!(setup.at_done & SMB_RAR_BUSY) && setup.at_done == want,
+              "RA_RESULT 0x%08x right after done, final 0x%08x", setup.at_done, want);
     apply_and_recheck(tb, ctx, expect);
 }
 
 SMB_TEST(repair_faulty_spare_row, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    MacroModel& mem = tb.mem(kInstA1);
-    for (int bit : {5, 30, 61}) mem.add_fault(stuck_spare_row(mem, 0, 2, bit, 1));
-    fault_row(mem, 4, {2, 12, 22});
-    RaExpect expect(tb);
-    expect.clear_all(tb);
+    RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, [](Tb& bench) {
+        MacroModel& mem = bench.mem(kInstA1);
+        for (int bit : {5, 30, 61}) mem.add_fault(stuck_spare_row(mem, 0, 2, bit, 1));
+        fault_row(mem, 4, {2, 12, 22});
+    }));
+    RaExpect& expect = setup.expect;
 
-    first_run(tb, ctx, expect, "March C+");
     if (!model_state(ctx, expect, kInstA1, ra::RaState::Repaired)) return;
     ctx.check(expect.result(kInstA1).row_bad == 1u, "model: spare row 0 not bad (0x%x)",
               expect.result(kInstA1).row_bad);
@@ -421,15 +413,14 @@ SMB_TEST(repair_faulty_spare_row, CFG_REDUCED) {
 }
 
 SMB_TEST(repair_stuck_io_with_row, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    MacroModel& mem = tb.mem(kInstA2);
-    fault_column(mem, 33, {0, 1, 2, 3, 4, 5, 6, 7}, 1);
-    for (int k = 0; k < 2; ++k) mem.add_fault(stuck_spare_row(mem, k, 1, 33, k));
-    fault_row(mem, 6, {1, 50, 70});
-    RaExpect expect(tb);
-    expect.clear_all(tb);
+    RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, [](Tb& bench) {
+        MacroModel& mem = bench.mem(kInstA2);
+        fault_column(mem, 33, {0, 1, 2, 3, 4, 5, 6, 7}, 1);
+        for (int k = 0; k < 2; ++k) mem.add_fault(stuck_spare_row(mem, k, 1, 33, k));
+        fault_row(mem, 6, {1, 50, 70});
+    }));
+    RaExpect& expect = setup.expect;
 
-    first_run(tb, ctx, expect, "March C+");
     if (!model_state(ctx, expect, kInstA2, ra::RaState::Repaired)) return;
     const RepairFields f = fields_of(expect.result(kInstA2));
     ctx.check((f.row_en[0] || f.row_en[1]) && (f.col_en[0] || f.col_en[1]),
@@ -438,16 +429,16 @@ SMB_TEST(repair_stuck_io_with_row, CFG_REDUCED) {
 }
 
 SMB_TEST(repair_twisted_row, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
     const int inst = inst_b(tb, 1);
-    MacroModel& mem = tb.mem(inst);
-    ctx.check(mem.topo().twist, "shape B macro is not twisted");
-    fault_row(mem, 2, {7, 77, 140});
-    ctx.check(mem.faults().front().prow == 3, "logical row 2 placed on physical row %d", mem.faults().front().prow);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
+    RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, [&](Tb& bench) {
+        MacroModel& mem = bench.mem(inst);
+        ctx.check(mem.topo().twist, "shape B macro is not twisted");
+        fault_row(mem, 2, {7, 77, 140});
+        ctx.check(mem.faults().front().prow == 3, "logical row 2 placed on physical row %d",
+                  mem.faults().front().prow);
+    }));
+    RaExpect& expect = setup.expect;
 
-    first_run(tb, ctx, expect, "March C+");
     if (!model_state(ctx, expect, inst, ra::RaState::Repaired)) return;
     const RepairFields f = fields_of(expect.result(inst));
     ctx.check(f.row_en[0] && f.row[0] == 2, "model: expected logical row 2, got %s", f.text().c_str());
@@ -455,15 +446,15 @@ SMB_TEST(repair_twisted_row, CFG_REDUCED) {
 }
 
 SMB_TEST(repair_spare_only_fails, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    MacroModel& row_a = tb.mem(kInstA1);
-    row_a.add_fault(stuck_spare_row(row_a, 1, 4, 12, 1));
-    MacroModel& io_a = tb.mem(kInstA2);
-    io_a.add_fault(stuck_main(io_a, 3u << 3 | 6u, io_a.data_w() + 1, 0));
-    MacroModel& io_b = tb.mem(inst_b(tb, 1));
-    io_b.add_fault(stuck_main(io_b, 5u << 2 | 2u, io_b.data_w(), 1));
-    RaExpect expect(tb);
-    expect.clear_all(tb);
+    RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, [](Tb& bench) {
+        MacroModel& row_a = bench.mem(kInstA1);
+        row_a.add_fault(stuck_spare_row(row_a, 1, 4, 12, 1));
+        MacroModel& io_a = bench.mem(kInstA2);
+        io_a.add_fault(stuck_main(io_a, 3u << 3 | 6u, io_a.data_w() + 1, 0));
+        MacroModel& io_b = bench.mem(inst_b(bench, 1));
+        io_b.add_fault(stuck_main(io_b, 5u << 2 | 2u, io_b.data_w(), 1));
+    }, false));
+    RaExpect& expect = setup.expect;
 
     V2Run run;
     run.plan = repair_group(tb, kRowBits);
@@ -483,17 +474,13 @@ SMB_TEST(repair_spare_only_fails, CFG_REDUCED) {
 // Programming and boot load
 // ============================================================================
 SMB_TEST(repair_fuse_program_boot, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    faults_a0_b0(tb);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
-    first_run(tb, ctx, expect, "March C+");
+    RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, faults_a0_b0));
+    RaExpect& expect = setup.expect;
     if (!model_state(ctx, expect, kInstA0, ra::RaState::Repaired)) return;
 
     // program
-    const std::vector<uint32_t> image = fuse_encode(fuse_layout_of(tb), expect.fields());
+    const std::vector<uint32_t>& image = setup.image;
     const int n = int(image.size() / 2) - 1;
-    tb.fuse().clear_activity();
     apb_write_ok(tb, ctx, SMB_FUSE_CMD, SMB_FUSE_CMD_PROGRAM, "FUSE_CMD");
     if (!wait_fuse_idle(tb, ctx, kProgWait)) return;
     const uint32_t status = fuse_status(tb, ctx);
@@ -532,24 +519,18 @@ SMB_TEST(repair_fuse_program_boot, CFG_REDUCED) {
 
     V2Run clean;
     clean.plan = repair_group(tb, kRowBits);
-    if (repair_run(tb, ctx, clean)) {
-        expect.feed_run(tb, clean);
-        check_done_cycle(tb, ctx, clean, expect.work_at_end(), "March C+ after the boot load");
-        check_run_fails(tb, ctx, clean, true, "March C+ after the boot load");
-        check_ra(tb, ctx, expect, "March C+ after the boot load");
-    }
+    checked_repair_run(tb, ctx, expect, clean, true, "March C+ after the boot load");
 }
 
 SMB_TEST(repair_program_at_done, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    faults_a0_b0(tb);
-    fault_row(tb.mem(kInstA3), 1, {0, 1, 2, 3});
-    RaExpect expect(tb);
-    expect.clear_all(tb);
+    RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, [](Tb& bench) {
+        faults_a0_b0(bench);
+        fault_row(bench.mem(kInstA3), 1, {0, 1, 2, 3});
+    }, false));
+    RaExpect& expect = setup.expect;
 
     V2Run run;
     run.plan = repair_group(tb, kRowBits);
-    tb.fuse().clear_activity();
     program_at_done(tb, ctx, run);
     expect.feed_run(tb, run);
     if (!wait_fuse_idle(tb, ctx, kProgWait)) return;
@@ -562,10 +543,8 @@ SMB_TEST(repair_program_at_done, CFG_REDUCED) {
 }
 
 SMB_TEST(repair_commands_refused_while_busy, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    faults_a0_b0(tb);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
+    RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, faults_a0_b0, false));
+    RaExpect& expect = setup.expect;
 
     // during a run
     V2Run run;
@@ -635,17 +614,12 @@ SMB_TEST(repair_program_refused_over_image, CFG_REDUCED) {
 }
 
 SMB_TEST(repair_program_weak_retry, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    faults_a0_b0(tb);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
-    first_run(tb, ctx, expect, "March C+");
-    const std::vector<uint32_t> image = fuse_encode(fuse_layout_of(tb), expect.fields());
+    const RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, faults_a0_b0));
+    const std::vector<uint32_t>& image = setup.image;
     if (!ctx.check(image.size() > 2 && image[1] != 0, "image %s has no record", words_text(image).c_str())) return;
 
     const int bit = __builtin_ctz(image[1]);
     tb.fuse().set_weak_bit(1, bit, 2);
-    tb.fuse().clear_activity();
     apb_write_ok(tb, ctx, SMB_FUSE_PULSE, 0xD0, "FUSE_PULSE");
     apb_write_ok(tb, ctx, SMB_FUSE_CMD, SMB_FUSE_CMD_PROGRAM, "FUSE_CMD");
     if (!wait_fuse_idle(tb, ctx, kProgWait)) return;
@@ -664,17 +638,12 @@ SMB_TEST(repair_program_weak_retry, CFG_REDUCED) {
 }
 
 SMB_TEST(repair_program_weak_never, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    faults_a0_b0(tb);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
-    first_run(tb, ctx, expect, "March C+");
-    const std::vector<uint32_t> image = fuse_encode(fuse_layout_of(tb), expect.fields());
+    const RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, faults_a0_b0));
+    const std::vector<uint32_t>& image = setup.image;
     if (!ctx.check(image.size() > 3 && image[2] != 0, "image %s has no row record", words_text(image).c_str()))
         return;
 
     tb.fuse().set_weak_bit(2, __builtin_ctz(image[2]), FuseModel::kNeverBlows);
-    tb.fuse().clear_activity();
     apb_write_ok(tb, ctx, SMB_FUSE_RETRY, 3, "FUSE_RETRY");
     apb_write_ok(tb, ctx, SMB_FUSE_CMD, SMB_FUSE_CMD_PROGRAM, "FUSE_CMD");
     if (!wait_fuse_idle(tb, ctx, kProgWait)) return;
@@ -927,23 +896,19 @@ SMB_TEST(repair_full_bad_check_word, CFG_FULL) {
 }
 
 SMB_TEST(repair_full_ra_high_instances, CFG_FULL) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
     const int last_a = tb.num_of(Shape::A) - 1;
     const int last_b = num_repairable(tb) - 1;
-    fault_row(tb.mem(last_a), 3, {0, 35, 71});
-    fault_column(tb.mem(last_b), 100, {0, 4, 7}, 3);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
+    RepairSetupOptions options = setup_options(tb, [&](Tb& bench) {
+        fault_row(bench.mem(last_a), 3, {0, 35, 71});
+        fault_column(bench.mem(last_b), 100, {0, 4, 7}, 3);
+    });
+    options.plan = march_group(0, 0, {last_a, last_b}, kRowBits);
+    RepairSetup setup = repair_setup(tb, ctx, options);
+    RaExpect& expect = setup.expect;
+    if (!setup.ran) return;
 
-    V2Run run;
-    run.plan = march_group(0, 0, {last_a, last_b}, kRowBits);
-    if (!repair_run(tb, ctx, run)) return;
-    expect.feed_run(tb, run);
-    check_done_cycle(tb, ctx, run, expect.work_at_end(), "March C+");
     model_state(ctx, expect, last_a, ra::RaState::Repaired);
     model_state(ctx, expect, last_b, ra::RaState::Repaired);
-    check_run_fails(tb, ctx, run, false, "March C+");
-    check_ra(tb, ctx, expect, "March C+");
 
     const std::vector<RepairFields> want = expect.fields();
     apb_write_ok(tb, ctx, SMB_RA_CMD, SMB_RA_CMD_APPLY, "RA_CMD");
@@ -1064,13 +1029,9 @@ SMB_TEST(repair_apply_after_abort, CFG_REDUCED) {
 }
 
 SMB_TEST(repair_program_after_abort, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    faults_a0_b0(tb);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
-
     // A0 and B0 repaired and applied, so their registers hold entries
-    first_run(tb, ctx, expect, "March C+");
+    RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, faults_a0_b0));
+    RaExpect& expect = setup.expect;
     if (!model_state(ctx, expect, kInstA0, ra::RaState::Repaired)) return;
     const std::vector<RepairFields> applied = expect.fields();
     apb_write_ok(tb, ctx, SMB_RA_CMD, SMB_RA_CMD_APPLY, "RA_CMD");
@@ -1163,15 +1124,10 @@ void check_timeout_gap(TestCtx& ctx, uint64_t read, uint64_t next, const char* w
 }  // namespace
 
 SMB_TEST(repair_program_readback_lost_once, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    faults_a0_b0(tb);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
-    first_run(tb, ctx, expect, "March C+");
-    const std::vector<uint32_t> image = fuse_encode(fuse_layout_of(tb), expect.fields());
+    const RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, faults_a0_b0));
+    const std::vector<uint32_t>& image = setup.image;
     if (!ctx.check(image.size() > 3, "image %s has no record", words_text(image).c_str())) return;
 
-    tb.fuse().clear_activity();
     tb.fuse().set_silent_reads(1, 1);
     apb_write_ok(tb, ctx, SMB_FUSE_CMD, SMB_FUSE_CMD_PROGRAM, "FUSE_CMD");
     if (!wait_fuse_idle(tb, ctx, kProgWait)) return;
@@ -1199,17 +1155,12 @@ SMB_TEST(repair_program_readback_lost_once, CFG_REDUCED) {
 }
 
 SMB_TEST(repair_program_readback_never_returns, CFG_REDUCED) {
-    ctx.check(wait_repair_ready(tb, kBootWait), "repair_ready low after the initial reset");
-    faults_a0_b0(tb);
-    RaExpect expect(tb);
-    expect.clear_all(tb);
-    first_run(tb, ctx, expect, "March C+");
-    const std::vector<uint32_t> image = fuse_encode(fuse_layout_of(tb), expect.fields());
+    const RepairSetup setup = repair_setup(tb, ctx, setup_options(tb, faults_a0_b0));
+    const std::vector<uint32_t>& image = setup.image;
     if (!ctx.check(image.size() > 3 && image[2] != 0, "image %s has no row record", words_text(image).c_str()))
         return;
 
     const int retries = 1;
-    tb.fuse().clear_activity();
     tb.fuse().set_silent(2, true);
     apb_write_ok(tb, ctx, SMB_FUSE_RETRY, uint32_t(retries), "FUSE_RETRY");
     apb_write_ok(tb, ctx, SMB_FUSE_CMD, SMB_FUSE_CMD_PROGRAM, "FUSE_CMD");
