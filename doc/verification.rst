@@ -98,7 +98,10 @@ Tests                                             Cases
                                                   without Run-Test/Idle cycles, APB wait
                                                   states behind a TAP microcode write, overrun,
                                                   unshifted and short scans, several TCK
-                                                  ratios, rst_n and trst_n alone in mid-
+                                                  ratios, TCK at 2 to 50 times the clk
+                                                  frequency with requests shifted in while
+                                                  the crossing returns to zero, rst_n and
+                                                  trst_n alone in mid-
                                                   access, an access at each reset exit, APB
                                                   and TAP in the same cycles, and OpenOCD over
                                                   remote_bitbang
@@ -317,5 +320,3 @@ The five points that no test reaches are the following.
 * The ``default`` arm of the fuse controller's state case
   (``smb_fuse_ctrl.v``), which only an unused state encoding takes. Its text also
   stands on a covered line, so a text waiver would hide both.
-* The two deferred launch branches of the TAP crossing (``smb_tap_cdc.v``),
-  which need TCK much faster than ``clk``.

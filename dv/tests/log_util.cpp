@@ -55,7 +55,7 @@ bool check_sequence(Tb& tb, TestCtx& ctx, int inst, const std::vector<ModelOp>& 
 // ============================================================================
 // Run description
 // ============================================================================
-void log_stick_io(Tb& tb, int inst, const V2Group& group, int io, uint32_t words) {
+void log_stick_io(Tb& tb, int inst, const MarchGroup& group, int io, uint32_t words) {
   const Shape shape = tb.shape_of(inst);
   const Topo& topo = group.topo[static_cast<int>(shape)];
   MacroModel& mem = tb.mem(inst);
@@ -86,14 +86,14 @@ std::vector<uint32_t> log_write_read_program(int reads) {
 }
 
 void log_program(Tb& tb, TestCtx& ctx, const LogPlan& plan) {
-  const V2Group& first = plan.groups.front();
+  const MarchGroup& first = plan.groups.front();
   for (Shape shape : kShapes)
     apb_write_ok(tb, ctx, SMB_TOPO(static_cast<int>(shape)),
                  reg::topo_value(first.topo[static_cast<int>(shape)]), "TOPO");
 
   std::map<int, int> group_of;
   uint32_t enable = 0;
-  for (const V2Group& group : plan.groups) {
+  for (const MarchGroup& group : plan.groups) {
     for (int inst : group.members) group_of[inst] = group.group;
     enable |= 1u << group.group;
   }
@@ -103,7 +103,7 @@ void log_program(Tb& tb, TestCtx& ctx, const LogPlan& plan) {
                  found == group_of.end() ? 0u : SMB_ICFG(found->second, 1), "INST_CFG");
   }
 
-  for (const V2Group& group : plan.groups) {
+  for (const MarchGroup& group : plan.groups) {
     apb_write_ok(tb, ctx, SMB_GROUP_CFG(group.group), SMB_GCFG(group.ctrl, group.prog), "GROUP_CFG");
     uint32_t bg_list = 0;
     for (int k = 0; k < kMaxBg; ++k) bg_list |= SMB_BG_ENTRY(k, group.bg_kind[k]);
@@ -131,7 +131,7 @@ void log_program(Tb& tb, TestCtx& ctx, const LogPlan& plan) {
 
 void log_invoke(Tb& tb, TestCtx& ctx, LogRun& run, bool clear_sink) {
   run.before.clear();
-  for (const V2Group& group : run.plan.groups)
+  for (const MarchGroup& group : run.plan.groups)
     for (int inst : group.members) run.before.emplace(inst, tb.mem(inst));
   tb.clear_monitors();
   if (clear_sink) tb.bitmap().clear();
@@ -148,7 +148,7 @@ LogExpect log_expect(Tb& tb, TestCtx& ctx, const LogRun& run) {
   std::vector<std::pair<int, int>> roms;     // instance, group index
 
   for (size_t g = 0; g < run.plan.groups.size(); ++g) {
-    const V2Group& group = run.plan.groups[g];
+    const MarchGroup& group = run.plan.groups[g];
     LogGroupResult& result = expect.groups[group.group];
 
     // s from the first op at the pins of any member
@@ -212,7 +212,7 @@ LogExpect log_expect(Tb& tb, TestCtx& ctx, const LogRun& run) {
 
   // signature compare once every lane of the group has ended
   for (const auto& entry : roms) {
-    const V2Group& group = run.plan.groups[entry.second];
+    const MarchGroup& group = run.plan.groups[entry.second];
     const auto found = run.plan.exp_sig.find(entry.first);
     const uint64_t exp_sig = found == run.plan.exp_sig.end() ? 0 : found->second;
     const uint64_t sig = expect.signature.at(entry.first);
@@ -395,7 +395,7 @@ void log_every_cycle(Tb& tb, TestCtx& ctx, LogMode mode, int stop_count, bool ba
   const int diag = 1;
   const bool stream = mode == LogMode::Stream;
 
-  V2Group group = march_group(ctrl, 3, {diag, 2, tb.first_of(Shape::B)}, 2);
+  MarchGroup group = march_group(ctrl, 3, {diag, 2, tb.first_of(Shape::B)}, 2);
   group.prog = SMB_PROG_USER;
   group.ucode = log_read_program(8);
   for (int inst : group.members) log_stick_io(tb, inst, group, 3 + inst);

@@ -18,7 +18,7 @@
 // ----------------------------------------------------------------------------
 // Groups share one TOPO set, taken from the first group.
 struct LogPlan {
-  std::vector<V2Group> groups;
+  std::vector<MarchGroup> groups;
   LogMode  mode       = LogMode::Count;
   int      diag_inst  = 0;
   int      stop_count = 0;
@@ -34,7 +34,7 @@ struct LogRun {
 
 // every read of the element fails on bit `io` of the instance, in the first
 // `words` words of each pass
-void log_stick_io(Tb& tb, int inst, const V2Group& group, int io, uint32_t words = ~0u);
+void log_stick_io(Tb& tb, int inst, const MarchGroup& group, int io, uint32_t words = ~0u);
 
 // program of one element of `reads` reads of the background, then END
 std::vector<uint32_t> log_read_program(int reads);

@@ -19,7 +19,7 @@ std::vector<ModelOp> visible_ops(Shape shape, const LaneResult& result) {
   return ops;
 }
 
-bool has_shape(const Tb& tb, const V2Group& plan, Shape shape) {
+bool has_shape(const Tb& tb, const MarchGroup& plan, Shape shape) {
   for (int inst : plan.members)
     if (tb.shape_of(inst) == shape) return true;
   return false;
@@ -35,8 +35,8 @@ std::string op_text(uint64_t cycle, bool we, bool spare, uint32_t addr) {
 // ============================================================================
 // Run description
 // ============================================================================
-V2Group march_group(int ctrl, int group, const std::vector<int>& members, int row_bits) {
-  V2Group plan;
+MarchGroup march_group(int ctrl, int group, const std::vector<int>& members, int row_bits) {
+  MarchGroup plan;
   plan.ctrl = ctrl;
   plan.group = group;
   plan.members = members;
@@ -54,13 +54,13 @@ std::vector<int> march_members_of(const Tb& tb, Shape shape) {
   return members;
 }
 
-std::vector<uint32_t> march_program_words(const V2Group& plan) {
+std::vector<uint32_t> march_program_words(const MarchGroup& plan) {
   if (plan.prog == reg::PROG_MARCH_CP) return march_cp_program();
   if (plan.prog == reg::PROG_ROM_READ) return rom_read_program();
   return plan.ucode;
 }
 
-LaneCfg march_lane_cfg(const V2Group& plan, Shape shape) {
+LaneCfg march_lane_cfg(const MarchGroup& plan, Shape shape) {
   LaneCfg cfg;
   cfg.shape = shape;
   cfg.topo = plan.topo[static_cast<int>(shape)];
@@ -74,7 +74,7 @@ LaneCfg march_lane_cfg(const V2Group& plan, Shape shape) {
 // ============================================================================
 // Programming
 // ============================================================================
-void march_program(Tb& tb, TestCtx& ctx, const V2Group& plan) {
+void march_program(Tb& tb, TestCtx& ctx, const MarchGroup& plan) {
   for (Shape shape : kShapes)
     apb_write_ok(tb, ctx, reg::topo(static_cast<int>(shape)),
              reg::topo_value(plan.topo[static_cast<int>(shape)]));
@@ -109,7 +109,7 @@ void march_program(Tb& tb, TestCtx& ctx, const V2Group& plan) {
 // ============================================================================
 // Run sequence
 // ============================================================================
-void march_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
+void march_invoke(Tb& tb, TestCtx& ctx, MarchRun& run) {
   run.before.clear();
   run.result.clear();
   run.lane.clear();
@@ -140,9 +140,9 @@ void march_invoke(Tb& tb, TestCtx& ctx, V2Run& run) {
   apb_write_ok(tb, ctx, reg::CMD, reg::CMD_INVOKE);
 }
 
-uint64_t march_watchdog(const V2Run& run) { return run.cmax + run.frozen.size() + 4000; }
+uint64_t march_watchdog(const MarchRun& run) { return run.cmax + run.frozen.size() + 4000; }
 
-bool march_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
+bool march_wait_start(Tb& tb, TestCtx& ctx, MarchRun& run, uint64_t max_cycles) {
   for (uint64_t k = 0; k <= max_cycles; ++k) {
     uint64_t best = ~0ull;
     for (int inst : run.plan.members) {
@@ -166,7 +166,7 @@ bool march_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
   return false;
 }
 
-bool march_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
+bool march_finish(Tb& tb, TestCtx& ctx, MarchRun& run, uint64_t max_cycles) {
   if (!run.started && !march_wait_start(tb, ctx, run, 400)) return false;
   if (!ctx.check(tb.run_until_done(max_cycles), "mbist_done did not rise within %llu cycles",
                  static_cast<unsigned long long>(max_cycles)))
@@ -187,7 +187,7 @@ bool march_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles) {
   return true;
 }
 
-bool march_run(Tb& tb, TestCtx& ctx, V2Run& run) {
+bool march_run(Tb& tb, TestCtx& ctx, MarchRun& run) {
   march_program(tb, ctx, run.plan);
   march_invoke(tb, ctx, run);
   return march_finish(tb, ctx, run, march_watchdog(run));
@@ -211,7 +211,7 @@ std::string march_cycles_text(const std::vector<uint64_t>& cycles, size_t limit)
   return text.empty() ? "none" : text;
 }
 
-void march_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
+void march_check_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst) {
   const Shape shape = tb.shape_of(inst);
   const int width = shape_macro_width(shape);
   const Bits mask = Bits::ones(width);
@@ -254,7 +254,7 @@ void march_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
                 : "");
 }
 
-void march_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t max_idle) {
+void march_check_gaps(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst, uint64_t max_idle) {
   const Shape shape = tb.shape_of(inst);
   if (shape == Shape::D) return;
   const std::vector<ModelOp> model = visible_ops(shape, run.result.at(inst));
@@ -293,7 +293,7 @@ void march_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t
               static_cast<unsigned long long>(worst), static_cast<unsigned long long>(max_idle));
 }
 
-void march_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
+void march_check_march_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst) {
   const Shape shape = tb.shape_of(inst);
   if (shape == Shape::D) return;
   const std::vector<PinOp> pins = march_test_ops(tb, inst);
@@ -326,7 +326,7 @@ void march_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst) {
             static_cast<unsigned long long>(4 * words * run.plan.bg_count));
 }
 
-void march_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
+void march_check_fails(Tb& tb, TestCtx& ctx, const MarchRun& run) {
   uint64_t inst_fail = 0;
   uint64_t spare_fail = 0;
   uint64_t sig_fail = 0;
@@ -402,7 +402,7 @@ void march_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run) {
   ctx.check(group_done == group_bit, "GROUP_DONE 0x%04x", group_done);
 }
 
-void march_check_done(Tb& tb, TestCtx& ctx, const V2Run& run) {
+void march_check_done(Tb& tb, TestCtx& ctx, const MarchRun& run) {
   uint64_t end = 0;
   for (const auto& entry : run.result) end = std::max(end, entry.second.end_offset);
   const uint64_t expected = run.s + end + kDoneDelay;
@@ -420,7 +420,7 @@ void march_check_done(Tb& tb, TestCtx& ctx, const V2Run& run) {
             run.frozen.size());
 }
 
-void march_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks) {
+void march_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& checks) {
   for (int inst : run.plan.members) {
     if (checks.pins) march_check_pins(tb, ctx, run, inst);
     if (checks.gaps) march_check_gaps(tb, ctx, run, inst, 4);

@@ -19,7 +19,7 @@
 // ----------------------------------------------------------------------------
 // Run description
 // ----------------------------------------------------------------------------
-struct V2Group {
+struct MarchGroup {
   int      ctrl  = 0;
   int      group = 0;
   int      prog  = reg::PROG_MARCH_CP;
@@ -32,17 +32,17 @@ struct V2Group {
 };
 
 // TOPO reset values with ROW_BITS cut to `row_bits` (0 keeps the full depth)
-V2Group march_group(int ctrl, int group, const std::vector<int>& members, int row_bits);
+MarchGroup march_group(int ctrl, int group, const std::vector<int>& members, int row_bits);
 
 std::vector<int> march_members_of(const Tb& tb, Shape shape);
-std::vector<uint32_t> march_program_words(const V2Group& plan);
-LaneCfg march_lane_cfg(const V2Group& plan, Shape shape);
+std::vector<uint32_t> march_program_words(const MarchGroup& plan);
+LaneCfg march_lane_cfg(const MarchGroup& plan, Shape shape);
 
 // ----------------------------------------------------------------------------
 // Run state
 // ----------------------------------------------------------------------------
-struct V2Run {
-  V2Group plan;
+struct MarchRun {
+  MarchGroup plan;
   std::map<int, MacroModel> before;   // member macros as they were at the invoke
   uint64_t invoke_cycle = 0;
   uint64_t s = 0;
@@ -58,26 +58,26 @@ struct V2Run {
 
 // writes every register of the run and replaces nothing else, EXP_SIG of
 // every ROM member included
-void march_program(Tb& tb, TestCtx& ctx, const V2Group& plan);
+void march_program(Tb& tb, TestCtx& ctx, const MarchGroup& plan);
 
 // snapshots the member macros, clears the monitors and writes CMD.INVOKE
-void march_invoke(Tb& tb, TestCtx& ctx, V2Run& run);
+void march_invoke(Tb& tb, TestCtx& ctx, MarchRun& run);
 
 // ticks until the first test op of a member reaches the pins and derives s
-bool march_wait_start(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles);
+bool march_wait_start(Tb& tb, TestCtx& ctx, MarchRun& run, uint64_t max_cycles);
 
 // ticks until mbist_done, then evaluates the model with run.frozen
-bool march_finish(Tb& tb, TestCtx& ctx, V2Run& run, uint64_t max_cycles);
+bool march_finish(Tb& tb, TestCtx& ctx, MarchRun& run, uint64_t max_cycles);
 
 // program, invoke and finish in one call
-bool march_run(Tb& tb, TestCtx& ctx, V2Run& run);
+bool march_run(Tb& tb, TestCtx& ctx, MarchRun& run);
 
-uint64_t march_watchdog(const V2Run& run);
+uint64_t march_watchdog(const MarchRun& run);
 
 // ----------------------------------------------------------------------------
 // Checks
 // ----------------------------------------------------------------------------
-struct V2Checks {
+struct MarchChecks {
   bool pins   = true;     // every test op against the model
   bool gaps   = true;     // element gap rules of the built-in program
   bool march  = true;     // 14 ops per word and read-write-read, built-in March C+ only
@@ -85,13 +85,13 @@ struct V2Checks {
   bool done   = true;     // mbist_done at s + Cmax - 1 + 8 + frozen cycles
 };
 
-void march_check(Tb& tb, TestCtx& ctx, const V2Run& run, const V2Checks& checks = {});
+void march_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& checks = {});
 
-void march_check_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst);
-void march_check_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, int inst, uint64_t max_idle);
-void march_check_march_pins(Tb& tb, TestCtx& ctx, const V2Run& run, int inst);
-void march_check_fails(Tb& tb, TestCtx& ctx, const V2Run& run);
-void march_check_done(Tb& tb, TestCtx& ctx, const V2Run& run);
+void march_check_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst);
+void march_check_gaps(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst, uint64_t max_idle);
+void march_check_march_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst);
+void march_check_fails(Tb& tb, TestCtx& ctx, const MarchRun& run);
+void march_check_done(Tb& tb, TestCtx& ctx, const MarchRun& run);
 
 // test ops of an instance at the pins, functional ones left out
 std::vector<PinOp> march_test_ops(const Tb& tb, int inst);

@@ -72,7 +72,7 @@ uint32_t random_element(std::mt19937_64& random, bool mark, bool read_first) {
   return word;
 }
 
-std::vector<uint32_t> random_program(std::mt19937_64& random, const V4ProgramRules& rules) {
+std::vector<uint32_t> random_program(std::mt19937_64& random, const RandomProgramRules& rules) {
   const int length = static_cast<int>(pick(random, rules.min_instr, rules.max_instr));
   const bool with_end = chance(random, rules.end_chance);
   const int body = std::max(1, length - (with_end ? 1 : 0) - 2 * rules.waits);
@@ -103,7 +103,7 @@ std::vector<uint32_t> random_program(std::mt19937_64& random, const V4ProgramRul
   return words;
 }
 
-void random_backgrounds(std::mt19937_64& random, V4Group& group) {
+void random_backgrounds(std::mt19937_64& random, RandomGroup& group) {
   group.bg_count = static_cast<int>(pick(random, 1, kMaxBg));
   for (int k = 0; k < kMaxBg; ++k) group.bg_kind[k] = static_cast<int>(random() % 5);
   if (chance(random, 0.3)) group.bg_kind[random() % group.bg_count] = 4;
@@ -138,7 +138,7 @@ std::vector<int> random_members(const Tb& tb, std::mt19937_64& random,
 // ============================================================================
 // Model views
 // ============================================================================
-LaneCfg random_lane_cfg(const V4Config& config, const V4Group& group, Shape shape) {
+LaneCfg random_lane_cfg(const RandomConfig& config, const RandomGroup& group, Shape shape) {
   LaneCfg cfg;
   cfg.shape = shape;
   cfg.topo = config.topo[static_cast<int>(shape)];
@@ -154,7 +154,7 @@ LaneCfg random_lane_cfg(const V4Config& config, const V4Group& group, Shape shap
   return cfg;
 }
 
-std::vector<Shape> random_group_shapes(const Tb& tb, const V4Group& group) {
+std::vector<Shape> random_group_shapes(const Tb& tb, const RandomGroup& group) {
   std::vector<Shape> shapes;
   for (Shape shape : kShapes)
     for (int inst : group.members)
@@ -165,21 +165,21 @@ std::vector<Shape> random_group_shapes(const Tb& tb, const V4Group& group) {
   return shapes;
 }
 
-bool random_group_exact(const Tb& tb, const V4Config& config, const V4Group& group) {
+bool random_group_exact(const Tb& tb, const RandomConfig& config, const RandomGroup& group) {
   for (Shape shape : random_group_shapes(tb, group))
     if (!fetch_exact(random_lane_cfg(config, group, shape))) return false;
   return true;
 }
 
-uint64_t random_group_cmax(const Tb& tb, const V4Config& config, const V4Group& group) {
+uint64_t random_group_cmax(const Tb& tb, const RandomConfig& config, const RandomGroup& group) {
   uint64_t cmax = 0;
   for (Shape shape : random_group_shapes(tb, group))
     cmax = std::max(cmax, lane_cost(random_lane_cfg(config, group, shape)));
   return cmax;
 }
 
-void random_pick_program(const Tb& tb, std::mt19937_64& random, const V4Config& config,
-                     V4Group& group, V4ProgramRules rules) {
+void random_pick_program(const Tb& tb, std::mt19937_64& random, const RandomConfig& config,
+                     RandomGroup& group, RandomProgramRules rules) {
   group.prog = reg::PROG_USER;
   std::vector<uint32_t> fallback;
   for (int attempt = 0; attempt < 60; ++attempt) {
@@ -325,7 +325,7 @@ std::vector<int> random_every_instance(const Tb& tb) {
   return list;
 }
 
-void random_layout(Tb& tb, std::mt19937_64& random, V4Config& config, int max_row_bits) {
+void random_layout(Tb& tb, std::mt19937_64& random, RandomConfig& config, int max_row_bits) {
   for (Shape shape : kShapes) {
     Topo& topo = config.topo[static_cast<int>(shape)];
     topo = random_topo(random, shape, max_row_bits);
@@ -345,9 +345,9 @@ void random_layout(Tb& tb, std::mt19937_64& random, V4Config& config, int max_ro
   }
 }
 
-V4Group random_group(const Tb& tb, std::mt19937_64& random, int group, int ctrl,
+RandomGroup random_group(const Tb& tb, std::mt19937_64& random, int group, int ctrl,
                         const std::vector<int>& pool, int max_shapes) {
-  V4Group plan;
+  RandomGroup plan;
   plan.group = group;
   plan.ctrl = ctrl;
   plan.members = random_members(tb, random, pool, max_shapes);
@@ -357,8 +357,8 @@ V4Group random_group(const Tb& tb, std::mt19937_64& random, int group, int ctrl,
   return plan;
 }
 
-void random_program_kind(const Tb& tb, std::mt19937_64& random, const V4Config& config,
-                            V4Group& group) {
+void random_program_kind(const Tb& tb, std::mt19937_64& random, const RandomConfig& config,
+                            RandomGroup& group) {
   const uint64_t roll = random() % 4;
   if (roll == 0) {
     group.prog = reg::PROG_MARCH_CP;
@@ -366,16 +366,16 @@ void random_program_kind(const Tb& tb, std::mt19937_64& random, const V4Config& 
   } else if (roll == 1) {
     group.prog = reg::PROG_ROM_READ;
   } else {
-    V4ProgramRules rules;
+    RandomProgramRules rules;
     rules.want_exact = random() & 1;
     rules.max_cost = 12000;
     random_pick_program(tb, random, config, group, rules);
   }
 }
 
-V4Config random_config(Tb& tb, std::mt19937_64& random, int min_groups, int max_groups,
+RandomConfig random_config(Tb& tb, std::mt19937_64& random, int min_groups, int max_groups,
                           int max_shapes) {
-  V4Config config;
+  RandomConfig config;
   random_layout(tb, random, config, 4);
   std::vector<int> ctrls = {0, 1, 2, 3};
   std::shuffle(ctrls.begin(), ctrls.end(), random);
@@ -395,10 +395,10 @@ V4Config random_config(Tb& tb, std::mt19937_64& random, int min_groups, int max_
   return config;
 }
 
-std::vector<std::string> random_add_faults(Tb& tb, std::mt19937_64& random, const V4Config& config,
+std::vector<std::string> random_add_faults(Tb& tb, std::mt19937_64& random, const RandomConfig& config,
                                        double share) {
   std::vector<std::string> placed;
-  for (const V4Group& group : config.groups)
+  for (const RandomGroup& group : config.groups)
     for (int inst : group.members) {
       if (!chance(random, share)) continue;
       MacroModel& mem = tb.mem(inst);
@@ -419,7 +419,7 @@ std::string random_program_text(const std::vector<uint32_t>& words) {
   return text;
 }
 
-std::string random_config_text(const Tb& tb, const V4Config& config) {
+std::string random_config_text(const Tb& tb, const RandomConfig& config) {
   std::ostringstream text;
   text << "TOPO";
   for (Shape shape : kShapes) {
@@ -427,7 +427,7 @@ std::string random_config_text(const Tb& tb, const V4Config& config) {
     text << " " << shape_name(shape) << ":r" << t.row_bits << (t.twist ? "T" : "")
          << (t.mirror ? "M" : "") << (t.scr_row ? "R" : "") << (t.scr_col ? "C" : "");
   }
-  for (const V4Group& group : config.groups) {
+  for (const RandomGroup& group : config.groups) {
     text << " | group " << group.group << " ctrl " << group.ctrl << " prog " << group.prog
          << " bg " << group.bg_count << " [";
     for (int k = 0; k < group.bg_count; ++k) text << group.bg_kind[k];
@@ -438,7 +438,7 @@ std::string random_config_text(const Tb& tb, const V4Config& config) {
   return text.str();
 }
 
-void random_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config,
+void random_report(const Tb& tb, TestCtx& ctx, int trial, const RandomConfig& config,
                const std::vector<std::string>& faults) {
   std::string text;
   for (const std::string& fault : faults) text += " [" + fault + "]";
@@ -448,7 +448,7 @@ void random_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config
 // ============================================================================
 // Programming
 // ============================================================================
-void trial_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
+void trial_program(Tb& tb, TestCtx& ctx, const RandomConfig& config, bool sparse) {
   for (Shape shape : kShapes) {
     const Topo& topo = config.topo[static_cast<int>(shape)];
     if (!sparse || reg::topo_value(topo) != reg::topo_value(default_topo(shape)))
@@ -457,7 +457,7 @@ void trial_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
 
   std::vector<uint32_t> inst_cfg(static_cast<size_t>(tb.num_inst()), 0u);
   uint32_t enable = 0;
-  for (const V4Group& group : config.groups) {
+  for (const RandomGroup& group : config.groups) {
     for (size_t k = 0; k < group.members.size(); ++k)
       inst_cfg[group.members[k]] = reg::inst_cfg_value(true, group.group, group.weights[k]);
     enable |= 1u << group.group;
@@ -469,7 +469,7 @@ void trial_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
   if (!sparse || enable != 0) apb_write_ok(tb, ctx, reg::GROUP_ENABLE, enable);
   if (!sparse || config.budget != 0xFFFF) apb_write_ok(tb, ctx, reg::BUDGET, config.budget);
 
-  for (const V4Group& group : config.groups) {
+  for (const RandomGroup& group : config.groups) {
     uint32_t bg_list = 0;
     for (int k = 0; k < kMaxBg; ++k) bg_list |= static_cast<uint32_t>(group.bg_kind[k] & 7) << (4 * k);
     if (!sparse || group.bg_count != 1)
@@ -483,7 +483,7 @@ void trial_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse) {
       if (!sparse || words[k] != 0) apb_write_ok(tb, ctx, reg::ucode(group.ctrl, k), words[k]);
   }
 
-  for (const V4Group& group : config.groups)
+  for (const RandomGroup& group : config.groups)
     for (int inst : group.members) {
       if (tb.shape_of(inst) != Shape::D) continue;
       const uint64_t exp_sig = march_golden_signature(random_lane_cfg(config, group, Shape::D),
@@ -502,14 +502,14 @@ std::vector<PinOp> random_test_ops(const Tb& tb, int inst) {
 // ============================================================================
 // Run
 // ============================================================================
-V4Run::V4Run(Tb& tb_ref, TestCtx& ctx_ref, const V4Config& config_ref)
+RandomRun::RandomRun(Tb& tb_ref, TestCtx& ctx_ref, const RandomConfig& config_ref)
     : tb(tb_ref), ctx(ctx_ref), config(config_ref), state(config_ref.groups.size()) {}
 
-uint64_t V4Run::invoke() {
+uint64_t RandomRun::invoke() {
   for (size_t g = 0; g < config.groups.size(); ++g) {
-    const V4Group& group = config.groups[g];
-    V4GroupState& st = state[g];
-    st = V4GroupState();
+    const RandomGroup& group = config.groups[g];
+    RandomGroupState& st = state[g];
+    st = RandomGroupState();
     for (int inst : group.members) st.before.emplace(inst, tb.mem(inst));
     for (Shape shape : random_group_shapes(tb, group)) {
       const LaneCfg cfg = random_lane_cfg(config, group, shape);
@@ -542,9 +542,9 @@ uint64_t V4Run::invoke() {
   return invoke_edge;
 }
 
-void V4Run::detect_starts() {
+void RandomRun::detect_starts() {
   for (size_t g = 0; g < config.groups.size(); ++g) {
-    V4GroupState& st = state[g];
+    RandomGroupState& st = state[g];
     for (int inst : config.groups[g].members) {
       const std::vector<PinOp>& ops = tb.pin_ops(inst);
       size_t& seen = seen_ops_[inst];
@@ -566,7 +566,7 @@ void V4Run::detect_starts() {
   }
 }
 
-void V4Run::service_apb() {
+void RandomRun::service_apb() {
   if (in_flight_ && !tb.apb_busy()) {
     in_flight_ = false;
     const uint64_t ready = tb.apb_last_ready_cycle();
@@ -615,7 +615,7 @@ void V4Run::service_apb() {
   }
 }
 
-void V4Run::step() {
+void RandomRun::step() {
   service_apb();
   tb.tick();
   paused_.resize(tb.cycle() - paused_base_, 0u);
@@ -623,18 +623,18 @@ void V4Run::step() {
   detect_starts();
 }
 
-void V4Run::run_cycles(uint64_t cycles) {
+void RandomRun::run_cycles(uint64_t cycles) {
   for (uint64_t k = 0; k < cycles; ++k) step();
 }
 
-uint64_t V4Run::watchdog() const {
+uint64_t RandomRun::watchdog() const {
   uint64_t longest = 0;
-  for (const V4GroupState& st : state)
+  for (const RandomGroupState& st : state)
     longest = std::max(longest, st.cmax + 8 * st.executed);
   return longest + 20000;
 }
 
-bool V4Run::run_until_done(uint64_t max_cycles) {
+bool RandomRun::run_until_done(uint64_t max_cycles) {
   const uint64_t limit = tb.cycle() + max_cycles;
   while (!(tb.done() && tb.done_rise_cycle() > invoke_edge) || !apb_idle()) {
     if (tb.cycle() >= limit) {
@@ -648,19 +648,19 @@ bool V4Run::run_until_done(uint64_t max_cycles) {
   return true;
 }
 
-void V4Run::set_pin_hold(int ctrl, bool on) {
+void RandomRun::set_pin_hold(int ctrl, bool on) {
   tb.set_hold(ctrl, on);
   pin_events_[ctrl].push_back({tb.cycle(), on});
 }
 
-void V4Run::queue_hold_register(int ctrl, bool on) {
+void RandomRun::queue_hold_register(int ctrl, bool on) {
   hold_value_ = on ? (hold_value_ | (1u << ctrl)) : (hold_value_ & ~(1u << ctrl));
   queue_.push_back({false, ctrl, hold_value_});
 }
 
-void V4Run::queue_release(int ctrl) { queue_.push_back({true, ctrl, reg::cmd_release(ctrl)}); }
+void RandomRun::queue_release(int ctrl) { queue_.push_back({true, ctrl, reg::cmd_release(ctrl)}); }
 
-bool V4Run::hold_at(int ctrl, uint64_t cycle) const {
+bool RandomRun::hold_at(int ctrl, uint64_t cycle) const {
   bool pin = false;
   bool soft = false;
   for (const Event& event : pin_events_[ctrl])
@@ -670,19 +670,19 @@ bool V4Run::hold_at(int ctrl, uint64_t cycle) const {
   return pin || soft;
 }
 
-unsigned V4Run::paused_at(uint64_t cycle) const {
+unsigned RandomRun::paused_at(uint64_t cycle) const {
   if (cycle < paused_base_ || cycle - paused_base_ >= paused_.size()) return 0;
   return paused_[cycle - paused_base_];
 }
 
-uint64_t V4Run::last_test_op(int inst, uint64_t before) const {
+uint64_t RandomRun::last_test_op(int inst, uint64_t before) const {
   uint64_t last = ~0ull;
   for (const PinOp& op : tb.pin_ops(inst))
     if (!op.func && op.cycle < before) last = op.cycle;
   return last;
 }
 
-uint64_t V4Run::frozen_count(int ctrl, uint64_t from, uint64_t to) const {
+uint64_t RandomRun::frozen_count(int ctrl, uint64_t from, uint64_t to) const {
   uint64_t count = 0;
   for (uint64_t n = from; n < to; ++n)
     if (n >= 2 && hold_at(ctrl, n - 2)) ++count;
@@ -692,10 +692,10 @@ uint64_t V4Run::frozen_count(int ctrl, uint64_t from, uint64_t to) const {
 // ----------------------------------------------------------------------------
 // Checks
 // ----------------------------------------------------------------------------
-void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_low,
+void RandomRun::check_group(size_t index, uint64_t* expected_done, uint64_t* done_low,
                         uint64_t* done_high, bool* exact) {
-  const V4Group& group = config.groups[index];
-  V4GroupState& st = state[index];
+  const RandomGroup& group = config.groups[index];
+  RandomGroupState& st = state[index];
   *expected_done = 0;
   *done_low = 0;
   *done_high = ~0ull;
@@ -738,9 +738,9 @@ void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_lo
   const uint64_t held = frozen.size();
 
   uint64_t waits = 0;
-  for (const V4Release& release : releases)
+  for (const RandomRelease& release : releases)
     if (release.ctrl == group.ctrl && release.accepted)
-      waits += release.edge - std::min(release.edge, release.arrival) + kV4ReleaseMax;
+      waits += release.edge - std::min(release.edge, release.arrival) + kRandomReleaseMax;
 
   uint64_t end = 0;
   uint64_t group_fail = 0;
@@ -904,14 +904,14 @@ void V4Run::check_group(size_t index, uint64_t* expected_done, uint64_t* done_lo
   }
 }
 
-void V4Run::check() {
+void RandomRun::check() {
   inst_fail_ = 0;
   spare_fail_ = 0;
   group_fail_ = 0;
 
   // nothing reaches instances outside the groups
   std::set<int> members;
-  for (const V4Group& group : config.groups) members.insert(group.members.begin(), group.members.end());
+  for (const RandomGroup& group : config.groups) members.insert(group.members.begin(), group.members.end());
   for (int inst = 0; inst < tb.num_inst(); ++inst) {
     if (members.count(inst)) continue;
     ctx.check(random_test_ops(tb, inst).empty(), "inst %d is in no group but saw %zu test ops", inst,
@@ -945,7 +945,7 @@ void V4Run::check() {
               ull(high));
 
   // no op of a paused controller, and every release answered within the limit
-  for (const V4Group& group : config.groups)
+  for (const RandomGroup& group : config.groups)
     for (int inst : group.members)
       for (const PinOp& op : random_test_ops(tb, inst))
         if ((paused_at(op.cycle) >> group.ctrl) & 1u) {
@@ -954,7 +954,7 @@ void V4Run::check() {
           break;
         }
   for (size_t g = 0; g < config.groups.size(); ++g) {
-    const V4Group& group = config.groups[g];
+    const RandomGroup& group = config.groups[g];
     for (int inst : group.members) {
       const Shape shape = tb.shape_of(inst);
       const LaneResult& plain = state[g].plain.at(static_cast<int>(shape));
@@ -968,7 +968,7 @@ void V4Run::check() {
         if (next == model.size()) continue;
         const uint64_t after = next > 0 ? pins[next - 1].cycle : invoke_edge;
         bool released = false;
-        for (const V4Release& release : releases)
+        for (const RandomRelease& release : releases)
           released = released || (release.ctrl == group.ctrl && release.edge > after &&
                                   release.edge <= pins[next].cycle);
         if (!ctx.check(released, "inst %d: op in cycle %llu follows the WAIT of pass %d "
@@ -978,7 +978,7 @@ void V4Run::check() {
       }
     }
   }
-  for (const V4Release& release : releases) {
+  for (const RandomRelease& release : releases) {
     for (size_t g = 0; g < config.groups.size(); ++g) {
       if (config.groups[g].ctrl != release.ctrl) continue;
       for (int inst : config.groups[g].members) {
@@ -991,7 +991,7 @@ void V4Run::check() {
           else if (next == ~0ull) next = op.cycle;
         }
         if (before >= total) continue;
-        ctx.check(next <= release.edge + kV4ReleaseMax,
+        ctx.check(next <= release.edge + kRandomReleaseMax,
                   "inst %d: first op after the release edge %llu is in cycle %llu", inst,
                   ull(release.edge), next == ~0ull ? 0ull : ull(next));
       }
@@ -1015,7 +1015,7 @@ void V4Run::check() {
             ull(inst_fail_));
   ctx.check(seen_spare == spare_fail_, "SPARE_FAIL 0x%llx, model 0x%llx", ull(seen_spare),
             ull(spare_fail_));
-  for (const V4GroupState& st : state)
+  for (const RandomGroupState& st : state)
     for (const auto& entry : st.signature) {
       const uint64_t sig = march_read_sig(tb, ctx, entry.first);
       ctx.check(sig == entry.second, "inst %d: SIG 0x%016llx, model 0x%016llx (EXP_SIG 0x%016llx)",

@@ -18,7 +18,7 @@
 // ----------------------------------------------------------------------------
 // Configuration
 // ----------------------------------------------------------------------------
-struct V4Group {
+struct RandomGroup {
   int      group = 0;
   int      ctrl  = 0;
   int      prog  = reg::PROG_USER;
@@ -30,15 +30,15 @@ struct V4Group {
   std::vector<uint32_t> ucode;
 };
 
-struct V4Config {
+struct RandomConfig {
   Topo     topo[4] = {};
   uint32_t budget  = 0xFFFF;
-  std::vector<V4Group> groups;
+  std::vector<RandomGroup> groups;
   std::vector<int>     empty_groups;      // enabled groups without members
 };
 
 // Program generator switches
-struct V4ProgramRules {
+struct RandomProgramRules {
   int    min_instr     = 2;
   int    max_instr     = 12;
   int    waits         = 0;               // WAITs placed in the program
@@ -49,19 +49,19 @@ struct V4ProgramRules {
 
 Topo random_topo(std::mt19937_64& random, Shape shape, int max_row_bits);
 uint32_t random_element(std::mt19937_64& random, bool mark, bool read_first);
-std::vector<uint32_t> random_program(std::mt19937_64& random, const V4ProgramRules& rules);
-void random_backgrounds(std::mt19937_64& random, V4Group& group);
+std::vector<uint32_t> random_program(std::mt19937_64& random, const RandomProgramRules& rules);
+void random_backgrounds(std::mt19937_64& random, RandomGroup& group);
 std::vector<int> random_members(const Tb& tb, std::mt19937_64& random,
                                    const std::vector<int>& free_insts, int max_shapes);
 
-LaneCfg random_lane_cfg(const V4Config& config, const V4Group& group, Shape shape);
-std::vector<Shape> random_group_shapes(const Tb& tb, const V4Group& group);
-bool random_group_exact(const Tb& tb, const V4Config& config, const V4Group& group);
-uint64_t random_group_cmax(const Tb& tb, const V4Config& config, const V4Group& group);
+LaneCfg random_lane_cfg(const RandomConfig& config, const RandomGroup& group, Shape shape);
+std::vector<Shape> random_group_shapes(const Tb& tb, const RandomGroup& group);
+bool random_group_exact(const Tb& tb, const RandomConfig& config, const RandomGroup& group);
+uint64_t random_group_cmax(const Tb& tb, const RandomConfig& config, const RandomGroup& group);
 
 // fills `group.ucode` for a user program that fits the rules on every lane
-void random_pick_program(const Tb& tb, std::mt19937_64& random, const V4Config& config,
-                     V4Group& group, V4ProgramRules rules);
+void random_pick_program(const Tb& tb, std::mt19937_64& random, const RandomConfig& config,
+                     RandomGroup& group, RandomProgramRules rules);
 
 // one random fault on a tested cell of the instance, described in `text`
 Fault random_fault(std::mt19937_64& random, const MacroModel& mem, const Topo& programmed,
@@ -75,43 +75,43 @@ std::vector<int> random_every_instance(const Tb& tb);
 
 // random TOPO for every shape, faults cleared; half the time the macros are
 // rebuilt with the programmed layout flags
-void random_layout(Tb& tb, std::mt19937_64& random, V4Config& config, int max_row_bits);
-V4Group random_group(const Tb& tb, std::mt19937_64& random, int group, int ctrl,
+void random_layout(Tb& tb, std::mt19937_64& random, RandomConfig& config, int max_row_bits);
+RandomGroup random_group(const Tb& tb, std::mt19937_64& random, int group, int ctrl,
                         const std::vector<int>& pool, int max_shapes);
 // March C+, ROM read or a user program
-void random_program_kind(const Tb& tb, std::mt19937_64& random, const V4Config& config,
-                            V4Group& group);
+void random_program_kind(const Tb& tb, std::mt19937_64& random, const RandomConfig& config,
+                            RandomGroup& group);
 // groups on different controllers with disjoint members, now and then an
 // enabled group without members
-V4Config random_config(Tb& tb, std::mt19937_64& random, int min_groups, int max_groups,
+RandomConfig random_config(Tb& tb, std::mt19937_64& random, int min_groups, int max_groups,
                           int max_shapes);
 // one fault on each member picked with probability `share`
-std::vector<std::string> random_add_faults(Tb& tb, std::mt19937_64& random, const V4Config& config,
+std::vector<std::string> random_add_faults(Tb& tb, std::mt19937_64& random, const RandomConfig& config,
                                        double share);
 
 std::string random_program_text(const std::vector<uint32_t>& words);
-std::string random_config_text(const Tb& tb, const V4Config& config);
-void random_report(const Tb& tb, TestCtx& ctx, int trial, const V4Config& config,
+std::string random_config_text(const Tb& tb, const RandomConfig& config);
+void random_report(const Tb& tb, TestCtx& ctx, int trial, const RandomConfig& config,
                const std::vector<std::string>& faults);
 
 // Full programming writes every register a run reads, EXP_SIG of every ROM
 // member included. Sparse programming writes only values that differ from the
 // reset values, so the run relies on them.
-void trial_program(Tb& tb, TestCtx& ctx, const V4Config& config, bool sparse = false);
+void trial_program(Tb& tb, TestCtx& ctx, const RandomConfig& config, bool sparse = false);
 
 // ----------------------------------------------------------------------------
 // Run
 // ----------------------------------------------------------------------------
-constexpr uint64_t kV4ReleaseMax = 8;
+constexpr uint64_t kRandomReleaseMax = 8;
 
-struct V4Release {
+struct RandomRelease {
   int      ctrl;
   uint64_t edge;
   uint64_t arrival;                       // earliest arrival of a waiting lane
   bool     accepted;
 };
 
-struct V4GroupState {
+struct RandomGroupState {
   std::map<int, MacroModel> before;
   std::map<int, LaneResult> plain;        // per shape, ops only, nothing frozen
   bool     exact    = true;
@@ -123,9 +123,9 @@ struct V4GroupState {
   std::map<int, uint64_t> signature;      // per ROM member, from the reads of its macro
 };
 
-class V4Run {
+class RandomRun {
  public:
-  V4Run(Tb& tb, TestCtx& ctx, const V4Config& config);
+  RandomRun(Tb& tb, TestCtx& ctx, const RandomConfig& config);
 
   // snapshot, clear monitors, CMD.INVOKE; returns the edge of the write
   uint64_t invoke();
@@ -150,10 +150,10 @@ class V4Run {
 
   Tb&      tb;
   TestCtx& ctx;
-  V4Config config;
-  std::vector<V4GroupState> state;
+  RandomConfig config;
+  std::vector<RandomGroupState> state;
   uint64_t invoke_edge = 0;
-  std::vector<V4Release> releases;
+  std::vector<RandomRelease> releases;
   int      refused_releases = 0;
   uint64_t done_cycle = 0;
 

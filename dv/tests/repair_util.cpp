@@ -147,7 +147,7 @@ void RaExpect::clear_all(Tb& tb) {
     }
 }
 
-void RaExpect::feed_run(Tb& tb, const V2Run& run) {
+void RaExpect::feed_run(Tb& tb, const MarchRun& run) {
     work_ = false;
     for (const auto& entry : run.result) {
         const int inst = entry.first;
@@ -160,7 +160,7 @@ void RaExpect::feed_run(Tb& tb, const V2Run& run) {
     }
 }
 
-void RaExpect::abort_run(const V2Run& run) {
+void RaExpect::abort_run(const MarchRun& run) {
     for (int inst : run.plan.members)
         if (inst < repairable()) models_[size_t(inst)].abort();
 }
@@ -230,13 +230,13 @@ void check_pins(Tb& tb, TestCtx& ctx, const std::vector<RepairFields>& want, con
 // ============================================================================
 // Runs
 // ============================================================================
-V2Group repair_group(const Tb& tb, int row_bits) {
+MarchGroup repair_group(const Tb& tb, int row_bits) {
     std::vector<int> members;
     for (int inst = 0; inst < num_repairable(tb); ++inst) members.push_back(inst);
     return march_group(0, 0, members, row_bits);
 }
 
-bool repair_run(Tb& tb, TestCtx& ctx, V2Run& run, int watch, uint32_t* at_done) {
+bool repair_run(Tb& tb, TestCtx& ctx, MarchRun& run, int watch, uint32_t* at_done) {
     march_program(tb, ctx, run.plan);
     if (watch >= 0) apb_write_ok(tb, ctx, SMB_RA_SEL, uint32_t(watch), "RA_SEL");
     march_invoke(tb, ctx, run);
@@ -269,7 +269,7 @@ bool repair_run(Tb& tb, TestCtx& ctx, V2Run& run, int watch, uint32_t* at_done) 
     return true;
 }
 
-void check_done_cycle(Tb& tb, TestCtx& ctx, const V2Run& run, bool work, const char* when) {
+void check_done_cycle(Tb& tb, TestCtx& ctx, const MarchRun& run, bool work, const char* when) {
     const uint64_t fixed = run.s + run.cmax - 1 + kDoneDelay;
     const uint64_t seen = tb.done_rise_cycle();
     if (work)
@@ -282,7 +282,7 @@ void check_done_cycle(Tb& tb, TestCtx& ctx, const V2Run& run, bool work, const c
     ctx.note("%s: mbist_done %lld cycles after the fixed count", when, (long long)(seen - fixed));
 }
 
-void check_run_fails(Tb& tb, TestCtx& ctx, const V2Run& run, bool expect_clean, const char* when) {
+void check_run_fails(Tb& tb, TestCtx& ctx, const MarchRun& run, bool expect_clean, const char* when) {
     uint64_t want_fail = 0;
     for (const auto& entry : run.result) {
         const int inst = entry.first;
@@ -304,7 +304,7 @@ void check_run_fails(Tb& tb, TestCtx& ctx, const V2Run& run, bool expect_clean, 
     if (expect_clean) ctx.check(want_fail == 0, "%s: the model still fails 0x%llx", when, (unsigned long long)want_fail);
 }
 
-bool checked_repair_run(Tb& tb, TestCtx& ctx, RaExpect& expect, V2Run& run, bool expect_clean, const char* when,
+bool checked_repair_run(Tb& tb, TestCtx& ctx, RaExpect& expect, MarchRun& run, bool expect_clean, const char* when,
                         int watch, uint32_t* at_done) {
     if (!repair_run(tb, ctx, run, watch, at_done)) return false;
     expect.feed_run(tb, run);

@@ -54,8 +54,8 @@ class RaExpect {
     // every slice, from the repair register on the pins
     void clear_all(Tb& tb);
     // the members' fails in pin order, then the final allocation
-    void feed_run(Tb& tb, const V2Run& run);
-    void abort_run(const V2Run& run);
+    void feed_run(Tb& tb, const MarchRun& run);
+    void abort_run(const MarchRun& run);
 
     const ra::RaModel& model(int inst) const { return models_.at(size_t(inst)); }
     const ra::RaResult& result(int inst) const { return model(inst).result(); }
@@ -93,23 +93,23 @@ void check_pins(Tb& tb, TestCtx& ctx, const std::vector<RepairFields>& want, con
 // Runs
 // ----------------------------------------------------------------------------
 // March C+ of every A and B instance on controller 0 with ROW_BITS cut
-V2Group repair_group(const Tb& tb, int row_bits);
+MarchGroup repair_group(const Tb& tb, int row_bits);
 
 // Runs the group and reads RA_RESULT of `watch` from the first cycle after
 // mbist_done, then evaluates the March model. The read is returned in
 // *at_done when given.
-bool repair_run(Tb& tb, TestCtx& ctx, V2Run& run, int watch = -1, uint32_t* at_done = nullptr);
+bool repair_run(Tb& tb, TestCtx& ctx, MarchRun& run, int watch = -1, uint32_t* at_done = nullptr);
 
 // mbist_done at the fixed delay, or at most SMB_RA_FINAL_MAX later when a
 // slice had work at the lanes' end
-void check_done_cycle(Tb& tb, TestCtx& ctx, const V2Run& run, bool work, const char* when);
+void check_done_cycle(Tb& tb, TestCtx& ctx, const MarchRun& run, bool work, const char* when);
 
 // INST_FAIL of the members and the fails the comparator must report
-void check_run_fails(Tb& tb, TestCtx& ctx, const V2Run& run, bool expect_clean, const char* when);
+void check_run_fails(Tb& tb, TestCtx& ctx, const MarchRun& run, bool expect_clean, const char* when);
 
 // repair_run on run.plan, then the done cycle, the fails and the RA registers
 // against the model. False when the run did not finish.
-bool checked_repair_run(Tb& tb, TestCtx& ctx, RaExpect& expect, V2Run& run, bool expect_clean, const char* when,
+bool checked_repair_run(Tb& tb, TestCtx& ctx, RaExpect& expect, MarchRun& run, bool expect_clean, const char* when,
                         int watch = -1, uint32_t* at_done = nullptr);
 
 // ----------------------------------------------------------------------------
@@ -117,19 +117,19 @@ bool checked_repair_run(Tb& tb, TestCtx& ctx, RaExpect& expect, V2Run& run, bool
 // ----------------------------------------------------------------------------
 struct RepairSetupOptions {
     std::function<void(Tb&)> faults;
-    V2Group  plan;                  // group of the first run
-    uint64_t ready_wait = 0;
-    bool     run        = true;     // false leaves the first run to the test
-    int      watch      = -1;       // RA_RESULT read right after mbist_done
+    MarchGroup plan;                // group of the first run
+    uint64_t   ready_wait = 0;
+    bool       run        = true;   // false leaves the first run to the test
+    int        watch      = -1;     // RA_RESULT read right after mbist_done
 };
 
 struct RepairSetup {
     explicit RepairSetup(const Tb& tb) : expect(tb) {}
 
-    RaExpect expect;
-    V2Run    run;
-    bool     ran     = false;
-    uint32_t at_done = 0;
+    RaExpect              expect;
+    MarchRun              run;
+    bool                  ran     = false;
+    uint32_t              at_done = 0;
     std::vector<uint32_t> image;    // encoded from the model after the first run
 };
 

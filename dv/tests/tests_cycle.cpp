@@ -17,7 +17,7 @@ struct CycleRun {
   uint32_t seed;
 };
 
-void set_row_bits(V2Group& plan, const int row_bits[4]) {
+void set_row_bits(MarchGroup& plan, const int row_bits[4]) {
   for (int shape = 0; shape < 4; ++shape) {
     Topo& topo = plan.topo[shape];
     topo.row_bits = row_bits[shape] > 0 ? row_bits[shape]
@@ -26,14 +26,14 @@ void set_row_bits(V2Group& plan, const int row_bits[4]) {
 }
 
 void run_cycle_case(Tb& tb, TestCtx& ctx, const std::vector<int>& members, const CycleRun& c) {
-  V2Group plan = march_group(c.ctrl, c.group, members, 0);
+  MarchGroup plan = march_group(c.ctrl, c.group, members, 0);
   set_row_bits(plan, c.row_bits);
   plan.bg_count = c.bg_count;
   for (int k = 0; k < c.bg_count && k < 3; ++k) plan.bg_kind[k] = c.bg_kind[k];
   plan.seed = c.seed;
   for (int inst : members) tb.mem(inst).clear_faults();
 
-  V2Run run;
+  MarchRun run;
   run.plan = plan;
   if (!march_run(tb, ctx, run)) return;
   march_check(tb, ctx, run);
@@ -94,7 +94,7 @@ SMB_TEST(cycle_read_write_read_pins, CFG_REDUCED) {
   for (Shape shape : {Shape::A, Shape::B, Shape::C})
     for (int inst : march_members_of(tb, shape)) members.push_back(inst);
 
-  V2Group plan = march_group(0, 1, members, 2);
+  MarchGroup plan = march_group(0, 1, members, 2);
   for (size_t k = 0; k < members.size(); ++k) {
     MacroModel& mem = tb.mem(members[k]);
     mem.clear_faults();
@@ -109,7 +109,7 @@ SMB_TEST(cycle_read_write_read_pins, CFG_REDUCED) {
     mem.add_fault(fault);
   }
 
-  V2Run run;
+  MarchRun run;
   run.plan = plan;
   if (!march_run(tb, ctx, run)) return;
   march_check(tb, ctx, run);
@@ -135,7 +135,7 @@ SMB_TEST(cycle_user_program_orders, CFG_REDUCED) {
   std::vector<int> everyone;
   for (int inst = 0; inst < tb.num_inst(); ++inst) everyone.push_back(inst);
 
-  V2Group plan = march_group(3, 8, everyone, 3);
+  MarchGroup plan = march_group(3, 8, everyone, 3);
   plan.topo[static_cast<int>(Shape::B)].row_bits = 2;
   plan.topo[static_cast<int>(Shape::C)] = {4, 2, true, false, true, true};
   plan.prog = reg::PROG_USER;
@@ -167,7 +167,7 @@ SMB_TEST(cycle_user_program_orders, CFG_REDUCED) {
     mem.add_fault(fault);
   }
 
-  V2Run run;
+  MarchRun run;
   run.plan = plan;
   if (!march_run(tb, ctx, run)) return;
   march_check(tb, ctx, run);
@@ -178,13 +178,13 @@ SMB_TEST(cycle_rom_read_program, CFG_REDUCED) {
   // contents against the background, so nearly every read fails
   std::vector<int> everyone;
   for (int inst = 0; inst < tb.num_inst(); ++inst) everyone.push_back(inst);
-  V2Group plan = march_group(1, 14, everyone, 3);
+  MarchGroup plan = march_group(1, 14, everyone, 3);
   plan.prog = reg::PROG_ROM_READ;
   plan.bg_count = 3;
   plan.bg_kind[0] = 1;
   for (int inst : everyone) tb.mem(inst).clear_faults();
 
-  V2Run run;
+  MarchRun run;
   run.plan = plan;
   if (!march_run(tb, ctx, run)) return;
   march_check(tb, ctx, run);

@@ -219,7 +219,7 @@ Topo with_flags(Topo topo, const bool flags[4]) {
   return topo;
 }
 
-void apply_variant(Tb& tb, V2Group& plan, Shape shape, int variant, uint64_t seed) {
+void apply_variant(Tb& tb, MarchGroup& plan, Shape shape, int variant, uint64_t seed) {
   const TopoVariant& v = kVariants[variant];
   Topo& programmed = plan.topo[static_cast<int>(shape)];
   if (variant == 0) return;
@@ -246,7 +246,7 @@ void run_catalog(Tb& tb, TestCtx& ctx, Shape shape, int row_bits) {
   int total = 0;
   int mixed_reads = 0;
   for (int variant = 0; variant < 4; ++variant) {
-    V2Group plan = march_group(run_index % 4, (run_index * 5 + 3) % 16, members, row_bits);
+    MarchGroup plan = march_group(run_index % 4, (run_index * 5 + 3) % 16, members, row_bits);
     apply_variant(tb, plan, shape, variant, ctx.seed * 1000 + static_cast<uint64_t>(run_index));
     const Topo programmed = plan.topo[static_cast<int>(shape)];
 
@@ -270,7 +270,7 @@ void run_catalog(Tb& tb, TestCtx& ctx, Shape shape, int row_bits) {
         tb.mem(members[k]).add_fault(catalog[first + k].fault);
       }
 
-      V2Run run;
+      MarchRun run;
       run.plan = plan;
       const int failures_before = ctx.failures();
       if (!march_run(tb, ctx, run)) return;
@@ -329,7 +329,7 @@ void run_row_boundary(Tb& tb, TestCtx& ctx, Shape shape, const bool macro_flags[
                       int row_bits, int run_index) {
   std::mt19937_64 random(ctx.seed * 104729 + static_cast<uint64_t>(run_index));
   const std::vector<int> members = march_members_of(tb, shape);
-  V2Group plan = march_group(run_index % 4, run_index % 16, members, row_bits);
+  MarchGroup plan = march_group(run_index % 4, run_index % 16, members, row_bits);
   Topo& programmed = plan.topo[static_cast<int>(shape)];
   programmed = with_flags(programmed, macro_flags);
   plan.bg_count = 2;
@@ -367,7 +367,7 @@ void run_row_boundary(Tb& tb, TestCtx& ctx, Shape shape, const bool macro_flags[
     tb.mem(inst).add_fault(fault);
   }
 
-  V2Run run;
+  MarchRun run;
   run.plan = plan;
   if (!march_run(tb, ctx, run)) return;
   march_check(tb, ctx, run);
@@ -411,7 +411,7 @@ SMB_TEST(fault_rom_signature, CFG_REDUCED) {
 
   const int progs[2] = {reg::PROG_MARCH_CP, reg::PROG_ROM_READ};
   for (int k = 0; k < 2; ++k) {
-    V2Group plan = march_group(k + 1, 5 + k, {probe, good, bad}, 3);
+    MarchGroup plan = march_group(k + 1, 5 + k, {probe, good, bad}, 3);
     plan.prog = progs[k];
     plan.bg_count = 2;
     plan.bg_kind[1] = 1;
@@ -428,7 +428,7 @@ SMB_TEST(fault_rom_signature, CFG_REDUCED) {
     fault.value = !mem.cell(fault.prow, fault.pcol);
     mem.add_fault(fault);
 
-    V2Run run;
+    MarchRun run;
     run.plan = plan;
     if (!march_run(tb, ctx, run)) return;
     march_check(tb, ctx, run);

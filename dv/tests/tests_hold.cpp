@@ -34,13 +34,13 @@ void drive_hold(Tb& tb, TestCtx& ctx, int ctrl, const HoldWindow& window) {
 
 // A hold high in cycle h freezes the pins from h+2, and a hold low from r lets
 // the next op through at r+2.
-void add_frozen(V2Run& run, const HoldWindow& window) {
+void add_frozen(MarchRun& run, const HoldWindow& window) {
   for (uint64_t cycle = window.from + 2; cycle < window.until + 2; ++cycle)
     run.frozen.push_back(cycle - run.s);
 }
 
 void stick_cells(Tb& tb, const std::vector<int>& members, std::mt19937_64& random,
-                 const V2Group& plan) {
+                 const MarchGroup& plan) {
   for (int inst : members) {
     MacroModel& mem = tb.mem(inst);
     mem.clear_faults();
@@ -84,7 +84,7 @@ void check_window(Tb& tb, TestCtx& ctx, const std::vector<int>& members, const H
 }
 
 // offset of the op of lane `shape` that matches the tags, unfrozen
-uint64_t op_offset(const V2Run& run, Shape shape, int pass, int bg, int instr, bool last,
+uint64_t op_offset(const MarchRun& run, Shape shape, int pass, int bg, int instr, bool last,
                    uint32_t nth) {
   const LaneResult& lane = run.lane.at(static_cast<int>(shape));
   uint64_t found = ~0ull;
@@ -107,7 +107,7 @@ std::vector<uint32_t> pause_program(uint32_t cycles) {
 }
 
 // idle cycles at the pins between the last op of `before` and the first of `after`
-void check_pause_gaps(Tb& tb, TestCtx& ctx, const V2Run& run, uint64_t expected) {
+void check_pause_gaps(Tb& tb, TestCtx& ctx, const MarchRun& run, uint64_t expected) {
   for (int inst : run.plan.members) {
     const std::vector<PinOp> pins = march_test_ops(tb, inst);
     std::vector<ModelOp> model;
@@ -140,13 +140,13 @@ SMB_TEST(hold_boundary_and_mid_element, CFG_REDUCED) {
   std::mt19937_64 random(ctx.seed * 6364136223846793005ull + 1);
   const std::vector<int> members = all_instances(tb);
   const int ctrl = 2;
-  V2Group plan = march_group(ctrl, 6, members, 3);
+  MarchGroup plan = march_group(ctrl, 6, members, 3);
   plan.bg_count = 2;
   plan.bg_kind[0] = 0;
   plan.bg_kind[1] = 1;
   stick_cells(tb, members, random, plan);
 
-  V2Run run;
+  MarchRun run;
   run.plan = plan;
   march_program(tb, ctx, plan);
   march_invoke(tb, ctx, run);
@@ -180,7 +180,7 @@ SMB_TEST(hold_boundary_and_mid_element, CFG_REDUCED) {
   if (!march_finish(tb, ctx, run, march_watchdog(run))) return;
   for (int k = 0; k < 3; ++k)
     check_window(tb, ctx, members, windows[k], probe, true, next_at_release[k]);
-  V2Checks checks;
+  MarchChecks checks;
   checks.gaps = false;
   checks.march = false;
   march_check(tb, ctx, run, checks);
@@ -195,7 +195,7 @@ SMB_TEST(hold_random_windows, CFG_REDUCED) {
     std::vector<int> members = march_members_of(tb, shapes[trial]);
     for (int inst : march_members_of(tb, Shape::D)) members.push_back(inst);
     const int ctrl = trial;
-    V2Group plan = march_group(ctrl, 10 + trial, members, 3);
+    MarchGroup plan = march_group(ctrl, 10 + trial, members, 3);
     plan.bg_count = 1 + trial;
     plan.bg_kind[0] = 4;
     plan.bg_kind[1] = 2;
@@ -203,7 +203,7 @@ SMB_TEST(hold_random_windows, CFG_REDUCED) {
     plan.seed = static_cast<uint32_t>(random());
     stick_cells(tb, members, random, plan);
 
-    V2Run run;
+    MarchRun run;
     run.plan = plan;
     march_program(tb, ctx, plan);
     march_invoke(tb, ctx, run);
@@ -226,7 +226,7 @@ SMB_TEST(hold_random_windows, CFG_REDUCED) {
     if (!march_finish(tb, ctx, run, march_watchdog(run))) return;
     for (const HoldWindow& window : windows)
       check_window(tb, ctx, members, window, members[0], false, false);
-    V2Checks checks;
+    MarchChecks checks;
     checks.gaps = false;
     checks.march = false;
     march_check(tb, ctx, run, checks);
@@ -245,15 +245,15 @@ SMB_TEST(retention_pause, CFG_REDUCED) {
   const uint32_t lengths[3] = {1, 2, 100};
   for (int k = 0; k < 3; ++k) {
     const std::vector<int> members = all_instances(tb);
-    V2Group plan = march_group(k, 2 * k + 1, members, 3);
+    MarchGroup plan = march_group(k, 2 * k + 1, members, 3);
     plan.prog = reg::PROG_USER;
     plan.ucode = pause_program(lengths[k]);
     for (int inst : members) tb.mem(inst).clear_faults();
 
-    V2Run run;
+    MarchRun run;
     run.plan = plan;
     if (!march_run(tb, ctx, run)) return;
-    V2Checks checks;
+    MarchChecks checks;
     checks.gaps = false;
     checks.march = false;
     march_check(tb, ctx, run, checks);
@@ -269,12 +269,12 @@ SMB_TEST(retention_pause_with_hold, CFG_REDUCED) {
   // a freeze inside a pause lengthens it by the frozen cycles
   const std::vector<int> members = all_instances(tb);
   const int ctrl = 1;
-  V2Group plan = march_group(ctrl, 12, members, 3);
+  MarchGroup plan = march_group(ctrl, 12, members, 3);
   plan.prog = reg::PROG_USER;
   plan.ucode = pause_program(100);
   for (int inst : members) tb.mem(inst).clear_faults();
 
-  V2Run run;
+  MarchRun run;
   run.plan = plan;
   march_program(tb, ctx, plan);
   march_invoke(tb, ctx, run);
@@ -293,7 +293,7 @@ SMB_TEST(retention_pause_with_hold, CFG_REDUCED) {
   add_frozen(run, window);
 
   if (!march_finish(tb, ctx, run, march_watchdog(run))) return;
-  V2Checks checks;
+  MarchChecks checks;
   checks.gaps = false;
   checks.march = false;
   march_check(tb, ctx, run, checks);
@@ -312,7 +312,7 @@ SMB_TEST(retention_pause_fail_edge, CFG_REDUCED) {
   const uint32_t lengths[2] = {1, 100};
   for (int k = 0; k < 2; ++k) {
     const std::vector<int> members = all_instances(tb);
-    V2Group plan = march_group(3 - k, 4 + k, members, 3);
+    MarchGroup plan = march_group(3 - k, 4 + k, members, 3);
     plan.prog = reg::PROG_USER;
     plan.ucode = pause_program(lengths[k]);
 
@@ -332,10 +332,10 @@ SMB_TEST(retention_pause_fail_edge, CFG_REDUCED) {
       mem.add_fault(fault);
     }
 
-    V2Run run;
+    MarchRun run;
     run.plan = plan;
     if (!march_run(tb, ctx, run)) return;
-    V2Checks checks;
+    MarchChecks checks;
     checks.gaps = false;
     checks.march = false;
     march_check(tb, ctx, run, checks);

@@ -15,7 +15,7 @@ namespace {
 // instances failing on every read of an eight-read element
 LogRun stuck_run(Tb& tb, int ctrl, int group_number, const std::vector<int>& members, LogMode mode,
                  int diag, int stop_count) {
-  V2Group group = march_group(ctrl, group_number, members, 2);
+  MarchGroup group = march_group(ctrl, group_number, members, 2);
   group.prog = SMB_PROG_USER;
   group.ucode = log_read_program(8);
   for (int inst : members) log_stick_io(tb, inst, group, 7 + inst);
@@ -83,9 +83,9 @@ SMB_TEST(log_stop_every_cycle_past_depth, CFG_REDUCED) {
 SMB_TEST(log_count_same_cycle, CFG_REDUCED) {
   const int b0 = tb.first_of(Shape::B);
   const int c0 = tb.first_of(Shape::C);
-  V2Group first = march_group(0, 2, {1, 3, b0}, 2);
-  V2Group second = march_group(2, 5, {0, 2, b0 + 1, c0}, 2);
-  for (V2Group* group : {&first, &second}) {
+  MarchGroup first = march_group(0, 2, {1, 3, b0}, 2);
+  MarchGroup second = march_group(2, 5, {0, 2, b0 + 1, c0}, 2);
+  for (MarchGroup* group : {&first, &second}) {
     group->prog = SMB_PROG_USER;
     group->ucode = log_read_program(4);
     for (int inst : group->members) log_stick_io(tb, inst, *group, 11 + 3 * inst);
@@ -334,7 +334,7 @@ uint64_t land_access(Tb& tb, bool write, uint16_t addr, uint32_t data, uint64_t 
 // One is logged and the other counted.
 SMB_TEST(log_invoke_as_done_rises, CFG_REDUCED) {
   const int first = tb.first_of(Shape::D);
-  V2Group group = march_group(3, 9, {first, first + 1}, 3);
+  MarchGroup group = march_group(3, 9, {first, first + 1}, 3);
   group.prog = SMB_PROG_ROM_READ;
   LogRun run;
   run.plan.groups = {group};
@@ -451,7 +451,7 @@ void PausedTrace::sample(const Vsmb_top& top, uint64_t cycle) {
 SMB_TEST(log_resume_first_accepted, CFG_REDUCED) {
   const int ctrl = 1;
   const int diag = 1;
-  V2Group group = march_group(ctrl, 4, {diag}, 1);
+  MarchGroup group = march_group(ctrl, 4, {diag}, 1);
   group.prog = SMB_PROG_USER;
   group.ucode = log_write_read_program(2);
   log_stick_io(tb, diag, group, 7 + diag, 6);

@@ -20,7 +20,7 @@ void diagnose(Tb& tb, TestCtx& ctx, int diag) {
   const int a0 = tb.first_of(Shape::A);
   const int b0 = tb.first_of(Shape::B);
   const int c0 = tb.first_of(Shape::C);
-  V2Group group = march_group(kCtrl, kGroup, {a0, b0, c0}, kRowBits);
+  MarchGroup group = march_group(kCtrl, kGroup, {a0, b0, c0}, kRowBits);
   group.prog = SMB_PROG_USER;
   group.ucode = log_read_program(kReads);
   log_stick_io(tb, diag, group, 5, kDiagWords);

@@ -20,7 +20,7 @@ uint64_t inst_fail(Tb& tb, TestCtx& ctx) {
          (static_cast<uint64_t>(apb_read_ok(tb, ctx, SMB_INST_FAIL_HI, "INST_FAIL_HI")) << 32);
 }
 
-uint64_t good_signature(Tb& tb, const V2Group& group, int inst) {
+uint64_t good_signature(Tb& tb, const MarchGroup& group, int inst) {
   const LaneResult lane = run_lane(march_lane_cfg(group, Shape::D), nullptr);
   return rom_expected_signature(lane, tb.mem(inst).init_seed());
 }
@@ -106,7 +106,7 @@ std::vector<RomCase> rom_cases(const MacroModel& mem, uint32_t words) {
 SMB_TEST(misr_good_rom_passes, CFG_REDUCED) {
   const int first = tb.first_of(Shape::D);
   for (int prog : {static_cast<int>(SMB_PROG_ROM_READ), static_cast<int>(SMB_PROG_MARCH_CP)}) {
-    V2Group group = march_group(3, 9, {first, first + 1}, kRomRowBits);
+    MarchGroup group = march_group(3, 9, {first, first + 1}, kRomRowBits);
     group.prog = prog;
     group.bg_count = prog == static_cast<int>(SMB_PROG_MARCH_CP) ? 2 : 1;
     group.bg_kind[1] = SMB_BG_CHECKER;
@@ -143,7 +143,7 @@ SMB_TEST(misr_rom_fault_types, CFG_REDUCED) {
   const int good = tb.first_of(Shape::D);
   const int bad = good + 1;
   const int ctrl = 2;
-  V2Group group = march_group(ctrl, 12, {good, bad}, kRomRowBits);
+  MarchGroup group = march_group(ctrl, 12, {good, bad}, kRomRowBits);
   group.prog = SMB_PROG_ROM_READ;
   const uint32_t words = 1u << (kRomRowBits + shape_full_col_bits(Shape::D));
 

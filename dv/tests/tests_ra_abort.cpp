@@ -28,7 +28,7 @@ SMB_TEST(ra_abort_reads_incomplete, CFG_REDUCED) {
     tb.mem(inst).add_fault(stuck_main(tb.mem(inst), 3u << 3 | 2u, 20, 1));
     ctx.check(wait_repair_ready(tb, 20000), "repair_ready low after the initial reset");
 
-    V2Run run;
+    MarchRun run;
     run.plan = march_group(0, 0, {inst}, kRowBits);
     march_program(tb, ctx, run.plan);
     march_invoke(tb, ctx, run);

@@ -15,12 +15,12 @@ namespace {
 void single_group_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, bool faults) {
   for (int trial = 0; trial < trials; ++trial) {
     std::mt19937_64 random = random_trial_random(ctx, salt, trial);
-    V4Config config;
+    RandomConfig config;
     random_layout(tb, random, config, 4);
     const int group = static_cast<int>(random() % 16);
     const int ctrl = static_cast<int>(random() % NUM_CTRL);
-    V4Group plan = random_group(tb, random, group, ctrl, random_every_instance(tb), 4);
-    V4ProgramRules rules;
+    RandomGroup plan = random_group(tb, random, group, ctrl, random_every_instance(tb), 4);
+    RandomProgramRules rules;
     rules.want_exact = trial % 2 == 0;
     config.groups.push_back(plan);
     random_pick_program(tb, random, config, config.groups[0], rules);
@@ -30,7 +30,7 @@ void single_group_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, bool f
 
     const int before = ctx.failures();
     trial_program(tb, ctx, config);
-    V4Run run(tb, ctx, config);
+    RandomRun run(tb, ctx, config);
     run.invoke();
     if (run.run_until_done(run.watchdog())) run.check();
     if (ctx.failures() != before) {
@@ -92,19 +92,19 @@ SMB_TEST(random_faults_programs, CFG_REDUCED) {
 SMB_TEST(random_concurrent_groups, CFG_REDUCED) {
   for (int trial = 0; trial < 40; ++trial) {
     std::mt19937_64 random = random_trial_random(ctx, 0x5203, trial);
-    const V4Config config = random_config(tb, random, 2, 4, 2);
+    const RandomConfig config = random_config(tb, random, 2, 4, 2);
     const std::vector<std::string> placed = random_add_faults(tb, random, config, 0.5);
 
     const int before = ctx.failures();
     trial_program(tb, ctx, config);
-    V4Run run(tb, ctx, config);
+    RandomRun run(tb, ctx, config);
     run.invoke();
 
     // a controller without a group may be held at any time
     int idle_ctrl = -1;
     for (int c = 0; c < NUM_CTRL; ++c)
       if (std::none_of(config.groups.begin(), config.groups.end(),
-                       [c](const V4Group& group) { return group.ctrl == c; }))
+                       [c](const RandomGroup& group) { return group.ctrl == c; }))
         idle_ctrl = c;
     const uint64_t idle_from = tb.cycle() + random() % 200;
     const uint64_t idle_until = idle_from + 1 + random() % 400;

@@ -13,7 +13,7 @@
 // stop and the run finishes.
 SMB_TEST(release_refused_during_log_stop, CFG_REDUCED) {
     const int ctrl = 2;
-    V2Group group = march_group(ctrl, 3, {1}, 2);
+    MarchGroup group = march_group(ctrl, 3, {1}, 2);
     group.prog = SMB_PROG_USER;
     group.ucode = log_read_program(8);
     log_stick_io(tb, 1, group, 9);

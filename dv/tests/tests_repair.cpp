@@ -179,8 +179,8 @@ RepairSetupOptions setup_options(const Tb& tb, std::function<void(Tb&)> faults, 
     return options;
 }
 
-V2Run first_run(Tb& tb, TestCtx& ctx, RaExpect& expect, const char* when) {
-    V2Run run;
+MarchRun first_run(Tb& tb, TestCtx& ctx, RaExpect& expect, const char* when) {
+    MarchRun run;
     run.plan = repair_group(tb, kRowBits);
     checked_repair_run(tb, ctx, expect, run, false, when);
     return run;
@@ -194,14 +194,14 @@ void apply_and_recheck(Tb& tb, TestCtx& ctx, RaExpect& expect) {
     expect.clear_all(tb);
     check_ra(tb, ctx, expect, "after APPLY");
 
-    V2Run again;
+    MarchRun again;
     again.plan = repair_group(tb, kRowBits);
     checked_repair_run(tb, ctx, expect, again, true, "repeat March C+");
 }
 
 // Program with PROGRAM writes back to back from the invoke on. Every write
 // before mbist_done must be refused. Returns the cycle of the accepted one.
-uint64_t program_at_done(Tb& tb, TestCtx& ctx, V2Run& run) {
+uint64_t program_at_done(Tb& tb, TestCtx& ctx, MarchRun& run) {
     march_program(tb, ctx, run.plan);
     march_invoke(tb, ctx, run);
     uint64_t accepted = 0;
@@ -456,7 +456,7 @@ SMB_TEST(repair_spare_only_fails, CFG_REDUCED) {
     }, false));
     RaExpect& expect = setup.expect;
 
-    V2Run run;
+    MarchRun run;
     run.plan = repair_group(tb, kRowBits);
     if (!repair_run(tb, ctx, run)) return;
     expect.feed_run(tb, run);
@@ -517,7 +517,7 @@ SMB_TEST(repair_fuse_program_boot, CFG_REDUCED) {
     expect.clear_all(tb);
     check_ra(tb, ctx, expect, "after the boot load");
 
-    V2Run clean;
+    MarchRun clean;
     clean.plan = repair_group(tb, kRowBits);
     checked_repair_run(tb, ctx, expect, clean, true, "March C+ after the boot load");
 }
@@ -529,7 +529,7 @@ SMB_TEST(repair_program_at_done, CFG_REDUCED) {
     }, false));
     RaExpect& expect = setup.expect;
 
-    V2Run run;
+    MarchRun run;
     run.plan = repair_group(tb, kRowBits);
     program_at_done(tb, ctx, run);
     expect.feed_run(tb, run);
@@ -547,7 +547,7 @@ SMB_TEST(repair_commands_refused_while_busy, CFG_REDUCED) {
     RaExpect& expect = setup.expect;
 
     // during a run
-    V2Run run;
+    MarchRun run;
     run.plan = repair_group(tb, kRowBits);
     march_program(tb, ctx, run.plan);
     march_invoke(tb, ctx, run);
@@ -924,7 +924,7 @@ namespace {
 // Runs the group and aborts it once every instance of `watch` has reported
 // `fails` fails, which must come before the lanes end. The members' slices
 // are then incomplete.
-bool aborted_run(Tb& tb, TestCtx& ctx, RaExpect& expect, V2Run& run, const std::vector<int>& watch, size_t fails) {
+bool aborted_run(Tb& tb, TestCtx& ctx, RaExpect& expect, MarchRun& run, const std::vector<int>& watch, size_t fails) {
     march_program(tb, ctx, run.plan);
     march_invoke(tb, ctx, run);
     if (!march_wait_start(tb, ctx, run, 4000)) return false;
@@ -1003,7 +1003,7 @@ SMB_TEST(repair_apply_after_abort, CFG_REDUCED) {
         if (!model_state(ctx, expect, inst, ra::RaState::Repaired)) return;
 
     // A0, A1 and B1 aborted after their first fails, A2, A3 and B0 complete
-    V2Run run;
+    MarchRun run;
     run.plan = march_group(0, 0, {kInstA0, kInstA1, inst_b(tb, 1)}, kRowBits);
     if (!aborted_run(tb, ctx, expect, run, {kInstA0, kInstA1}, 2)) return;
     check_ra(tb, ctx, expect, "after the abort");
@@ -1047,7 +1047,7 @@ SMB_TEST(repair_program_after_abort, CFG_REDUCED) {
     if (!model_state(ctx, expect, kInstA3, ra::RaState::Repaired)) return;
 
     // A0, A1 and B0 aborted, A3 keeps its allocation
-    V2Run run;
+    MarchRun run;
     run.plan = march_group(0, 0, {kInstA0, kInstA1, inst_b(tb, 0)}, kRowBits);
     if (!aborted_run(tb, ctx, expect, run, {kInstA1}, 2)) return;
     check_ra(tb, ctx, expect, "after the abort");

@@ -46,15 +46,15 @@ SMB_TEST(retention_fault_pause, CFG_REDUCED) {
     tb.mem(first).add_fault(retention_cell(1, 0, hold));
     tb.mem(second).add_fault(retention_cell(2, 0, hold));
 
-    V2Group plan = march_group(k, 3 + k, members, kRowBits);
+    MarchGroup plan = march_group(k, 3 + k, members, kRowBits);
     plan.prog = reg::PROG_USER;
     plan.ucode = retention_program(pauses[k]);
     plan.bg_kind[0] = kChecker;
 
-    V2Run run;
+    MarchRun run;
     run.plan = plan;
     if (!march_run(tb, ctx, run)) return;
-    V2Checks checks;
+    MarchChecks checks;
     checks.gaps = false;
     checks.march = false;
     march_check(tb, ctx, run, checks);

@@ -265,7 +265,7 @@ SMB_TEST(scan_rises_mid_run, CFG_REDUCED) {
 
     std::vector<int> members;
     for (Shape shape : {Shape::A, Shape::B, Shape::C, Shape::D}) members.push_back(tb.first_of(shape));
-    V2Run run;
+    MarchRun run;
     run.plan = march_group(1, 2, members, 2);
     march_program(tb, ctx, run.plan);
     march_invoke(tb, ctx, run);
@@ -296,7 +296,7 @@ SMB_TEST(scan_rises_mid_run, CFG_REDUCED) {
     // the same run with scan_mode low
     tb.set_scan(false, 0);
     tb.tick(4);
-    V2Run again;
+    MarchRun again;
     again.plan = run.plan;
     march_invoke(tb, ctx, again);
     if (march_finish(tb, ctx, again, march_watchdog(again))) march_check(tb, ctx, again);

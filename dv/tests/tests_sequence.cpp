@@ -25,11 +25,11 @@ SMB_TEST(random_wait_release, CFG_REDUCED) {
   int refused = 0;
   for (int trial = 0; trial < 50; ++trial) {
     std::mt19937_64 random = random_trial_random(ctx, 0x5204, trial);
-    V4Config config;
+    RandomConfig config;
     random_layout(tb, random, config, 4);
 
     // at least two lanes, of different depths
-    V4Group plan;
+    RandomGroup plan;
     do {
       plan = random_group(tb, random, static_cast<int>(random() % 16),
                           static_cast<int>(random() % NUM_CTRL), random_every_instance(tb), 4);
@@ -38,7 +38,7 @@ SMB_TEST(random_wait_release, CFG_REDUCED) {
     config.topo[static_cast<int>(shapes[0])].row_bits = 1;
     config.topo[static_cast<int>(shapes[1])].row_bits = 4;
 
-    V4ProgramRules rules;
+    RandomProgramRules rules;
     rules.waits = 1 + trial % 2;
     rules.want_exact = random() & 1;
     rules.end_chance = 1.0;
@@ -49,7 +49,7 @@ SMB_TEST(random_wait_release, CFG_REDUCED) {
 
     const int before = ctx.failures();
     trial_program(tb, ctx, config);
-    V4Run run(tb, ctx, config);
+    RandomRun run(tb, ctx, config);
     run.invoke();
 
     // a release before anything waits
@@ -92,7 +92,7 @@ SMB_TEST(random_wait_release, CFG_REDUCED) {
     refused += run.refused_releases;
     if (ctx.failures() != before) {
       std::string text;
-      for (const V4Release& release : run.releases)
+      for (const RandomRelease& release : run.releases)
         text += " [edge " + std::to_string(release.edge) + " arrival " +
                 std::to_string(release.arrival) + "]";
       ctx.note("releases:%s, %d refused", text.c_str(), run.refused_releases);
@@ -108,7 +108,7 @@ SMB_TEST(random_wait_release, CFG_REDUCED) {
 // ============================================================================
 SMB_TEST(random_back_to_back_runs, CFG_REDUCED) {
   std::mt19937_64 random = random_trial_random(ctx, 0x5205, 0);
-  V4Config config;
+  RandomConfig config;
   std::vector<std::string> placed;
   bool previous = false;
   bool previous_fail = false;
@@ -121,7 +121,7 @@ SMB_TEST(random_back_to_back_runs, CFG_REDUCED) {
       trial_program(tb, ctx, config);
     }
     std::set<int> members;
-    for (const V4Group& group : config.groups) members.insert(group.members.begin(), group.members.end());
+    for (const RandomGroup& group : config.groups) members.insert(group.members.begin(), group.members.end());
     uint64_t member_mask = 0;
     for (int inst : members) member_mask |= 1ull << inst;
 
@@ -136,7 +136,7 @@ SMB_TEST(random_back_to_back_runs, CFG_REDUCED) {
     }
 
     const int before = ctx.failures();
-    V4Run run(tb, ctx, config);
+    RandomRun run(tb, ctx, config);
     run.invoke();
 
     // status of the previous run is gone from the invoke on
@@ -221,16 +221,16 @@ namespace {
 void reset_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, int shortest, int longest) {
   for (int trial = 0; trial < trials; ++trial) {
     std::mt19937_64 random = random_trial_random(ctx, salt, trial);
-    V4Config config = random_config(tb, random, 1, 2, 3);
+    RandomConfig config = random_config(tb, random, 1, 2, 3);
     std::vector<std::string> placed = random_add_faults(tb, random, config, 0.3);
     const int before = ctx.failures();
     trial_program(tb, ctx, config);
 
     // into the run: before the start, or at a random point of the longest group
-    V4Run run(tb, ctx, config);
+    RandomRun run(tb, ctx, config);
     run.invoke();
     uint64_t cmax = 0;
-    for (const V4GroupState& st : run.state) cmax = std::max(cmax, st.cmax);
+    for (const RandomGroupState& st : run.state) cmax = std::max(cmax, st.cmax);
     const bool early = random() % 4 == 0;
     const uint64_t target = early ? tb.cycle() + random() % 8 : kNever;
     while (tb.cycle() < run.invoke_edge + 400 && !run.state[0].started && !early) run.step();
@@ -264,7 +264,7 @@ void reset_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, int shortest,
               tb.done(), tb.fail(), tb.paused(), tb.repair_ready());
     std::vector<int> ctrls;
     std::vector<int> groups;
-    for (const V4Group& group : config.groups) {
+    for (const RandomGroup& group : config.groups) {
       ctrls.push_back(group.ctrl);
       groups.push_back(group.group);
     }
@@ -277,10 +277,10 @@ void reset_trials(Tb& tb, TestCtx& ctx, uint64_t salt, int trials, int shortest,
     }
 
     // a new run that relies on the reset values
-    V4Config next = random_config(tb, random, 1, 2, 3);
+    RandomConfig next = random_config(tb, random, 1, 2, 3);
     placed = random_add_faults(tb, random, next, 0.3);
     trial_program(tb, ctx, next, true);
-    V4Run again(tb, ctx, next);
+    RandomRun again(tb, ctx, next);
     again.invoke();
     if (again.run_until_done(again.watchdog())) again.check();
     if (ctx.failures() != before) {

@@ -10,7 +10,7 @@ namespace {
 
 LogRun read_run(Tb& tb, int ctrl, const std::vector<int>& members, LogMode mode, int diag, int reads,
                 int row_bits) {
-  V2Group group = march_group(ctrl, 6, members, row_bits);
+  MarchGroup group = march_group(ctrl, 6, members, row_bits);
   group.prog = SMB_PROG_USER;
   group.ucode = log_read_program(reads);
   LogRun run;
@@ -52,7 +52,7 @@ SMB_TEST(stream_every_cycle_stops, CFG_REDUCED) { log_every_cycle(tb, ctx, LogMo
 // ============================================================================
 SMB_TEST(stream_column_fault_backpressure, CFG_REDUCED) {
   std::mt19937_64 random(ctx.seed * 0x9E3779B97F4A7C15ull + 3);
-  V2Group group = march_group(0, 0, {0, 1}, 3);
+  MarchGroup group = march_group(0, 0, {0, 1}, 3);
   tb.mem(1).add_fault(column_fault(2, 5));
   tb.mem(0).add_fault(column_fault(6, 1));
 

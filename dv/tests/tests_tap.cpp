@@ -114,7 +114,7 @@ void inject_stuck_at(Tb& tb, int inst, uint32_t addr, int bit) {
 }
 
 // main-array fail of one member as the model predicts it
-bool model_fails(Tb& tb, const V2Group& plan, int inst) {
+bool model_fails(Tb& tb, const MarchGroup& plan, int inst) {
     MacroModel copy = tb.mem(inst);
     return run_lane(march_lane_cfg(plan, tb.shape_of(inst)), &copy).inst_fail();
 }
@@ -319,7 +319,7 @@ SMB_TEST(tap_march_status, CFG_REDUCED) {
     jtag->reset_trst();
 
     const int inst = tb.first_of(Shape::A);
-    const V2Group plan = march_group(0, 0, {inst}, 5);
+    const MarchGroup plan = march_group(0, 0, {inst}, 5);
     inject_stuck_at(tb, inst, 5, 3);
     const bool expect_fail = model_fails(tb, plan, inst);
 
@@ -510,7 +510,7 @@ SMB_TEST(tap_status_coherent, CFG_REDUCED) {
     jtag->reset_trst();
 
     const int inst = tb.first_of(Shape::A);
-    V2Group plan = march_group(0, 0, {inst}, 1);
+    MarchGroup plan = march_group(0, 0, {inst}, 1);
     plan.prog = reg::PROG_USER;
     plan.ucode = {encode_element(AddrOrder::ColumnFast, false, parse_ops("w0"), true),
                   encode_element(AddrOrder::ColumnFast, false, parse_ops("r0")), encode_end()};
@@ -1159,7 +1159,7 @@ SMB_TEST(tap_openocd_march, CFG_REDUCED) {
     if (!ctx.check(!openocd.empty(), "openocd not found on PATH")) return;
 
     const int inst = tb.first_of(Shape::A);
-    const V2Group plan = march_group(0, 0, {inst}, 1);
+    const MarchGroup plan = march_group(0, 0, {inst}, 1);
     inject_stuck_at(tb, inst, 9, 40);
     const bool expect_fail = model_fails(tb, plan, inst);
 
