@@ -196,7 +196,15 @@ module smb_ra_slice #(
       cr_count = cr_count + {1'b0, cr_valid[k]};
     end
 
-    col_budget = (good_count_reg > cc_count) ? good_count_reg - cc_count : 2'd0;
+    // Stepped down once per committed column and held at zero, written
+    // without a subtractor because the budget is in front of the table's
+    // longest checks.
+    col_budget = good_count_reg;
+    for (k = 0; k < SPARE_IO; k = k + 1) begin
+      if (cc_valid[k]) begin
+        col_budget = {col_budget[1] & col_budget[0], col_budget[1] & ~col_budget[0]};
+      end
+    end
     row_budget = cand_count_reg;
   end
 

@@ -45,7 +45,6 @@ module smb_ra_table #(
   localparam             ROW_SRC          = CELLS + 1;
   localparam             COL_SRC          = CELLS + 2;
   localparam             CNT_W            = 2;
-  localparam [CNT_W-1:0] CNT_MAX          = 2'd3;
   localparam integer     SPARE_ROWS_COUNT = SPARE_ROWS;
   localparam [2:0]       ROWS_MAX         = SPARE_ROWS_COUNT[2:0];
   localparam integer     SPARE_IO_COUNT   = SPARE_IO;
@@ -54,35 +53,65 @@ module smb_ra_table #(
   // ==========================================================================
   // Saturating counts
   // ==========================================================================
-  function automatic [CNT_W-1:0] table_add;
-    input [CNT_W-1:0] a;
-    input [CNT_W-1:0] b;
-    reg [CNT_W:0] sum;
+  // Counts are carried as the flags {three or more, two or more, one or
+  // more}. Adding to a count is then a shift and checking it against a
+  // budget a 4:1 pick, with no adder in front of the commits.
+  `include "smb_count_sat.vh"
+
+  function automatic [2:0] cell_flags;
+    input [CELLS-1:0] bits;
+    reg [15:0] padded;
     begin
-      sum       = {1'b0, a} + {1'b0, b};
-      table_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+      padded            = 16'd0;
+      padded[CELLS-1:0] = bits;
+      cell_flags        = count_flags(padded);
     end
   endfunction
 
-  `include "smb_count_sat.vh"
-
-  function automatic [CNT_W-1:0] count_row_src;
+  function automatic [2:0] row_src_flags;
     input [CELLS:0] bits;
     reg [15:0] padded;
     begin
       padded          = 16'd0;
       padded[CELLS:0] = bits;
-      count_row_src   = count_sat(padded);
+      row_src_flags   = count_flags(padded);
     end
   endfunction
 
-  function automatic [CNT_W-1:0] count_col_src;
+  function automatic [2:0] col_src_flags;
     input [CELLS+1:0] bits;
     reg [15:0] padded;
     begin
       padded            = 16'd0;
       padded[CELLS+1:0] = bits;
-      count_col_src     = count_sat(padded);
+      col_src_flags     = count_flags(padded);
+    end
+  endfunction
+
+  // count raised by 0, 1 or 2, the step given as {two, one or more}
+  function automatic [2:0] flags_raise;
+    input [2:0] flags;
+    input [1:0] step;
+    begin
+      flags_raise = {
+        flags[2] | (flags[1] & step[0]) | (flags[0] & step[1]),
+        flags[1] | (flags[0] & step[0]) | step[1],
+        flags[0] | step[0]
+      };
+    end
+  endfunction
+
+  // saturated count above a limit
+  function automatic count_above;
+    input [2:0] flags;
+    input [2:0] limit;
+    begin
+      case (limit)
+        3'd0:    count_above = flags[0];
+        3'd1:    count_above = flags[1];
+        3'd2:    count_above = flags[2];
+        default: count_above = 1'b0;
+      endcase
     end
   endfunction
 
@@ -158,7 +187,7 @@ module smb_ra_table #(
   reg [CELLS-1:0] hi_hit;
   reg             lo_new;
   reg             hi_new;
-  reg [CNT_W-1:0] read_count;
+  reg [      2:0] read_flags;
   reg             read_must;
   reg             lo_col_must;
   reg             hi_col_must;
@@ -197,10 +226,10 @@ module smb_ra_table #(
     lo_new      = read_ok & lo_want & ~|(row_hit & lo_hit);
     hi_new      = read_ok & hi_want & ~|(row_hit & hi_hit);
 
-    read_count  = table_add(count_cells(row_hit), {1'b0, lo_new} + {1'b0, hi_new});
-    read_must   = read_ok & (cell_exceed | (read_count > col_budget));
-    lo_col_must = lo_new & (table_add(count_cells(lo_hit), {1'b0, lo_new}) > row_budget);
-    hi_col_must = hi_new & (table_add(count_cells(hi_hit), {1'b0, hi_new}) > row_budget);
+    read_flags  = flags_raise(cell_flags(row_hit), {lo_new & hi_new, lo_new | hi_new});
+    read_must   = read_ok & (cell_exceed | count_above(read_flags, {1'b0, col_budget}));
+    lo_col_must = lo_new & count_above(flags_raise(cell_flags(lo_hit), {1'b0, lo_new}), {1'b0, row_budget});
+    hi_col_must = hi_new & count_above(flags_raise(cell_flags(hi_hit), {1'b0, hi_new}), {1'b0, row_budget});
   end
 
   // ==========================================================================
@@ -218,19 +247,17 @@ module smb_ra_table #(
 
   always @(*) begin : must_lines
     integer s;
-    reg [CNT_W-1:0] row_count;
-    reg [CNT_W-1:0] col_count;
+    reg [2:0] row_flags;
+    reg [2:0] col_flags;
+    reg [1:0] col_step;
 
     for (s = 0; s < CELLS; s = s + 1) begin
-      row_count = count_cells(tab_valid_reg & same_row[s]);
-      col_count = table_add(
-        count_cells(
-          tab_valid_reg & same_io[s]
-        ),
-        {1'b0, lo_hit[s] & lo_new} + {1'b0, hi_hit[s] & hi_new}
-      );
-      must_row[s] = tab_valid_reg[s] & ~freeze & (row_hit[s] ? read_must : (row_count > col_budget));
-      must_col[s] = tab_valid_reg[s] & ~freeze & (col_count > row_budget);
+      row_flags   = cell_flags(tab_valid_reg & same_row[s]);
+      col_step    = {lo_hit[s] & lo_new & hi_hit[s] & hi_new, (lo_hit[s] & lo_new) | (hi_hit[s] & hi_new)};
+      col_flags   = flags_raise(cell_flags(tab_valid_reg & same_io[s]), col_step);
+      must_row[s] = tab_valid_reg[s] & ~freeze &
+                    (row_hit[s] ? read_must : count_above(row_flags, {1'b0, col_budget}));
+      must_col[s] = tab_valid_reg[s] & ~freeze & count_above(col_flags, {1'b0, row_budget});
     end
     remove         = must_row | must_col;
 
@@ -272,8 +299,8 @@ module smb_ra_table #(
 
   // At most two lines of each kind fit, so the first and last flagged source
   // are all that is ever written.
-  reg [   CNT_W-1:0] row_new_count;
-  reg [   CNT_W-1:0] col_new_count;
+  reg [         2:0] row_new_flags;
+  reg [         2:0] col_new_flags;
   reg [   CNT_W-1:0] cr_count;
   reg [   CNT_W-1:0] cc_count;
   reg [ROW_BITS-1:0] row_first;
@@ -286,8 +313,8 @@ module smb_ra_table #(
   always @(*) begin : commit_pick
     integer i;
 
-    row_new_count = count_row_src(row_src);
-    col_new_count = count_col_src(col_src);
+    row_new_flags = row_src_flags(row_src);
+    col_new_flags = col_src_flags(col_src);
     cr_count      = count_lines(cr_valid_pad);
     cc_count      = count_lines(cc_valid_pad);
 
@@ -316,8 +343,8 @@ module smb_ra_table #(
       end
     end
 
-    cr_over = ({1'b0, cr_count} + {1'b0, row_new_count}) > ROWS_MAX;
-    cc_over = ({1'b0, cc_count} + {1'b0, col_new_count}) > COLS_MAX;
+    cr_over = ({1'b0, cr_count} > ROWS_MAX) | count_above(row_new_flags, ROWS_MAX - {1'b0, cr_count});
+    cc_over = ({1'b0, cc_count} > COLS_MAX) | count_above(col_new_flags, COLS_MAX - {1'b0, cc_count});
   end
 
   // ==========================================================================
@@ -383,7 +410,7 @@ module smb_ra_table #(
     for (k = 0; k < SPARE_ROWS; k = k + 1) begin
       cr_row_next[k] = cr_row_reg[k];
       entry = k[2:0];
-      if (entry >= {1'b0, cr_count} && entry < {1'b0, cr_count} + {1'b0, row_new_count}) begin
+      if (entry >= {1'b0, cr_count} && count_above(row_new_flags, entry - {1'b0, cr_count})) begin
         cr_valid_next[k] = 1'b1;
         cr_row_next[k]   = (entry == {1'b0, cr_count}) ? row_first : row_last;
       end
@@ -393,7 +420,7 @@ module smb_ra_table #(
     for (k = 0; k < SPARE_IO; k = k + 1) begin
       cc_io_next[k] = cc_io_reg[k];
       entry = k[2:0];
-      if (entry >= {1'b0, cc_count} && entry < {1'b0, cc_count} + {1'b0, col_new_count}) begin
+      if (entry >= {1'b0, cc_count} && count_above(col_new_flags, entry - {1'b0, cc_count})) begin
         cc_valid_next[k] = 1'b1;
         cc_io_next[k]    = (entry == {1'b0, cc_count}) ? col_first : col_last;
       end
@@ -452,8 +479,7 @@ module smb_ra_table #(
   assign row_lead = lead_row;
   assign cr_valid = cr_valid_reg;
   assign cc_valid = cc_valid_reg;
-  assign change    = |remove | lo_insert | hi_insert | (row_new_count != 2'd0) |
-                     (col_new_count != 2'd0);
+  assign change    = |remove | lo_insert | hi_insert | row_new_flags[0] | col_new_flags[0];
   assign overflow = ~freeze & (cr_over | cc_over | insert_over);
 
 endmodule

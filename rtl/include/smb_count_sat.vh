@@ -3,9 +3,9 @@
 // ============================================================================
 // Included inside a module body that defines CNT_W (2) and CELLS (16 at most).
 
-  // population count of up to 16 bits saturated at 3, as a tree of
-  // thermometer flags (three or more, two or more, one or more) per node
-  function automatic [CNT_W-1:0] count_sat;
+  // population count of up to 16 bits as the flags {three or more, two or
+  // more, one or more}, built as a tree of the same flags per node
+  function automatic [2:0] count_flags;
     input [15:0] bits;
     reg [47:0] level;
     reg [2:0] low;
@@ -30,7 +30,17 @@
           };
         end
       end
-      count_sat = {level[1], (level[0] & ~level[1]) | level[2]};
+      count_flags = level[2:0];
+    end
+  endfunction
+
+  // population count of up to 16 bits saturated at 3
+  function automatic [CNT_W-1:0] count_sat;
+    input [15:0] bits;
+    reg [2:0] flags;
+    begin
+      flags     = count_flags(bits);
+      count_sat = {flags[1], (flags[0] & ~flags[1]) | flags[2]};
     end
   endfunction
 
