@@ -300,11 +300,9 @@ The measured figures are given in the following table, with the files below
 =======================  ===============  ===============
 File                     Lines            Branches
 =======================  ===============  ===============
-``smb_diag_log.v``       16/16            25/26
+``smb_diag_log.v``       16/16            43/44
 ``smb_fuse_ctrl.v``      37/38            54/54
-``smb_ra_slice.v``       49/50            54/54
-``smb_tap_cdc.v``        27/27            30/32
-every file               576/578 (99.7%)  691/694 (99.6%)
+every file               581/582 (99.8%)  711/712 (99.9%)
 =======================  ===============  ===============
 
 Every cover point was hit. The fewest hits were 2 (``c_fuse_boot_timeout``),
@@ -313,7 +311,7 @@ Every cover point was hit. The fewest hits were 2 (``c_fuse_boot_timeout``),
 6 Not covered
 =============
 
-The five points that no test reaches are the following.
+The two points that no test reaches are the following.
 
 * The saturation of the log's OVERFLOW count (``smb_diag_log.v``), which
   needs about 2\ :sup:`32` counted fails.

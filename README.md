@@ -113,7 +113,7 @@ that measured it.
 | 533 MHz (1.876 ns) at the slow corner | full tile with every unit: 628,103 cells, worst setup slack -17.6 ps at WC with 2 failing endpoints (not met, see the known issues) and worst hold slack +36.2 ps at BC; reduced build: 215,970 cells, +68.9 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, scheduler budget and spacing, TAP crossing | 10 of 10 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
 | Mutants caught | 43 of 44 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table (16 of the 44 drawn this release over the new units) | `make mutants` |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | lines 576 of 578 (99.7%), branches 691 of 694 (99.6%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | lines 581 of 582 (99.8%), branches 711 of 712 (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
 
 ## Known issues
@@ -124,7 +124,7 @@ that measured it.
 | The full tile misses 533 MHz by 17.6 ps at the slow corner | two endpoints fail, both on paths from the `s_apb_psel` input (375 ps input delay) through the block address of the register access (`blk_addr`) and the write enable of the log store to the log's record count (`count_reg[5]` and `count_reg[4]`); no RTL change has been tried on them yet. A run of the RTL before the last two fixes (RA abort selection, RA done gate) met timing at +36.5 ps, with at least that much on these paths |
 | The must-repair cascades inside the RA tables have almost no margin on the full tile (+1.9 ps in one slice, unplaced) | wire delays may take that margin, so layout must check these paths first |
 | Synthesis with the hierarchy kept (`SYNTH_HIERARCHICAL=1`) is not timed on this RTL | one such full-tile run on the RTL before the RA done fix missed 533 MHz by 12.2 ps in one RA slice; `make synth` maps flat |
-| Five coverage points are not reached | listed with their reasons in section 6 of the verification plan; the target is met without them |
+| Two coverage points are not reached, the OVERFLOW saturation and the fuse controller's unused-state arm | listed with their reasons in section 6 of the verification plan; the target is met without them |
 | Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
 | The clk-side request synchronizer of the TAP crossing is not reset | a reset value would show a false request level right after a clk domain reset; the reason is written in `smb_tap_cdc.v` |
 | A spare row whose failing I/Os are repaired only by a column that the repair register already uses is not counted as usable | the allocation rule of section 20.3 counts only new columns; the exhaustive solver would use it, so such a map would count as a miss (none arose in the target runs) |
