@@ -541,8 +541,20 @@ module smb_csr #(
       .ucode_rd_data(ucode_rd_data)
   );
 
-  // A microcode write holds the port for one cycle while it merges
-  assign s_cmd_ready = ~ucode_busy;
+  // A microcode write holds the port for one cycle while it merges. A log
+  // write holds it too, because LOG_CMD acts one edge after its write and a
+  // read in between would still see the old head record and count.
+  reg log_write_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_write_reg <= 1'b0;
+    end else begin
+      log_write_reg <= blk_req[`SMB_BLK_LOG] & s_cmd_write;
+    end
+  end
+
+  assign s_cmd_ready = ~ucode_busy & ~log_write_reg;
 
   // ==========================================================================
   // Response stage 1

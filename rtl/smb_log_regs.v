@@ -108,8 +108,23 @@ module smb_log_regs #(
 
   wire wr_ok = blk_req & blk_write & ~blk_err;
 
-  assign pop_req   = wr_ok & is_cmd & pop_bit;
-  assign clear_req = wr_ok & is_cmd & clear_bit;
+  // LOG_CMD acts one edge after its write, which keeps the command port's
+  // address decode off the record store's write enable and read address.
+  reg pop_req_reg;
+  reg clear_req_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pop_req_reg   <= 1'b0;
+      clear_req_reg <= 1'b0;
+    end else begin
+      pop_req_reg   <= wr_ok & is_cmd & pop_bit;
+      clear_req_reg <= wr_ok & is_cmd & clear_bit;
+    end
+  end
+
+  assign pop_req   = pop_req_reg;
+  assign clear_req = clear_req_reg;
 
   // ==========================================================================
   // Configuration registers

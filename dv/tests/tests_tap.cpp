@@ -18,6 +18,7 @@
 #include "Vsmb_top.h"
 #include "apb_checked.h"
 #include "jtag_driver.h"
+#include "log_util.h"
 #include "march_util.h"
 #include "remote_bitbang.h"
 #include "runner.h"
@@ -1003,6 +1004,83 @@ SMB_TEST(apb_waits_behind_tap_ucode_write, CFG_REDUCED) {
     ctx.note("both met at update %+d: TAP first %d times, APB first %d times", meet, tap_first, apb_first);
 
     tb.set_apb_expect_waits(0);
+    check_tdo_en(ctx, *jtag);
+}
+
+// A TAP LOG_CMD.POP and an APB read of LOG_ENTRY[0], the APB transfer
+// started `offset` cycles after the Update-DR. The pop acts one edge after its
+// write and the command port takes nothing in between, so the APB read sees
+// the record the grant order gives it: the old head when it went first, the
+// next record when the TAP did, also when it was presented in the TAP's
+// grant cycle.
+SMB_TEST(apb_log_read_behind_tap_pop, CFG_REDUCED) {
+    const int b0 = tb.first_of(Shape::B);
+    MarchGroup group = march_group(0, 2, {1, 3, b0}, 2);
+    group.prog = SMB_PROG_USER;
+    group.ucode = log_read_program(4);
+    for (int inst : group.members) log_stick_io(tb, inst, group, 11 + 3 * inst);
+
+    LogRun run;
+    run.plan.groups = {group};
+    run.plan.mode = LogMode::Count;
+    log_program(tb, ctx, run.plan);
+    log_invoke(tb, ctx, run);
+    if (!ctx.check(tb.run_until_done(20000), "no mbist_done")) return;
+    tb.tick(20);
+
+    const LogExpect expect = log_expect(tb, ctx, run);
+    const std::vector<LogRecord>& logged = expect.outcome.logged;
+    if (!ctx.check(logged.size() == size_t(kLogDepth), "model logs %zu records", logged.size())) return;
+    const uint32_t first = log_status(tb, ctx);
+    if (!ctx.check(SMB_LST_COUNT(first) == kLogDepth, "LOG_STATUS 0x%08x before the pops", first)) return;
+
+    auto jtag = attach(tb, TCK_100MHZ);
+    TapAccess access(*jtag);
+    jtag->reset_trst();
+    access.select(tap::IR_ACCESS);
+    tb.set_apb_expect_waits(-1);
+
+    size_t head = 0;
+    int tap_first = 0;
+    int met = 0;
+    for (int offset = -4; offset <= 8 && head + 1 < logged.size(); ++offset) {
+        char what[64];
+        std::snprintf(what, sizeof what, "APB at update %+d", offset);
+        const uint32_t old_word = beats_to_words(record_beats(logged[head]))[0];
+        const uint32_t new_word = beats_to_words(record_beats(logged[head + 1]))[0];
+
+        const int handle = access.queue(tap::IR_ACCESS, tap_request(true, true, SMB_LOG_CMD, SMB_LOG_CMD_POP));
+        const uint64_t update = jtag->scan(handle).update_ps / tap::CLK_PERIOD_PS;
+        tick_until(tb, uint64_t(int64_t(update) + offset));
+        tb.apb_start(false, uint16_t(SMB_LOG_ENTRY(0)), 0);
+        while (tb.apb_busy() || !jtag->scan(handle).complete) tb.tick();
+        ctx.check(!tb.apb_last_err(), "%s: APB read refused", what);
+        const uint32_t seen = tb.apb_last_rdata();
+        const int waits = tb.apb_last_waits();
+
+        const TapResponse r = access.collect();
+        expect_state(ctx, r, tap::ST_DONE, what);
+        ctx.check(!r.error, "%s: TAP POP refused", what);
+        ++head;
+
+        if (waits > 2) {
+            ++tap_first;
+            met += waits == 4;
+            ctx.check(seen == new_word, "%s, TAP first with %d wait states: LOG_ENTRY[0] 0x%08x, expected 0x%08x",
+                      what, waits, seen, new_word);
+        } else {
+            ctx.check(seen == old_word, "%s, APB first: LOG_ENTRY[0] 0x%08x, expected 0x%08x", what, seen, old_word);
+        }
+    }
+    ctx.check(met > 0, "no APB read was presented in the grant cycle of a TAP POP (%d TAP first)", tap_first);
+
+    tb.set_apb_expect_waits(0);
+    const uint32_t last = log_status(tb, ctx);
+    ctx.check(SMB_LST_COUNT(last) == uint32_t(kLogDepth) - uint32_t(head),
+              "LOG_STATUS count %u after %zu pops, expected %zu", SMB_LST_COUNT(last), head, kLogDepth - head);
+    const RecordBeats now = log_read_entry(tb, ctx);
+    ctx.check(now == record_beats(logged[head]), "head after the pops %s, expected %s", beats_text(now).c_str(),
+              beats_text(record_beats(logged[head])).c_str());
     check_tdo_en(ctx, *jtag);
 }
 

@@ -30,7 +30,8 @@ module smb_csr_checker #(
     input wire [`SMB_NUM_CTRL*BG_COUNT_W-1:0] cfg_bg_count,
     input wire [           `SMB_NUM_CTRL-1:0] ucode_rd_en,
     input wire                                ucode_merge,
-    input wire                                ucode_write_accepted
+    input wire                                ucode_write_accepted,
+    input wire                                log_write_accepted
 );
 
   reg reset_seen;
@@ -106,6 +107,9 @@ module smb_csr_checker #(
   a_stall_after_ucode_write :
   assert property (ucode_write_accepted |=> !s_cmd_ready);
 
+  a_stall_after_log_write :
+  assert property (log_write_accepted |=> !s_cmd_ready);
+
   // ==========================================================================
   // Field ranges
   // ==========================================================================
@@ -179,5 +183,6 @@ bind smb_csr smb_csr_checker #(
     .cfg_bg_count(cfg_bg_count),
     .ucode_rd_en(ucode_rd_en),
     .ucode_merge(u_ucode.pend_write_reg),
-    .ucode_write_accepted(s_cmd_valid & s_cmd_ready & s_cmd_write & (|ucode_rd_en))
+    .ucode_write_accepted(s_cmd_valid & s_cmd_ready & s_cmd_write & (|ucode_rd_en)),
+    .log_write_accepted(blk_req[`SMB_BLK_LOG] & s_cmd_write)
 );
