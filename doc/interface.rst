@@ -262,7 +262,7 @@ The APB4 slave turns each transfer into one access on the command port. The
 access is presented in the first cycle of the access phase. When the command
 port grants it at once, PREADY is asserted in the third cycle of the access
 phase, so every transfer has two wait states. When a TAP access is granted
-first, the transfer has three, or four when that access is a microcode
+first, the transfer has three, or four when that access is a microcode or log
 write. A write takes effect at the rising edge that
 ends the cycle in which the command port grants it. PRDATA is zero for a
 write and for a refused read.
@@ -282,8 +282,11 @@ has no effect:
 
 A microcode write takes effect one edge later than other writes, because
 the store has no byte enables and the write merges the strobed bytes into
-the old word. The command port accepts no access in the cycle after it, so a
-TAP access presented then sees one more wait state.
+the old word. A LOG_CMD write also acts one edge later, which keeps the
+command port's decode off the log store. The command port accepts no access
+in the cycle after a microcode write or any write to the log registers, so a
+TAP access presented then sees one more wait state, and an access granted
+next sees the write's effect.
 
 PSTRB selects the byte lanes that a write updates. Bits in lanes whose strobe
 is clear keep their old value, and in CMD they are taken as zero. Range
@@ -1208,9 +1211,9 @@ short record latency this does not change the count of section 10.3.
 --------------------
 
 ENTRY0 to ENTRY5 show the oldest record, or zero when the log is empty.
-Reading them has no effect. LOG_CMD.POP removes the oldest record, so a
-record read as six words and then popped is atomic, whatever else reaches
-the log in between. POP is refused when the log is empty and in stream mode.
+Reading them has no effect. LOG_CMD.POP removes the oldest record at the
+edge after its write (section 6.1), so a record read as six words and then
+popped is atomic, whatever else reaches the log in between. POP is refused when the log is empty and in stream mode.
 LOG_CMD.CLEAR empties the log, clears the overflow count and OVF_SAT, and is
 refused while BUSY. An accepted invoke does the same, and also clears the
 stop count and every stop.

@@ -96,15 +96,15 @@ Tests                                             Cases
                                                   March C+ polled through MBIST_STATUS, back-
                                                   to-back accesses at 100 MHz TCK with and
                                                   without Run-Test/Idle cycles, APB wait
-                                                  states behind a TAP microcode write, overrun,
-                                                  unshifted and short scans, several TCK
-                                                  ratios, TCK at 2 to 50 times the clk
-                                                  frequency with requests shifted in while
-                                                  the crossing returns to zero, rst_n and
-                                                  trst_n alone in mid-
-                                                  access, an access at each reset exit, APB
-                                                  and TAP in the same cycles, and OpenOCD over
-                                                  remote_bitbang
+                                                  states behind a TAP microcode write, an APB
+                                                  read of the log head behind a TAP pop,
+                                                  overrun, unshifted and short scans, several
+                                                  TCK ratios, TCK at 2 to 50 times the clk
+                                                  frequency with requests shifted in while the
+                                                  crossing returns to zero, rst_n and trst_n
+                                                  alone in mid-access, an access at each
+                                                  reset exit, APB and TAP in the same cycles,
+                                                  and OpenOCD over remote_bitbang
 ``scan_*``                                        every isolation mode on every collar kind,
                                                   no macro enable in scan mode, the functional
                                                   path after scan mode, scan mode rising in a

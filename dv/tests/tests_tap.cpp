@@ -1042,7 +1042,8 @@ SMB_TEST(apb_log_read_behind_tap_pop, CFG_REDUCED) {
 
     size_t head = 0;
     int tap_first = 0;
-    int met = 0;
+    int first_new_waits = -1;
+    std::string text;
     for (int offset = -4; offset <= 8 && head + 1 < logged.size(); ++offset) {
         char what[64];
         std::snprintf(what, sizeof what, "APB at update %+d", offset);
@@ -1063,16 +1064,26 @@ SMB_TEST(apb_log_read_behind_tap_pop, CFG_REDUCED) {
         ctx.check(!r.error, "%s: TAP POP refused", what);
         ++head;
 
+        const bool is_new = seen == new_word;
+        text += std::to_string(offset) + (is_new ? ":new" : seen == old_word ? ":old" : ":other") +
+                std::to_string(waits) + " ";
+        ctx.check(is_new || seen == old_word, "%s: LOG_ENTRY[0] 0x%08x, expected 0x%08x before the pop or 0x%08x after",
+                  what, seen, old_word, new_word);
+
+        // The pop lands before every later APB start, and the first read that
+        // sees it waited behind the TAP write and its idle cycle.
+        if (is_new && first_new_waits < 0) first_new_waits = waits;
+        ctx.check(is_new || first_new_waits < 0, "%s: old head after an earlier start saw the pop", what);
         if (waits > 2) {
             ++tap_first;
-            met += waits == 4;
-            ctx.check(seen == new_word, "%s, TAP first with %d wait states: LOG_ENTRY[0] 0x%08x, expected 0x%08x",
-                      what, waits, seen, new_word);
-        } else {
-            ctx.check(seen == old_word, "%s, APB first: LOG_ENTRY[0] 0x%08x, expected 0x%08x", what, seen, old_word);
+            ctx.check(is_new, "%s, TAP first with %d wait states: LOG_ENTRY[0] 0x%08x, expected 0x%08x", what,
+                      waits, seen, new_word);
         }
     }
-    ctx.check(met > 0, "no APB read was presented in the grant cycle of a TAP POP (%d TAP first)", tap_first);
+    ctx.note("offset:head seen and APB wait states %s", text.c_str());
+    ctx.check(tap_first > 0, "the sweep never put the APB read behind the TAP POP (%s)", text.c_str());
+    ctx.check(first_new_waits > 2, "the first read that saw the pop waited %d cycles, expected 3 or 4 (%s)",
+              first_new_waits, text.c_str());
 
     tb.set_apb_expect_waits(0);
     const uint32_t last = log_status(tb, ctx);
