@@ -302,7 +302,7 @@ File                     Lines            Branches
 =======================  ===============  ===============
 ``smb_diag_log.v``       16/16            43/44
 ``smb_fuse_ctrl.v``      37/38            54/54
-every file               581/582 (99.8%)  711/712 (99.9%)
+every file               583/584 (99.8%)  715/716 (99.9%)
 =======================  ===============  ===============
 
 Every cover point was hit. The fewest hits were 2 (``c_fuse_boot_timeout``),

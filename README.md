@@ -70,7 +70,7 @@ the Yosys elaboration checks, `make formal` the SymbiYosys proofs and
 `make mutants` the mutant table.
 `bash .ci/run` installs what is missing (OpenOCD and ccache among it) and
 runs lint, elab, formal, mutants, the gate-level testbench on the RTL and
-`make test COVERAGE=1`. From a fresh clone on 8 cores it took 35 minutes,
+`make test COVERAGE=1`. From a fresh clone on 8 cores it took 37 minutes,
 with a full-tile synthesis running beside it.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
@@ -87,7 +87,7 @@ through APB, first on fault-free memories and then with one stuck-at cell.
 DONE, STATUS, the group and instance fails, the ROM signatures and the RA
 result are compared with the values of the specification. `make gatesim
 GATE_SOURCE=rtl` runs the same testbench on `rtl/smb_reduced.f`. Both pass
-with 1,334 cycles and the same figures; the netlist run takes about 2.5
+with 1,334 cycles and the same figures; the netlist run takes about 3
 minutes. The simulation has no delays, so it checks the netlist's function
 and reset, not its timing.
 
@@ -113,7 +113,7 @@ that measured it.
 | 533 MHz (1.876 ns) at the slow corner | full tile with every unit: 628,103 cells, worst setup slack -17.6 ps at WC with 2 failing endpoints (not met, see the known issues) and worst hold slack +36.2 ps at BC; reduced build: 215,970 cells, +68.9 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, scheduler budget and spacing, TAP crossing | 10 of 10 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
 | Mutants caught | 43 of 44 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table (16 of the 44 drawn this release over the new units) | `make mutants` |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | lines 581 of 582 (99.8%), branches 711 of 712 (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | lines 583 of 584 (99.8%), branches 715 of 716 (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
 
 ## Known issues
