@@ -276,11 +276,10 @@ module smb_diag_log #(
   wire wr_if_stay = rec_valid & ~log_full;
   wire wr_en = (pop_now ? wr_if_pop : wr_if_stay) & ~clear_now;
 
-  // The pop and the clear come late from the command port, behind the
-  // address decode of an APB access in its first cycle. Every register that
-  // follows them takes a value prepared for both pop cases before they
-  // arrive, and they pick it last. The pop also selects the store's read
-  // address, so the successor of the head is kept ready in a register.
+  // Every register that follows the pop takes a value prepared for both pop
+  // cases and the pop picks it last, which keeps the adders off the write
+  // enable. The pop also selects the store's read address, so the successor
+  // of the head is kept ready in a register.
   wire [PTR_W-1:0] head_ptr_next = clear_now ? {PTR_W{1'b0}} : pop_now ? head_succ_reg : head_ptr_reg;
 
   wire [  PTR_W-1:0] tail_inc = tail_ptr_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
@@ -349,7 +348,7 @@ module smb_diag_log #(
   // Every fail of a cycle that is not written is counted one cycle later.
   reg  [COUNT_W-1:0] ovf_add_reg;
 
-  // The register is cleared with the log, so only the pop picks late here.
+  // The register is cleared with the log, so only the pop picks here.
   wire [COUNT_W-1:0] fail_less = fail_total - {{(COUNT_W - 1) {1'b0}}, 1'b1};
   wire [COUNT_W-1:0] ovf_if_pop = wr_if_pop ? fail_less : fail_total;
   wire [COUNT_W-1:0] ovf_if_stay = wr_if_stay ? fail_less : fail_total;
