@@ -74,8 +74,8 @@ runs lint, elab, formal, mutants, the gate-level testbench on the RTL and
 with a full-tile synthesis running beside it.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
-`FLOW_HOME`, is not part of CI and takes about 75 minutes for the full tile
-and 17 for the reduced build, most of it in one flat ABC mapping.
+`FLOW_HOME`, is not part of CI and takes 75 to 90 minutes for the full tile
+and 17 to 21 for the reduced build, most of it in one flat ABC mapping.
 
 `make gatesim` runs the reduced netlist that `make synth SMB_CONFIG=reduced`
 left in the same `BUILD` folder in Icarus Verilog, with the ASAP7 cell models
@@ -110,7 +110,7 @@ that measured it.
 | Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `sched_budget_contention_seeds`) |
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile with every unit: 628,103 cells, worst setup slack -17.6 ps at WC with 2 failing endpoints (not met, see the known issues) and worst hold slack +36.2 ps at BC; reduced build: 215,970 cells, +68.9 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks | `make synth`, `make synth SMB_CONFIG=reduced` |
+| 533 MHz (1.876 ns) at the slow corner | full tile with every unit: 624,428 cells, worst setup slack +87.4 ps at WC and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 215,266 cells, +193.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at 8b7fa8b (later commits change only comments in the RTL) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, scheduler budget and spacing, TAP crossing | 10 of 10 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
 | Mutants caught | 43 of 44 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table (16 of the 44 drawn this release over the new units) | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | lines 583 of 584 (99.8%), branches 715 of 716 (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
@@ -121,8 +121,7 @@ that measured it.
 | Item | Reason |
 |---|---|
 | There is no `make pnr` target and no layout has been run | layout of one controller with eight collars around ASAP7 SRAM macros needs its own wrapper and hours of routing, and was not built in this release |
-| The full tile misses 533 MHz by 17.6 ps at the slow corner | two endpoints fail, both on paths from the `s_apb_psel` input (375 ps input delay) through the block address of the register access (`blk_addr`) and the write enable of the log store to the log's record count (`count_reg[5]` and `count_reg[4]`); no RTL change has been tried on them yet. A run of the RTL before the last two fixes (RA abort selection, RA done gate) met timing at +36.5 ps, with at least that much on these paths |
-| The must-repair cascades inside the RA tables have almost no margin on the full tile (+1.9 ps in one slice, unplaced) | wire delays may take that margin, so layout must check these paths first |
+| Slack in the flat full-tile mapping moves by up to about 180 ps on unchanged logic when other RTL changes | with the same log RTL one run gave the log +128.5 ps and the next -50.8 ps, and identical RA slices differ by about 50 ps within one run; the worst path now (+87.4 ps, APB select to the CSR configuration registers) is inside that spread, so layout must time it again |
 | Synthesis with the hierarchy kept (`SYNTH_HIERARCHICAL=1`) is not timed on this RTL | one such full-tile run on the RTL before the RA done fix missed 533 MHz by 12.2 ps in one RA slice; `make synth` maps flat |
 | Two coverage points are not reached, the OVERFLOW saturation and the fuse controller's unused-state arm | listed with their reasons in section 6 of the verification plan; the target is met without them |
 | Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
