@@ -1,0 +1,153 @@
+// ============================================================================
+// fakeram7_256x34.v : ASAP7 256 x 34 SRAM macro model
+// ============================================================================
+`timescale 1ns / 10ps
+
+module fakeram7_256x34 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [33:0] wd_in,
+    output reg  [33:0] rd_out
+);
+
+  localparam WORDS  = 256;
+  localparam BITS   = 34;
+  localparam ADDR_W = 8;
+
+  // No initial value, so every word starts unknown.
+  reg [BITS-1:0] array[0:WORDS-1];
+
+  // ==========================================================================
+  // Pin sampling
+  // ==========================================================================
+  // The edge takes the pins as they were 50 ps earlier. A netlist without
+  // delays changes its flop outputs in the time step of the edge, and the
+  // testbench changes inputs at the falling edge, so this keeps the model
+  // out of both races.
+  localparam SETUP = 0.05;
+
+  wire              ce_pin;
+  wire              we_pin;
+  wire [ADDR_W-1:0] addr_pin;
+  wire [  BITS-1:0] wd_pin;
+
+  assign #(SETUP) ce_pin   = ce_in;
+  assign #(SETUP) we_pin   = we_in;
+  assign #(SETUP) addr_pin = addr_in;
+  assign #(SETUP) wd_pin   = wd_in;
+
+  // ==========================================================================
+  // Stuck-at cell
+  // ==========================================================================
+  reg     fault_on;
+  integer fault_word;
+  integer fault_bit;
+  reg     fault_value;
+
+  initial fault_on = 1'b0;
+
+  task stuck_at;
+    input integer word;
+    input integer bit_index;
+    input value;
+    begin
+      fault_on               = 1'b1;
+      fault_word             = word;
+      fault_bit              = bit_index;
+      fault_value            = value;
+      array[word][bit_index] = value;
+      $display("%m: word %0d bit %0d stuck at %0d", word, bit_index, value);
+    end
+  endtask
+
+  task clear_fault;
+    fault_on = 1'b0;
+  endtask
+
+  always @(gate_macro_ctl.clear_faults) clear_fault;
+
+  function [BITS-1:0] with_fault;
+    input [ADDR_W-1:0] word;
+    input [BITS-1:0] value;
+    begin
+      with_fault = value;
+      if (fault_on && word == fault_word) begin
+        with_fault[fault_bit] = fault_value;
+      end
+    end
+  endfunction
+
+  // one-hot write data selects the bit of a capture
+  function integer one_hot_index;
+    input [BITS-1:0] value;
+    integer bit_index;
+    begin
+      one_hot_index = -1;
+      if ((value & (value - 1'b1)) == {BITS{1'b0}} && value != {BITS{1'b0}}) begin
+        for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
+          if (value[bit_index]) begin
+            one_hot_index = bit_index;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Access
+  // ==========================================================================
+  integer word_index;
+  integer captured_bit;
+
+  task corrupt;
+    begin
+      if (^addr_pin === 1'bx) begin
+        for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin
+          array[word_index] = {BITS{1'bx}};
+        end
+      end else begin
+        array[addr_pin] = {BITS{1'bx}};
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (gate_macro_ctl.check_pins === 1'b1 &&
+        (ce_pin === 1'bx || ce_pin === 1'bz || (ce_pin === 1'b1 && we_pin !== 1'b0 &&
+                                                we_pin !== 1'b1))) begin
+      gate_macro_ctl.unknown_pins = gate_macro_ctl.unknown_pins + 1;
+      $display("ERROR %m at %0t: ce_in %b, we_in %b", $time, ce_pin, we_pin);
+    end
+
+    if (ce_pin === 1'b1) begin
+      gate_macro_ctl.sram_ops = gate_macro_ctl.sram_ops + 1;
+      if (we_pin === 1'b1) begin
+        if (^addr_pin === 1'bx) begin
+          corrupt;
+        end else begin
+          array[addr_pin] = with_fault(addr_pin, wd_pin);
+        end
+        if (gate_macro_ctl.capture === 1'b1) begin
+          captured_bit = one_hot_index(wd_pin);
+          if (captured_bit >= 0) begin
+            stuck_at(gate_macro_ctl.capture_word, captured_bit, gate_macro_ctl.capture_value);
+            gate_macro_ctl.captures = gate_macro_ctl.captures + 1;
+          end
+        end
+      end else if (we_pin === 1'b0) begin
+        rd_out <= (^addr_pin === 1'bx) ? {BITS{1'bx}} : with_fault(addr_pin, array[addr_pin]);
+      end else begin
+        corrupt;
+        rd_out <= {BITS{1'bx}};
+      end
+    end else if (ce_pin !== 1'b0) begin
+      if (we_pin !== 1'b0) begin
+        corrupt;
+      end
+      rd_out <= {BITS{1'bx}};
+    end
+  end
+
+endmodule
