@@ -50,8 +50,9 @@ GATE_WORDS    := $(shell cat $(GATE_FILE_LIST) 2>/dev/null)
 GATE_OTHER    := $(filter-out %.v +define+% +incdir+% -G%,$(GATE_WORDS))
 GATE_RTL      := $(patsubst rtl/smb_ram_1r1w.v,syn/asap7/smb_ram_1r1w.v, \
                  $(filter-out syn/smb_layout.v,$(filter %.v,$(GATE_WORDS)))) syn/smb_layout.v
+GATE_DEFINES  := $(subst +, ,$(patsubst +define+%,%,$(filter +define+%,$(GATE_WORDS))))
 GATE_FLAGS    := $(patsubst +incdir+%,-I%,$(filter +incdir+%,$(GATE_WORDS))) \
-                 $(patsubst +define+%,-D%,$(filter +define+%,$(GATE_WORDS))) \
+                 $(addprefix -D,$(GATE_DEFINES)) \
                  $(patsubst -G%,-Ptb_layout.%,$(filter -G%,$(GATE_WORDS)))
 GATE_TOP      := smb_layout
 endif

@@ -234,6 +234,15 @@ module tb_layout;
   // ==========================================================================
   // Design
   // ==========================================================================
+  // The netlist has its parameters built in, so only the RTL takes them.
+`ifdef GATE_RTL
+  defparam u_dut.NUM_CTRL = NUM_CTRL;
+  defparam u_dut.NUM_A = NUM_A;
+  defparam u_dut.NUM_B = NUM_B;
+  defparam u_dut.NUM_C = NUM_C;
+  defparam u_dut.NUM_D = NUM_D;
+`endif
+
   smb_layout u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
