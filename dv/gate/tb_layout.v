@@ -960,6 +960,8 @@ module tb_layout;
           logged = logged + 1;
         end
       end
+      $display("run: %0d failing reads expected, %0d logged and %0d counted as overflow",
+               fail_count, logged, overflow);
       log_status = logged | ((logged == 0) << `SMB_LST_EMPTY) |
           ((logged == LOG_DEPTH) << `SMB_LST_FULL);
       apb_expect(`SMB_REG_LOG_BASE + `SMB_LREG_STATUS, log_status, "LOG_STATUS");
