@@ -115,7 +115,7 @@ endif
 	  $$clock_forces $(GATE_DUT) $(GATE_TB) > $(GATE_DIR)/compile.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(GATE_DIR)/compile.log >&2; exit 1; }; \
 	grep -v 'sorry: ifnone' $(GATE_DIR)/compile.log || true; \
-	if grep -Eq 'Port .* expects [0-9]+ bits, got' $(GATE_DIR)/compile.log; then \
+	if grep -Eq 'Port .* expects [0-9]+ bit' $(GATE_DIR)/compile.log; then \
 	  echo "port widths of $(GATE_TOP) differ from the testbench" >&2; exit 1; \
 	fi; \
 	compiled=$$(date +%s); \
