@@ -92,8 +92,8 @@ module tb_layout;
   localparam SEG_BITS_B   = 28;
   localparam LOG_DEPTH    = 32;
 
-  // topology flags of the reset table, TWIST in bit 0, MIRROR, SCR_ROW,
-  // SCR_COL in bit 3, with the full row count of the layout macros
+  // reset topology, flags of the reset table with TWIST in bit 0, MIRROR,
+  // SCR_ROW and SCR_COL in bit 3, and the row and column bits of the build
   localparam TOPO_FLAGS_A = 4'b0110;
   localparam TOPO_FLAGS_B = 4'b1011;
   localparam TOPO_A       = RB_A | (CB_A << 4) | (TOPO_FLAGS_A << `SMB_TOPO_TWIST);
@@ -129,7 +129,7 @@ module tb_layout;
   localparam STATUS_READY = 1 << `SMB_ST_REPAIR_READY;
   localparam STATUS_BUSY  = STATUS_READY | (1 << `SMB_ST_BUSY) |
                             (1 << (`SMB_ST_CTRL_BUSY_LO + CTRL));
-  localparam STATUS_DONE  = STATUS_READY | (1 << `SMB_ST_DONE);
+  localparam STATUS_DONE = STATUS_READY | (1 << `SMB_ST_DONE);
 
   // one stuck data cell is covered by spare column 0 alone
   localparam RA_RESULT_COLUMN = (`SMB_RA_REPAIRED << `SMB_RAR_STATE_LO) | (1 << `SMB_RAR_COL_EN_LO);
@@ -770,6 +770,20 @@ module tb_layout;
     end
   endtask
 
+  task apb_read_refused;
+    input [`SMB_PADDR_W-1:0] address;
+    reg [31:0] read_data;
+    reg        slave_error;
+    begin
+      apb_transfer(1'b0, address, 32'd0, read_data, slave_error);
+      if (slave_error !== 1'b1 || read_data !== 32'd0) begin
+        $display("ERROR cycle %0d: read of 0x%04h gave 0x%08h with PSLVERR %b, expected zero and 1",
+                 cycle, address, read_data, slave_error);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
   task apb_read;
     input [`SMB_PADDR_W-1:0] address;
     output [31:0] read_data;
@@ -1220,13 +1234,19 @@ module tb_layout;
     apb_expect(`SMB_REG_STATUS, STATUS_READY, "STATUS");
     apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_FUSE_STATUS, 0, "FUSE_STATUS");
 
-    // controller 1 is not built
+    // controller 1 is not built, and there is no ROM
     apb_write_refused(`SMB_REG_GROUP_CFG + 4 * 1, 1 << `SMB_GCFG_CTRL_LO);
     apb_expect(`SMB_REG_GROUP_CFG + 4 * 1, 0, "GROUP_CFG[1]");
+    apb_read_refused(`SMB_REG_CTRL_BASE + 1 * `SMB_REG_CTRL_STRIDE + `SMB_CREG_BG_COUNT);
+    apb_read_refused(`SMB_REG_UCODE_BASE + 1 * `SMB_REG_UCODE_STRIDE);
+    apb_write(`SMB_REG_HOLD, ~(32'd1 << CTRL) & 32'hf);
+    apb_expect(`SMB_REG_HOLD, 0, "HOLD");
+    apb_write(`SMB_REG_CMD, 32'd1 << (`SMB_CMD_RELEASE_LO + 1));
+    apb_read_refused(`SMB_REG_ROM_BASE + `SMB_MREG_SIG_LO);
 
-    // full rows of both shapes
-    apb_write(`SMB_REG_TOPO_BASE + `SMB_SHAPE_A * `SMB_REG_TOPO_STRIDE, TOPO_A);
-    apb_write(`SMB_REG_TOPO_BASE + `SMB_SHAPE_B * `SMB_REG_TOPO_STRIDE, TOPO_B);
+    // the reset topology has the full rows of the layout macros
+    apb_expect(`SMB_REG_TOPO_BASE + `SMB_SHAPE_A * `SMB_REG_TOPO_STRIDE, TOPO_A, "TOPO[A]");
+    apb_expect(`SMB_REG_TOPO_BASE + `SMB_SHAPE_B * `SMB_REG_TOPO_STRIDE, TOPO_B, "TOPO[B]");
 
     // controller 0, group 0 and every instance
     apb_write(`SMB_REG_CTRL_BASE + CTRL * `SMB_REG_CTRL_STRIDE + `SMB_CREG_BG_COUNT, BG_COUNT);
