@@ -146,27 +146,28 @@ module smb_fuse_ctrl #(
     input [FD_W-1:0] word0;
     input [FD_W-1:0] word1;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [      1:0] row_en;
-    reg [      1:0] col_en;
-    reg [ROW_W-1:0] row0;
-    reg [ROW_W-1:0] row1;
-    reg [COL_W-1:0] col0;
-    reg [COL_W-1:0] col1;
+    reg [1:0] row_en;
+    reg [1:0] col_en;
     begin
       row_en = word0[`SMB_FREC_ROW_EN_HI:`SMB_FREC_ROW_EN_LO];
       col_en = word0[`SMB_FREC_COL_EN_HI:`SMB_FREC_COL_EN_LO];
-      col0 = word0[`SMB_FREC_COL0_LO+:COL_W];
-      col1 = word0[`SMB_FREC_COL1_LO+:COL_W];
-      row0 = word1[`SMB_FREC_ROW0_LO+:ROW_W];
-      row1 = word1[`SMB_FREC_ROW1_LO+:ROW_W];
       record_to_seg = {SEG_W{1'b0}};
       if (is_a) begin
         record_to_seg[SEG_A_W-1:0] = {
-          col1[IW_A-1:0], col0[IW_A-1:0], col_en[SC_A-1:0], row1[RB_A-1:0], row0[RB_A-1:0], row_en
+          word0[`SMB_FREC_COL1_LO+:IW_A],
+          word0[`SMB_FREC_COL0_LO+:IW_A],
+          col_en[SC_A-1:0],
+          word1[`SMB_FREC_ROW1_LO+:RB_A],
+          word1[`SMB_FREC_ROW0_LO+:RB_A],
+          row_en
         };
       end else begin
         record_to_seg[SEG_B_W-1:0] = {
-          col1[IW_B-1:0], col0[IW_B-1:0], col_en[SC_B-1:0], row0[RB_B-1:0], row_en[SR_B-1:0]
+          word0[`SMB_FREC_COL1_LO+:IW_B],
+          word0[`SMB_FREC_COL0_LO+:IW_B],
+          col_en[SC_B-1:0],
+          word1[`SMB_FREC_ROW0_LO+:RB_B],
+          row_en[SR_B-1:0]
         };
       end
     end

@@ -36,25 +36,52 @@
 // ----------------------------------------------------------------------------
 // Shape geometry
 // ----------------------------------------------------------------------------
+// A file list can set the geometry of shapes A and B with +define+. Address,
+// macro, RA table and repair segment widths follow from it.
+
 // shape A: 8192 x 72 single-port SRAM
+`ifndef SMB_A_DATA_W
 `define SMB_A_DATA_W          72
+`endif
+`ifndef SMB_A_ROW_BITS
+`define SMB_A_ROW_BITS        10
+`endif
+`ifndef SMB_A_COL_BITS
+`define SMB_A_COL_BITS        3
+`endif
+`ifndef SMB_A_IO_IDX_W
+`define SMB_A_IO_IDX_W        7
+`endif
 `define SMB_A_SPARE_IO        2
 `define SMB_A_SPARE_ROWS      2
-`define SMB_A_ADDR_W          13
-`define SMB_A_ROW_BITS        10
-`define SMB_A_COL_BITS        3
-`define SMB_A_IO_IDX_W        7
-`define SMB_A_MACRO_W         74
+`ifndef SMB_A_ADDR_W
+`define SMB_A_ADDR_W          (`SMB_A_ROW_BITS + `SMB_A_COL_BITS)
+`endif
+`ifndef SMB_A_MACRO_W
+`define SMB_A_MACRO_W         (`SMB_A_DATA_W + `SMB_A_SPARE_IO)
+`endif
 
 // shape B: 2048 x 144 single-port SRAM
+`ifndef SMB_B_DATA_W
 `define SMB_B_DATA_W          144
+`endif
+`ifndef SMB_B_ROW_BITS
+`define SMB_B_ROW_BITS        9
+`endif
+`ifndef SMB_B_COL_BITS
+`define SMB_B_COL_BITS        2
+`endif
+`ifndef SMB_B_IO_IDX_W
+`define SMB_B_IO_IDX_W        8
+`endif
 `define SMB_B_SPARE_IO        2
 `define SMB_B_SPARE_ROWS      1
-`define SMB_B_ADDR_W          11
-`define SMB_B_ROW_BITS        9
-`define SMB_B_COL_BITS        2
-`define SMB_B_IO_IDX_W        8
-`define SMB_B_MACRO_W         146
+`ifndef SMB_B_ADDR_W
+`define SMB_B_ADDR_W          (`SMB_B_ROW_BITS + `SMB_B_COL_BITS)
+`endif
+`ifndef SMB_B_MACRO_W
+`define SMB_B_MACRO_W         (`SMB_B_DATA_W + `SMB_B_SPARE_IO)
+`endif
 
 // shape C: 512 x 128 two-port register file
 `define SMB_C_DATA_W          128
@@ -67,6 +94,10 @@
 `define SMB_D_ADDR_W          12
 `define SMB_D_ROW_BITS        9
 `define SMB_D_COL_BITS        3
+
+// Ports and buses of a shape keep one instance slot when the shape has no
+// instance, so that no range turns negative.
+`define SMB_SLOTS(n)          (((n) > 0) ? (n) : 1)
 
 // widest lane address
 `define SMB_ADDR_MAX_W        13
@@ -211,8 +242,12 @@
 // Redundancy analysis
 // ----------------------------------------------------------------------------
 // fail table cells, 2 x R x C + C
-`define SMB_A_RA_CELLS        10
-`define SMB_B_RA_CELLS        6
+`ifndef SMB_A_RA_CELLS
+`define SMB_A_RA_CELLS        (2 * `SMB_A_SPARE_ROWS * `SMB_A_SPARE_IO + `SMB_A_SPARE_IO)
+`endif
+`ifndef SMB_B_RA_CELLS
+`define SMB_B_RA_CELLS        (2 * `SMB_B_SPARE_ROWS * `SMB_B_SPARE_IO + `SMB_B_SPARE_IO)
+`endif
 // lanes_end to final result, upper bound
 `define SMB_RA_FINAL_MAX      96
 
@@ -220,8 +255,14 @@
 // Repair chain and fuse image
 // ----------------------------------------------------------------------------
 // segment width: row enables, rows, column enables, column I/O indices
-`define SMB_A_SEG_W           38
-`define SMB_B_SEG_W           28
+`ifndef SMB_A_SEG_W
+`define SMB_A_SEG_W           (`SMB_A_SPARE_ROWS * (1 + `SMB_A_ROW_BITS) + \
+                               `SMB_A_SPARE_IO * (1 + `SMB_A_IO_IDX_W))
+`endif
+`ifndef SMB_B_SEG_W
+`define SMB_B_SEG_W           (`SMB_B_SPARE_ROWS * (1 + `SMB_B_ROW_BITS) + \
+                               `SMB_B_SPARE_IO * (1 + `SMB_B_IO_IDX_W))
+`endif
 `define SMB_FUSE_ADDR_W       10
 `define SMB_FUSE_DATA_W       32
 `define SMB_FUSE_MAGIC        16'h5342
