@@ -4,8 +4,9 @@
 `include "smb_defs.vh"
 
 module smb_collar_rf #(
-    parameter DATA_W = 128,
-    parameter ADDR_W = 9
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
+    parameter DATA_W   = 128,
+    parameter ADDR_W   = 9
 ) (
     input  wire                                 clk,
     input  wire                                 rst_n,
@@ -15,15 +16,15 @@ module smb_collar_rf #(
     input  wire                                 scan_mode,
     input  wire [                          1:0] scan_iso_mode,
     input  wire                                 clear_fail,
-    // lane buses of the four controllers
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_valid,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_we,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_spare,
-    input  wire [     `SMB_NUM_CTRL*ADDR_W-1:0] s_lane_addr,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_lfsr_sel,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_x_even,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_x_odd,
-    input  wire [`SMB_NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    // lane buses of the controllers
+    input  wire [                 NUM_CTRL-1:0] s_lane_valid,
+    input  wire [                 NUM_CTRL-1:0] s_lane_we,
+    input  wire [                 NUM_CTRL-1:0] s_lane_spare,
+    input  wire [          NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input  wire [                 NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input  wire [                 NUM_CTRL-1:0] s_lane_x_even,
+    input  wire [                 NUM_CTRL-1:0] s_lane_x_odd,
+    input  wire [     NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
     // functional port
     input  wire                                 s_func_wen,
     input  wire [                   ADDR_W-1:0] s_func_waddr,
@@ -62,8 +63,9 @@ module smb_collar_rf #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   smb_lane_select #(
-      .ADDR_W(ADDR_W),
-      .WIDTH (DATA_W)
+      .NUM_CTRL(NUM_CTRL),
+      .ADDR_W  (ADDR_W),
+      .WIDTH   (DATA_W)
   ) u_lane_select (
       .ctrl_sel       (ctrl_sel),
       .s_lane_valid   (s_lane_valid),

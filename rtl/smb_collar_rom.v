@@ -4,8 +4,9 @@
 `include "smb_defs.vh"
 
 module smb_collar_rom #(
-    parameter DATA_W = 64,
-    parameter ADDR_W = 12
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
+    parameter DATA_W   = 64,
+    parameter ADDR_W   = 12
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
@@ -13,10 +14,10 @@ module smb_collar_rom #(
     input  wire [         `SMB_CTRL_W-1:0] ctrl_sel,
     input  wire                            repair_ready,
     input  wire                            scan_mode,
-    // lane buses of the four controllers
-    input  wire [       `SMB_NUM_CTRL-1:0] s_lane_valid,
-    input  wire [       `SMB_NUM_CTRL-1:0] s_lane_we,
-    input  wire [`SMB_NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    // lane buses of the controllers
+    input  wire [            NUM_CTRL-1:0] s_lane_valid,
+    input  wire [            NUM_CTRL-1:0] s_lane_we,
+    input  wire [     NUM_CTRL*ADDR_W-1:0] s_lane_addr,
     // functional port
     input  wire                            s_func_ce,
     input  wire [              ADDR_W-1:0] s_func_addr,
@@ -33,13 +34,18 @@ module smb_collar_rom #(
   // ==========================================================================
   // Lane select
   // ==========================================================================
+  // A group names only a built controller, so the select keeps just the
+  // bits that address one.
+  localparam SLOT_W = (NUM_CTRL > 1) ? $clog2(NUM_CTRL) : 1;
+
+  wire [SLOT_W-1:0] slot = ctrl_sel[SLOT_W-1:0];
   wire              lane_valid;
   wire              lane_we;
   wire [ADDR_W-1:0] lane_addr;
 
-  assign lane_valid = s_lane_valid[ctrl_sel];
-  assign lane_we    = s_lane_we[ctrl_sel];
-  assign lane_addr  = s_lane_addr[ctrl_sel*ADDR_W+:ADDR_W];
+  assign lane_valid = s_lane_valid[slot];
+  assign lane_we    = s_lane_we[slot];
+  assign lane_addr  = s_lane_addr[slot*ADDR_W+:ADDR_W];
 
   // ==========================================================================
   // Macro input register

@@ -4,6 +4,7 @@
 `include "smb_defs.vh"
 
 module smb_collar_sram #(
+    parameter NUM_CTRL   = `SMB_NUM_CTRL,
     parameter DATA_W     = 72,
     parameter SPARE_IO   = 2,
     parameter SPARE_ROWS = 2,
@@ -25,15 +26,15 @@ module smb_collar_sram #(
     input  wire                                 scan_mode,
     input  wire [                          1:0] scan_iso_mode,
     input  wire                                 clear_fail,
-    // lane buses of the four controllers
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_valid,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_we,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_spare,
-    input  wire [     `SMB_NUM_CTRL*ADDR_W-1:0] s_lane_addr,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_lfsr_sel,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_x_even,
-    input  wire [            `SMB_NUM_CTRL-1:0] s_lane_x_odd,
-    input  wire [`SMB_NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    // lane buses of the controllers
+    input  wire [                 NUM_CTRL-1:0] s_lane_valid,
+    input  wire [                 NUM_CTRL-1:0] s_lane_we,
+    input  wire [                 NUM_CTRL-1:0] s_lane_spare,
+    input  wire [          NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input  wire [                 NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input  wire [                 NUM_CTRL-1:0] s_lane_x_even,
+    input  wire [                 NUM_CTRL-1:0] s_lane_x_odd,
+    input  wire [     NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
     // functional port
     input  wire                                 s_func_ce,
     input  wire                                 s_func_we,
@@ -79,8 +80,9 @@ module smb_collar_sram #(
   wire [MACRO_W-1:0] lane_data;
 
   smb_lane_select #(
-      .ADDR_W(ADDR_W),
-      .WIDTH (MACRO_W)
+      .NUM_CTRL(NUM_CTRL),
+      .ADDR_W  (ADDR_W),
+      .WIDTH   (MACRO_W)
   ) u_lane_select (
       .ctrl_sel       (ctrl_sel),
       .s_lane_valid   (s_lane_valid),

@@ -5,10 +5,11 @@
 `include "smb_regs.vh"
 
 module smb_csr #(
-    parameter NUM_A = `SMB_FULL_NUM_A,
-    parameter NUM_B = `SMB_FULL_NUM_B,
-    parameter NUM_C = `SMB_FULL_NUM_C,
-    parameter NUM_D = `SMB_FULL_NUM_D
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
+    parameter NUM_A    = `SMB_FULL_NUM_A,
+    parameter NUM_B    = `SMB_FULL_NUM_B,
+    parameter NUM_C    = `SMB_FULL_NUM_C,
+    parameter NUM_D    = `SMB_FULL_NUM_D
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,17 +38,17 @@ module smb_csr #(
     output wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
     output wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     output wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
-    output wire [                        `SMB_NUM_CTRL*4-1:0] cfg_bg_count,
-    output wire [                       `SMB_NUM_CTRL*32-1:0] cfg_bg_list,
-    output wire [              `SMB_NUM_CTRL*`SMB_LFSR_W-1:0] cfg_lfsr_seed,
+    output wire [                             NUM_CTRL*4-1:0] cfg_bg_count,
+    output wire [                            NUM_CTRL*32-1:0] cfg_bg_list,
+    output wire [                   NUM_CTRL*`SMB_LFSR_W-1:0] cfg_lfsr_seed,
     output wire [                     `SMB_NUM_SHAPES*12-1:0] cfg_topo,
-    output wire [                          `SMB_NUM_CTRL-1:0] cfg_sw_hold,
+    output wire [                               NUM_CTRL-1:0] cfg_sw_hold,
 
     // command pulses
-    output wire                     cmd_invoke,
-    output wire                     cmd_abort,
-    output wire [`SMB_NUM_CTRL-1:0] cmd_release,
-    output wire [`SMB_NUM_CTRL-1:0] cmd_resume,
+    output wire                cmd_invoke,
+    output wire                cmd_abort,
+    output wire [NUM_CTRL-1:0] cmd_release,
+    output wire [NUM_CTRL-1:0] cmd_resume,
 
     // register blocks of the log, repair and ROM signature units
     output wire [       `SMB_NUM_BLK-1:0] blk_req,
@@ -60,12 +61,12 @@ module smb_csr #(
     input  wire [    `SMB_NUM_BLK*32-1:0] blk_rdata,
 
     // microcode stores
-    output wire [          `SMB_NUM_CTRL-1:0] ucode_wr_en,
-    output wire [         `SMB_UC_ADDR_W-1:0] ucode_wr_addr,
-    output wire [              `SMB_UC_W-1:0] ucode_wr_data,
-    output wire [          `SMB_NUM_CTRL-1:0] ucode_rd_en,
-    output wire [         `SMB_UC_ADDR_W-1:0] ucode_rd_addr,
-    input  wire [`SMB_NUM_CTRL*`SMB_UC_W-1:0] ucode_rd_data,
+    output wire [          NUM_CTRL-1:0] ucode_wr_en,
+    output wire [    `SMB_UC_ADDR_W-1:0] ucode_wr_addr,
+    output wire [         `SMB_UC_W-1:0] ucode_wr_data,
+    output wire [          NUM_CTRL-1:0] ucode_rd_en,
+    output wire [    `SMB_UC_ADDR_W-1:0] ucode_rd_addr,
+    input  wire [NUM_CTRL*`SMB_UC_W-1:0] ucode_rd_data,
 
     // status
     input wire                               st_busy,
@@ -77,10 +78,10 @@ module smb_csr #(
     input wire                               st_repair_ready,
     input wire                               st_repair_error,
     input wire                               st_spare_fail,
-    input wire [          `SMB_NUM_CTRL-1:0] st_paused,
-    input wire [          `SMB_NUM_CTRL-1:0] st_waiting,
-    input wire [          `SMB_NUM_CTRL-1:0] st_stopped,
-    input wire [          `SMB_NUM_CTRL-1:0] st_ctrl_busy,
+    input wire [               NUM_CTRL-1:0] st_paused,
+    input wire [               NUM_CTRL-1:0] st_waiting,
+    input wire [               NUM_CTRL-1:0] st_stopped,
+    input wire [               NUM_CTRL-1:0] st_ctrl_busy,
     input wire [          `SMB_BUDGET_W-1:0] st_active_weight,
     input wire [        `SMB_NUM_GROUPS-1:0] st_group_done,
     input wire [        `SMB_NUM_GROUPS-1:0] st_group_fail,
@@ -89,14 +90,13 @@ module smb_csr #(
     input wire [        `SMB_NUM_GROUPS-1:0] st_group_started,
     input wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] st_inst_fail,
     input wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] st_inst_spare_fail,
-    input wire [       `SMB_NUM_CTRL*16-1:0] st_ctrl_status
+    input wire [            NUM_CTRL*16-1:0] st_ctrl_status
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
   localparam NI         = NUM_A + NUM_B + NUM_C + NUM_D;
-  localparam NUM_CTRL   = `SMB_NUM_CTRL;
   localparam NUM_GROUPS = `SMB_NUM_GROUPS;
   localparam NUM_SHAPES = `SMB_NUM_SHAPES;
   localparam CTRL_W     = `SMB_CTRL_W;
@@ -181,15 +181,26 @@ module smb_csr #(
   localparam [BG_LIST_W-1:0]      BG_LIST_MASK   = 32'h7777_7777;
   localparam [`SMB_BUDGET_W-1:0]  BUDGET_RESET   = 16'hffff;
 
-  // TOPO reset values and row limits
-  localparam [TOPO_W-1:0]     TOPO_RESET_A = 12'h63a;
-  localparam [TOPO_W-1:0]     TOPO_RESET_B = 12'hb29;
-  localparam [TOPO_W-1:0]     TOPO_RESET_C = 12'h227;
-  localparam [TOPO_W-1:0]     TOPO_RESET_D = 12'h039;
-  localparam [ROW_BITS_W-1:0] ROW_MAX_A    = `SMB_A_ROW_BITS;
-  localparam [ROW_BITS_W-1:0] ROW_MAX_B    = `SMB_B_ROW_BITS;
-  localparam [ROW_BITS_W-1:0] ROW_MAX_C    = `SMB_C_ROW_BITS;
-  localparam [ROW_BITS_W-1:0] ROW_MAX_D    = `SMB_D_ROW_BITS;
+  // TOPO row limits and reset values, the scramble flags of the tile's
+  // macros above the shape geometry
+  localparam TOPO_FLAG_W = TOPO_W - `SMB_TOPO_TWIST;
+
+  localparam [ROW_BITS_W-1:0]  ROW_MAX_A    = `SMB_A_ROW_BITS;
+  localparam [ROW_BITS_W-1:0]  ROW_MAX_B    = `SMB_B_ROW_BITS;
+  localparam [ROW_BITS_W-1:0]  ROW_MAX_C    = `SMB_C_ROW_BITS;
+  localparam [ROW_BITS_W-1:0]  ROW_MAX_D    = `SMB_D_ROW_BITS;
+  localparam [COL_BITS_W-1:0]  COL_A        = `SMB_A_COL_BITS;
+  localparam [COL_BITS_W-1:0]  COL_B        = `SMB_B_COL_BITS;
+  localparam [COL_BITS_W-1:0]  COL_C        = `SMB_C_COL_BITS;
+  localparam [COL_BITS_W-1:0]  COL_D        = `SMB_D_COL_BITS;
+  localparam [TOPO_FLAG_W-1:0] TOPO_FLAGS_A = 4'h6;
+  localparam [TOPO_FLAG_W-1:0] TOPO_FLAGS_B = 4'hb;
+  localparam [TOPO_FLAG_W-1:0] TOPO_FLAGS_C = 4'h2;
+  localparam [TOPO_FLAG_W-1:0] TOPO_FLAGS_D = 4'h0;
+  localparam [TOPO_W-1:0]      TOPO_RESET_A = {TOPO_FLAGS_A, COL_A, ROW_MAX_A};
+  localparam [TOPO_W-1:0]      TOPO_RESET_B = {TOPO_FLAGS_B, COL_B, ROW_MAX_B};
+  localparam [TOPO_W-1:0]      TOPO_RESET_C = {TOPO_FLAGS_C, COL_C, ROW_MAX_C};
+  localparam [TOPO_W-1:0]      TOPO_RESET_D = {TOPO_FLAGS_D, COL_D, ROW_MAX_D};
 
   localparam [NUM_SHAPES*TOPO_W-1:0] TOPO_RESET = {
     TOPO_RESET_D, TOPO_RESET_C, TOPO_RESET_B, TOPO_RESET_A
@@ -200,6 +211,10 @@ module smb_csr #(
 
   // writable TOPO bits: ROW_BITS and TWIST, MIRROR, SCR_ROW, SCR_COL
   localparam [TOPO_W-1:0] TOPO_WR_MASK = 12'hf0f;
+
+  // controller numbers that the configuration builds
+  localparam                  CTRL_SLOTS = 1 << CTRL_W;
+  localparam [CTRL_SLOTS-1:0] CTRL_BUILT = (1 << NUM_CTRL) - 1;
 
   // ==========================================================================
   // Helpers
@@ -230,15 +245,17 @@ module smb_csr #(
   // address inside the INST_CFG range.
   wire [INST_IDX_W-1:0] i_idx = addr[WORD_LO+:INST_IDX_W] - ICFG_FIRST[WORD_LO+:INST_IDX_W];
 
-  // INST_CFG entries past the instance count and controller block words past
-  // STATUS are unmapped
-  wire ctrl_unused = |addr[CTRL_LO-1:WORD_LO+CREG_W];
+  // INST_CFG entries past the instance count, controller block words past
+  // STATUS and the blocks and microcode windows of controllers that are not
+  // built are unmapped
+  wire ctrl_unused = |addr[CTRL_LO-1:WORD_LO+CREG_W] | ~CTRL_BUILT[c_idx];
   wire hit_global  = (addr[ADDR_W-1:GLOBAL_SPAN] == GLOBAL_BASE[ADDR_W-1:GLOBAL_SPAN]);
   wire hit_gcfg    = (addr[ADDR_W-1:GLOBAL_SPAN] == GCFG_BASE[ADDR_W-1:GLOBAL_SPAN]);
   wire hit_icfg    = (addr >= ICFG_FIRST) & (addr <= ICFG_LAST);
   wire hit_ctrl    = (addr[ADDR_W-1:CTRL_SPAN] == CTRL_BASE[ADDR_W-1:CTRL_SPAN]) & ~ctrl_unused;
   wire hit_topo    = (addr[ADDR_W-1:TOPO_SPAN] == TOPO_BASE[ADDR_W-1:TOPO_SPAN]);
-  wire hit_ucode   = (addr[ADDR_W-1:UCODE_SPAN] == UCODE_BASE[ADDR_W-1:UCODE_SPAN]);
+  wire hit_ucode   = (addr[ADDR_W-1:UCODE_SPAN] == UCODE_BASE[ADDR_W-1:UCODE_SPAN]) &
+                     CTRL_BUILT[uc_ctrl];
   wire [NUM_BLK-1:0] hit_blk;
 
   assign hit_blk[`SMB_BLK_LOG]    = (addr[ADDR_W-1:BLK_SPAN] == LOG_BASE[ADDR_W-1:BLK_SPAN]);
@@ -282,6 +299,9 @@ module smb_csr #(
   wire bad_prog = hit_gcfg & strb[0] &
                   (wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] == PROG_RESERVED);
 
+  wire bad_group_ctrl = hit_gcfg & strb[0] &
+                        ~CTRL_BUILT[wdata[`SMB_GCFG_CTRL_HI:`SMB_GCFG_CTRL_LO]];
+
   wire bad_bg_count = hit_ctrl & (c_reg == C_BG_COUNT) & strb[0] &
                       ((bg_count_new == {BG_COUNT_W{1'b0}}) | (bg_count_new > BG_COUNT_MAX));
 
@@ -308,14 +328,13 @@ module smb_csr #(
                    (row_bits_new > row_bits_max) |
                    (col_bits_new != col_bits));
 
-  // CMD fields in unstrobed bytes are taken as zero
+  // CMD fields in unstrobed bytes are taken as zero, and the RELEASE and
+  // RESUME bits of controllers that are not built are ignored
   wire is_cmd      = hit_global & (g_idx == G_CMD);
   wire cmd_inv_bit = wdata[`SMB_CMD_INVOKE] & strb[0];
   wire cmd_abt_bit = wdata[`SMB_CMD_ABORT] & strb[0];
-  wire [NUM_CTRL-1:0] cmd_rel_bits = wdata[`SMB_CMD_RELEASE_HI:`SMB_CMD_RELEASE_LO] &
-                                     {NUM_CTRL{strb[1]}};
-  wire [NUM_CTRL-1:0] cmd_res_bits = wdata[`SMB_CMD_RESUME_HI:`SMB_CMD_RESUME_LO] &
-                                     {NUM_CTRL{strb[1]}};
+  wire [NUM_CTRL-1:0] cmd_rel_bits = wdata[`SMB_CMD_RELEASE_LO+:NUM_CTRL] & {NUM_CTRL{strb[1]}};
+  wire [NUM_CTRL-1:0] cmd_res_bits = wdata[`SMB_CMD_RESUME_LO+:NUM_CTRL] & {NUM_CTRL{strb[1]}};
 
   wire bad_cmd = is_cmd & ((cmd_inv_bit & (lock_now | cmd_abt_bit)) |
                            (|(cmd_rel_bits & ~st_waiting)) |
@@ -323,8 +342,8 @@ module smb_csr #(
 
   wire accepted = s_cmd_valid & s_cmd_ready;
 
-  wire write_err = ~mapped | read_only | (lockable & lock_now) |
-                   bad_prog | bad_bg_count | bad_bg_list | bad_topo | bad_cmd | blk_refused;
+  wire write_err = ~mapped | read_only | (lockable & lock_now) | bad_prog | bad_group_ctrl |
+                   bad_bg_count | bad_bg_list | bad_topo | bad_cmd | blk_refused;
   wire read_err = ~mapped | (hit_ucode & lock_now) | blk_refused;
   wire req_err  = s_cmd_write ? write_err : read_err;
 
@@ -522,7 +541,9 @@ module smb_csr #(
   wire                 ucode_busy;
   wire [`SMB_UC_W-1:0] ucode_word;
 
-  smb_csr_ucode u_ucode (
+  smb_csr_ucode #(
+      .NUM_CTRL(NUM_CTRL)
+  ) u_ucode (
       .clk          (clk),
       .rst_n        (rst_n),
       .req_read     (ucode_ok & ~s_cmd_write),
@@ -625,8 +646,15 @@ module smb_csr #(
     status_word[`SMB_ST_REPAIR_READY]                      = st_repair_ready;
     status_word[`SMB_ST_REPAIR_ERROR]                      = st_repair_error;
     status_word[`SMB_ST_SPARE_FAIL]                        = st_spare_fail;
-    status_word[`SMB_ST_PAUSED_HI:`SMB_ST_PAUSED_LO]       = st_paused;
-    status_word[`SMB_ST_CTRL_BUSY_HI:`SMB_ST_CTRL_BUSY_LO] = st_ctrl_busy;
+    status_word[`SMB_ST_PAUSED_LO+:NUM_CTRL]               = st_paused;
+    status_word[`SMB_ST_CTRL_BUSY_LO+:NUM_CTRL]            = st_ctrl_busy;
+  end
+
+  reg [WORD_W-1:0] hold_word;
+
+  always @(*) begin
+    hold_word               = {WORD_W{1'b0}};
+    hold_word[NUM_CTRL-1:0] = hold_reg;
   end
 
   reg [WORD_W-1:0] global_word;
@@ -634,7 +662,7 @@ module smb_csr #(
   always @(*) begin
     case (rsp_g_idx)
       G_ID:            global_word = `SMB_ID_VALUE;
-      G_HOLD:          global_word = {28'd0, hold_reg};
+      G_HOLD:          global_word = hold_word;
       G_STATUS:        global_word = status_word;
       G_BUDGET:        global_word = {16'd0, budget_reg};
       G_ACTIVE_WEIGHT: global_word = {16'd0, st_active_weight};

@@ -3,7 +3,9 @@
 // ============================================================================
 `include "smb_defs.vh"
 
-module smb_csr_ucode (
+module smb_csr_ucode #(
+    parameter NUM_CTRL = `SMB_NUM_CTRL
+) (
     input wire clk,
     input wire rst_n,
 
@@ -21,24 +23,24 @@ module smb_csr_ucode (
     output wire [`SMB_UC_W-1:0] rd_word,
 
     // controller microcode stores
-    output reg  [          `SMB_NUM_CTRL-1:0] ucode_wr_en,
-    output reg  [         `SMB_UC_ADDR_W-1:0] ucode_wr_addr,
-    output reg  [              `SMB_UC_W-1:0] ucode_wr_data,
-    output wire [          `SMB_NUM_CTRL-1:0] ucode_rd_en,
-    output wire [         `SMB_UC_ADDR_W-1:0] ucode_rd_addr,
-    input  wire [`SMB_NUM_CTRL*`SMB_UC_W-1:0] ucode_rd_data
+    output reg  [          NUM_CTRL-1:0] ucode_wr_en,
+    output reg  [    `SMB_UC_ADDR_W-1:0] ucode_wr_addr,
+    output reg  [         `SMB_UC_W-1:0] ucode_wr_data,
+    output wire [          NUM_CTRL-1:0] ucode_rd_en,
+    output wire [    `SMB_UC_ADDR_W-1:0] ucode_rd_addr,
+    input  wire [NUM_CTRL*`SMB_UC_W-1:0] ucode_rd_data
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam NUM_CTRL  = `SMB_NUM_CTRL;
   localparam CTRL_W    = `SMB_CTRL_W;
   localparam DEPTH     = `SMB_UC_DEPTH;
   localparam UC_ADDR_W = `SMB_UC_ADDR_W;
   localparam WORD_W    = `SMB_UC_W;
   localparam STRB_W    = WORD_W / 8;
   localparam PTR_W     = UC_ADDR_W + 1;
+  localparam FLAG_W    = $clog2(NUM_CTRL * DEPTH);
 
   localparam [NUM_CTRL-1:0] CTRL_ONE = 1;
 
@@ -69,7 +71,21 @@ module smb_csr_ucode (
 
   wire req_any = req_read | req_write;
 
-  wire req_written   = written_reg[{req_ctrl, req_word}];
+  // written flag of a controller and word
+  wire [FLAG_W-1:0] req_flag;
+  wire [FLAG_W-1:0] pend_flag;
+
+  generate
+    if (NUM_CTRL > 1) begin : g_flag_ctrl
+      assign req_flag  = {req_ctrl[FLAG_W-UC_ADDR_W-1:0], req_word};
+      assign pend_flag = {pend_ctrl_reg[FLAG_W-UC_ADDR_W-1:0], pend_word_reg};
+    end else begin : g_flag_word
+      assign req_flag  = req_word;
+      assign pend_flag = pend_word_reg;
+    end
+  endgenerate
+
+  wire req_written   = written_reg[req_flag];
   wire req_uncleared = clearing & ({1'b0, req_word} >= clear_ptr_reg) & ~req_written;
 
   always @(posedge clk) begin
@@ -126,7 +142,9 @@ module smb_csr_ucode (
   genvar g;
   generate
     for (g = 0; g < NUM_CTRL; g = g + 1) begin : g_skip
-      assign clear_skip[g] = written_reg[{g[CTRL_W-1:0], clear_word}];
+      wire [DEPTH-1:0] written = written_reg[g*DEPTH+:DEPTH];
+
+      assign clear_skip[g] = written[clear_word];
     end
   endgenerate
 
@@ -152,7 +170,7 @@ module smb_csr_ucode (
       clear_ptr_next = clear_ptr_reg + 1'b1;
     end
     if (pend_write_reg & clearing) begin
-      written_next[{pend_ctrl_reg, pend_word_reg}] = 1'b1;
+      written_next[pend_flag] = 1'b1;
     end
   end
 

@@ -5,10 +5,11 @@
 `include "smb_regs.vh"
 
 module smb_diag_log #(
-    parameter NUM_A = `SMB_FULL_NUM_A,
-    parameter NUM_B = `SMB_FULL_NUM_B,
-    parameter NUM_C = `SMB_FULL_NUM_C,
-    parameter NUM_D = `SMB_FULL_NUM_D
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
+    parameter NUM_A    = `SMB_FULL_NUM_A,
+    parameter NUM_B    = `SMB_FULL_NUM_B,
+    parameter NUM_C    = `SMB_FULL_NUM_C,
+    parameter NUM_D    = `SMB_FULL_NUM_D
 ) (
     input  wire                                             clk,
     input  wire                                             rst_n,
@@ -24,36 +25,36 @@ module smb_diag_log #(
     // run control
     input  wire                                             run_invoke,
     input  wire                                             run_abort,
-    input  wire [                        `SMB_NUM_CTRL-1:0] cmd_resume,
+    input  wire [                             NUM_CTRL-1:0] cmd_resume,
     input  wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_test_sel,
     input  wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
     // lane bus reads, shape s of controller c at bit s*NUM_CTRL+c
-    input  wire [        `SMB_NUM_SHAPES*`SMB_NUM_CTRL-1:0] lane_rd,
+    input  wire [             `SMB_NUM_SHAPES*NUM_CTRL-1:0] lane_rd,
     // fails in the dynamic fail cycle
     input  wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_dyn_fail,
     input  wire [                 NUM_A*`SMB_A_MACRO_W-1:0] fail_vec_a,
     input  wire [                 NUM_B*`SMB_B_MACRO_W-1:0] fail_vec_b,
-    input  wire [                  NUM_C*`SMB_C_DATA_W-1:0] fail_vec_c,
-    input  wire [                  NUM_D*`SMB_D_DATA_W-1:0] fail_vec_d,
+    input  wire [       `SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] fail_vec_c,
+    input  wire [       `SMB_SLOTS(NUM_D)*`SMB_D_DATA_W-1:0] fail_vec_d,
     // lane tags, controller c in slot c
-    input  wire [                        `SMB_NUM_CTRL-1:0] tag_a_pass,
-    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
-    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
-    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
-    input  wire [          `SMB_NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
-    input  wire [                        `SMB_NUM_CTRL-1:0] tag_b_pass,
-    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
-    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
-    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
-    input  wire [          `SMB_NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
-    input  wire [                        `SMB_NUM_CTRL-1:0] tag_c_pass,
-    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
-    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
-    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
-    input  wire [          `SMB_NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
+    input  wire [                             NUM_CTRL-1:0] tag_a_pass,
+    input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
+    input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
+    input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
+    input  wire [               NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
+    input  wire [                             NUM_CTRL-1:0] tag_b_pass,
+    input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
+    input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
+    input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
+    input  wire [               NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
+    input  wire [                             NUM_CTRL-1:0] tag_c_pass,
+    input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
+    input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
+    input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
+    input  wire [               NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
     // controllers
-    output wire [                        `SMB_NUM_CTRL-1:0] log_hold,
-    output wire [                        `SMB_NUM_CTRL-1:0] log_stopped,
+    output wire [                             NUM_CTRL-1:0] log_hold,
+    output wire [                             NUM_CTRL-1:0] log_stopped,
     // scheduler
     output wire                                             log_busy,
     // bitmap stream
@@ -67,7 +68,7 @@ module smb_diag_log #(
   // Constants
   // ==========================================================================
   localparam NI = NUM_A + NUM_B + NUM_C + NUM_D;
-  localparam NC = `SMB_NUM_CTRL;
+  localparam NC = NUM_CTRL;
   localparam NS = `SMB_NUM_SHAPES;
   localparam CW = `SMB_CTRL_W;
   localparam INST_W = `SMB_INST_W;
@@ -115,6 +116,7 @@ module smb_diag_log #(
   wire [ HEAD_W-1:0] head_record;
 
   smb_log_regs #(
+      .NUM_CTRL(NC),
       .NUM_INST(NI)
   ) u_log_regs (
       .clk           (clk),
@@ -204,10 +206,11 @@ module smb_diag_log #(
   wire                       tree_busy;
 
   smb_fail_tree #(
-      .NUM_A(NUM_A),
-      .NUM_B(NUM_B),
-      .NUM_C(NUM_C),
-      .NUM_D(NUM_D)
+      .NUM_CTRL(NC),
+      .NUM_A   (NUM_A),
+      .NUM_B   (NUM_B),
+      .NUM_C   (NUM_C),
+      .NUM_D   (NUM_D)
   ) u_fail_tree (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -4,10 +4,11 @@
 `include "smb_defs.vh"
 
 module smb_fail_tree #(
-    parameter NUM_A = `SMB_FULL_NUM_A,
-    parameter NUM_B = `SMB_FULL_NUM_B,
-    parameter NUM_C = `SMB_FULL_NUM_C,
-    parameter NUM_D = `SMB_FULL_NUM_D
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
+    parameter NUM_A    = `SMB_FULL_NUM_A,
+    parameter NUM_B    = `SMB_FULL_NUM_B,
+    parameter NUM_C    = `SMB_FULL_NUM_C,
+    parameter NUM_D    = `SMB_FULL_NUM_D
 ) (
     input  wire                                             clk,
     input  wire                                             rst_n,
@@ -17,25 +18,25 @@ module smb_fail_tree #(
     input  wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] fail,
     input  wire [                 NUM_A*`SMB_A_MACRO_W-1:0] fail_vec_a,
     input  wire [                 NUM_B*`SMB_B_MACRO_W-1:0] fail_vec_b,
-    input  wire [                  NUM_C*`SMB_C_DATA_W-1:0] fail_vec_c,
-    input  wire [                  NUM_D*`SMB_D_DATA_W-1:0] fail_vec_d,
+    input  wire [       `SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] fail_vec_c,
+    input  wire [       `SMB_SLOTS(NUM_D)*`SMB_D_DATA_W-1:0] fail_vec_d,
     input  wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
     // lane tags, controller c in slot c
-    input  wire [                        `SMB_NUM_CTRL-1:0] tag_a_pass,
-    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
-    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
-    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
-    input  wire [          `SMB_NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
-    input  wire [                        `SMB_NUM_CTRL-1:0] tag_b_pass,
-    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
-    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
-    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
-    input  wire [          `SMB_NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
-    input  wire [                        `SMB_NUM_CTRL-1:0] tag_c_pass,
-    input  wire [          `SMB_NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
-    input  wire [         `SMB_NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
-    input  wire [          `SMB_NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
-    input  wire [          `SMB_NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
+    input  wire [                             NUM_CTRL-1:0] tag_a_pass,
+    input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
+    input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
+    input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
+    input  wire [               NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
+    input  wire [                             NUM_CTRL-1:0] tag_b_pass,
+    input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
+    input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
+    input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
+    input  wire [               NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
+    input  wire [                             NUM_CTRL-1:0] tag_c_pass,
+    input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
+    input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
+    input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
+    input  wire [               NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
     // selected record and the fail count of its cycle
     output wire                                             rec_valid,
     output wire [                          `SMB_INST_W-1:0] rec_inst,
@@ -56,6 +57,9 @@ module smb_fail_tree #(
   // ==========================================================================
   localparam NI = NUM_A + NUM_B + NUM_C + NUM_D;
   localparam CW = `SMB_CTRL_W;
+  // a group names only a built controller, so its tags are picked by the
+  // bits that address one
+  localparam SLOT_W = (NUM_CTRL > 1) ? $clog2(NUM_CTRL) : 1;
   localparam BASE_B = NUM_A;
   localparam BASE_C = NUM_A + NUM_B;
   localparam BASE_D = NUM_A + NUM_B + NUM_C;
@@ -103,11 +107,11 @@ module smb_fail_tree #(
   genvar i;
   generate
     for (i = 0; i < NUM_A; i = i + 1) begin : g_inst_a
-      wire [CW-1:0] ctrl = inst_ctrl_sel[i*CW+:CW];
+      wire [SLOT_W-1:0] ctrl = inst_ctrl_sel[i*CW+:SLOT_W];
 
       assign inst_vec[i*VEC_W+:VEC_W] = {{(VEC_W - MW_A) {1'b0}}, fail_vec_a[i*MW_A+:MW_A]};
-      // shape A has the widest lane address
       assign inst_tag[i*TAG_W+:TAG_W] = {
+        {(ADDR_W - AW_A) {1'b0}},
         tag_a_addr[ctrl*AW_A+:AW_A],
         tag_a_op[ctrl*OP_W+:OP_W],
         tag_a_instr[ctrl*INSTR_W+:INSTR_W],
@@ -117,9 +121,11 @@ module smb_fail_tree #(
     end
 
     for (i = 0; i < NUM_B; i = i + 1) begin : g_inst_b
-      wire [CW-1:0] ctrl = inst_ctrl_sel[(BASE_B+i)*CW+:CW];
+      wire [SLOT_W-1:0] ctrl = inst_ctrl_sel[(BASE_B+i)*CW+:SLOT_W];
 
-      assign inst_vec[(BASE_B+i)*VEC_W+:VEC_W] = fail_vec_b[i*MW_B+:MW_B];
+      assign inst_vec[(BASE_B+i)*VEC_W+:VEC_W] = {
+        {(VEC_W - MW_B) {1'b0}}, fail_vec_b[i*MW_B+:MW_B]
+      };
       assign inst_tag[(BASE_B+i)*TAG_W+:TAG_W] = {
         {(ADDR_W - AW_B) {1'b0}},
         tag_b_addr[ctrl*AW_B+:AW_B],
@@ -131,7 +137,7 @@ module smb_fail_tree #(
     end
 
     for (i = 0; i < NUM_C; i = i + 1) begin : g_inst_c
-      wire [CW-1:0] ctrl = inst_ctrl_sel[(BASE_C+i)*CW+:CW];
+      wire [SLOT_W-1:0] ctrl = inst_ctrl_sel[(BASE_C+i)*CW+:SLOT_W];
 
       assign inst_vec[(BASE_C+i)*VEC_W+:VEC_W] = {
         {(VEC_W - DW_C) {1'b0}}, fail_vec_c[i*DW_C+:DW_C]

@@ -5,6 +5,7 @@
 `include "smb_regs.vh"
 
 module smb_log_regs #(
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
     parameter NUM_INST = 48
 ) (
     input  wire                                       clk,
@@ -32,8 +33,8 @@ module smb_log_regs #(
     input  wire [               `SMB_LOG_COUNT_W-1:0] log_count,
     input  wire [                `SMB_OVERFLOW_W-1:0] log_overflow,
     input  wire                                       log_ovf_sat,
-    input  wire [                  `SMB_NUM_CTRL-1:0] log_stopped,
-    input  wire [                  `SMB_NUM_CTRL-1:0] log_hold,
+    input  wire [                       NUM_CTRL-1:0] log_stopped,
+    input  wire [                       NUM_CTRL-1:0] log_hold,
     input  wire [`SMB_BITMAP_BEATS*`SMB_BITMAP_W-1:0] head_record
 );
 
@@ -170,8 +171,8 @@ module smb_log_regs #(
     status_word[`SMB_LST_EMPTY] = log_empty;
     status_word[`SMB_LST_FULL] = (log_count == `SMB_LOG_DEPTH);
     status_word[`SMB_LST_OVF_SAT] = log_ovf_sat;
-    status_word[`SMB_LST_STOPPED_HI:`SMB_LST_STOPPED_LO] = log_stopped;
-    status_word[`SMB_LST_HOLD_HI:`SMB_LST_HOLD_LO] = log_hold;
+    status_word[`SMB_LST_STOPPED_LO+:NUM_CTRL] = log_stopped;
+    status_word[`SMB_LST_HOLD_LO+:NUM_CTRL] = log_hold;
   end
 
   // ENTRY reads zero while the log is empty

@@ -3,13 +3,15 @@
 // ============================================================================
 `include "smb_defs.vh"
 
-module smb_rom_misr (
+module smb_rom_misr #(
+    parameter NUM_CTRL = `SMB_NUM_CTRL
+) (
     input  wire                     clk,
     input  wire                     rst_n,
     // run control
     input  wire                     test_sel,
     input  wire [  `SMB_CTRL_W-1:0] ctrl_sel,
-    input  wire [`SMB_NUM_CTRL-1:0] lanes_end,
+    input  wire [     NUM_CTRL-1:0] lanes_end,
     // The port keeps the scheduler's name, which lint reports because abort
     // is also a C library function.
     /* verilator lint_off SYMRSVDWORD */
@@ -26,11 +28,12 @@ module smb_rom_misr (
     output wire                     dyn_fail,
     output wire                     fail_sticky,
     output wire [  `SMB_MISR_W-1:0] fail_vec,
-    output wire [`SMB_NUM_CTRL-1:0] final_busy
+    output wire [     NUM_CTRL-1:0] final_busy
 );
 
   localparam MISR_W = `SMB_MISR_W;
-  localparam NC = `SMB_NUM_CTRL;
+  localparam NC = NUM_CTRL;
+  localparam SLOT_W = (NC > 1) ? $clog2(NC) : 1;
   localparam [MISR_W-1:0] POLY = `SMB_MISR_POLY;
 
   // ==========================================================================
@@ -55,7 +58,10 @@ module smb_rom_misr (
   // Compare at the lanes' end
   // ==========================================================================
   // An abort in the lanes_end cycle wins, so an aborted group never compares.
-  wire              compare = lanes_end[ctrl_sel] & test_sel & ~abort;
+  // A group names only a built controller, so the select keeps just the
+  // bits that address one.
+  wire [SLOT_W-1:0] slot = ctrl_sel[SLOT_W-1:0];
+  wire              compare = lanes_end[slot] & test_sel & ~abort;
   wire [MISR_W-1:0] diff = misr_reg ^ exp_sig;
 
   reg  [MISR_W-1:0] sig_reg;

@@ -4,10 +4,11 @@
 `include "smb_defs.vh"
 
 module smb_scheduler #(
-    parameter NUM_A = `SMB_FULL_NUM_A,
-    parameter NUM_B = `SMB_FULL_NUM_B,
-    parameter NUM_C = `SMB_FULL_NUM_C,
-    parameter NUM_D = `SMB_FULL_NUM_D
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
+    parameter NUM_A    = `SMB_FULL_NUM_A,
+    parameter NUM_B    = `SMB_FULL_NUM_B,
+    parameter NUM_C    = `SMB_FULL_NUM_C,
+    parameter NUM_D    = `SMB_FULL_NUM_D
 ) (
     input wire clk,
     input wire rst_n,
@@ -34,13 +35,13 @@ module smb_scheduler #(
     input wire log_busy,
 
     // controllers
-    output wire [                `SMB_NUM_CTRL-1:0] ctl_start,
-    output wire [   `SMB_NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
-    output wire [    `SMB_NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
-    output wire [`SMB_NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
-    output wire                                     ctl_abort,
-    input  wire [                `SMB_NUM_CTRL-1:0] ctl_busy,
-    input  wire [                `SMB_NUM_CTRL-1:0] ctl_done,
+    output wire [                NUM_CTRL-1:0] ctl_start,
+    output wire [   NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
+    output wire [    NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
+    output wire [NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
+    output wire                                ctl_abort,
+    input  wire [                NUM_CTRL-1:0] ctl_busy,
+    input  wire [                NUM_CTRL-1:0] ctl_done,
 
     // collars
     output wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_test_sel,
@@ -68,7 +69,7 @@ module smb_scheduler #(
   // ==========================================================================
   localparam NI = NUM_A + NUM_B + NUM_C + NUM_D;
   localparam NG = `SMB_NUM_GROUPS;
-  localparam NC = `SMB_NUM_CTRL;
+  localparam NC = NUM_CTRL;
   localparam NS = `SMB_NUM_SHAPES;
   localparam GW = `SMB_GROUP_W;
   localparam CW = `SMB_CTRL_W;
@@ -76,6 +77,9 @@ module smb_scheduler #(
   localparam WW = `SMB_WEIGHT_W;
   localparam BW = `SMB_BUDGET_W;
   localparam IW = (NI > 1) ? $clog2(NI) : 1;
+  // a group names only a built controller, so the bits that address one
+  // pick its flags
+  localparam SLOT_W = (NC > 1) ? $clog2(NC) : 1;
 
   localparam integer  LAST_INST = NI - 1;
   localparam [NS-1:0] SHAPE_ONE = 1;
@@ -621,8 +625,8 @@ module smb_scheduler #(
 
     for (i = 0; i < NI; i = i + 1) begin
       inst_ctrl_next[i*CW+:CW] = group_ctrl[inst_group[i]];
-      test_sel_next[i]         = (test_sel_reg[i] & ~done_valid[inst_ctrl_reg[i*CW+:CW]])
-                               | (cand_member_reg[i] & win[inst_ctrl_reg[i*CW+:CW]]);
+      test_sel_next[i]         = (test_sel_reg[i] & ~done_valid[inst_ctrl_reg[i*CW+:SLOT_W]])
+                               | (cand_member_reg[i] & win[inst_ctrl_reg[i*CW+:SLOT_W]]);
     end
     if (abort_act | run_end) begin
       test_sel_next = {NI{1'b0}};

@@ -5,11 +5,12 @@
 `include "smb_regs.vh"
 
 module smb_top #(
-    parameter NUM_A  = `SMB_FULL_NUM_A,
-    parameter NUM_B  = `SMB_FULL_NUM_B,
-    parameter NUM_C  = `SMB_FULL_NUM_C,
-    parameter NUM_D  = `SMB_FULL_NUM_D,
-    parameter IDCODE = `SMB_IDCODE_DEFAULT
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
+    parameter NUM_A    = `SMB_FULL_NUM_A,
+    parameter NUM_B    = `SMB_FULL_NUM_B,
+    parameter NUM_C    = `SMB_FULL_NUM_C,
+    parameter NUM_D    = `SMB_FULL_NUM_D,
+    parameter IDCODE   = `SMB_IDCODE_DEFAULT
 ) (
     // ------------------------------------------------------------------------
     // clocks, resets, APB, JTAG
@@ -36,11 +37,11 @@ module smb_top #(
     // ------------------------------------------------------------------------
     // test control, scan, bitmap stream, fuse
     // ------------------------------------------------------------------------
-    input  wire [          `SMB_NUM_CTRL-1:0] mbist_hold,
+    input  wire [               NUM_CTRL-1:0] mbist_hold,
     output wire                               mbist_done,
     output wire                               mbist_fail,
     output wire                               mbist_busy,
-    output wire [          `SMB_NUM_CTRL-1:0] mbist_paused,
+    output wire [               NUM_CTRL-1:0] mbist_paused,
     output wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] mbist_dyn_fail,
     output wire                               repair_ready,
     output wire                               repair_error,
@@ -102,42 +103,52 @@ module smb_top #(
     // ------------------------------------------------------------------------
     // shape C, register file
     // ------------------------------------------------------------------------
-    input  wire [              NUM_C-1:0] s_func_c_wen,
-    input  wire [NUM_C*`SMB_C_ADDR_W-1:0] s_func_c_waddr,
-    input  wire [NUM_C*`SMB_C_DATA_W-1:0] s_func_c_wmask,
-    input  wire [NUM_C*`SMB_C_DATA_W-1:0] s_func_c_wdata,
-    input  wire [              NUM_C-1:0] s_func_c_ren,
-    input  wire [NUM_C*`SMB_C_ADDR_W-1:0] s_func_c_raddr,
-    output wire [NUM_C*`SMB_C_DATA_W-1:0] s_func_c_rdata,
-    output wire [              NUM_C-1:0] m_mem_c_wen,
-    output wire [NUM_C*`SMB_C_ADDR_W-1:0] m_mem_c_waddr,
-    output wire [NUM_C*`SMB_C_DATA_W-1:0] m_mem_c_wmask,
-    output wire [NUM_C*`SMB_C_DATA_W-1:0] m_mem_c_wdata,
-    output wire [              NUM_C-1:0] m_mem_c_ren,
-    output wire [NUM_C*`SMB_C_ADDR_W-1:0] m_mem_c_raddr,
-    input  wire [NUM_C*`SMB_C_DATA_W-1:0] m_mem_c_rdata,
+    input  wire [              `SMB_SLOTS(NUM_C)-1:0] s_func_c_wen,
+    input  wire [`SMB_SLOTS(NUM_C)*`SMB_C_ADDR_W-1:0] s_func_c_waddr,
+    input  wire [`SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] s_func_c_wmask,
+    input  wire [`SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] s_func_c_wdata,
+    input  wire [              `SMB_SLOTS(NUM_C)-1:0] s_func_c_ren,
+    input  wire [`SMB_SLOTS(NUM_C)*`SMB_C_ADDR_W-1:0] s_func_c_raddr,
+    output wire [`SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] s_func_c_rdata,
+    output wire [              `SMB_SLOTS(NUM_C)-1:0] m_mem_c_wen,
+    output wire [`SMB_SLOTS(NUM_C)*`SMB_C_ADDR_W-1:0] m_mem_c_waddr,
+    output wire [`SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] m_mem_c_wmask,
+    output wire [`SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] m_mem_c_wdata,
+    output wire [              `SMB_SLOTS(NUM_C)-1:0] m_mem_c_ren,
+    output wire [`SMB_SLOTS(NUM_C)*`SMB_C_ADDR_W-1:0] m_mem_c_raddr,
+    input  wire [`SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] m_mem_c_rdata,
 
     // ------------------------------------------------------------------------
     // shape D, ROM
     // ------------------------------------------------------------------------
-    input  wire [              NUM_D-1:0] s_func_d_ce,
-    input  wire [NUM_D*`SMB_D_ADDR_W-1:0] s_func_d_addr,
-    output wire [NUM_D*`SMB_D_DATA_W-1:0] s_func_d_rdata,
-    output wire [              NUM_D-1:0] m_mem_d_ce,
-    output wire [NUM_D*`SMB_D_ADDR_W-1:0] m_mem_d_addr,
-    input  wire [NUM_D*`SMB_D_DATA_W-1:0] m_mem_d_rdata
+    input  wire [              `SMB_SLOTS(NUM_D)-1:0] s_func_d_ce,
+    input  wire [`SMB_SLOTS(NUM_D)*`SMB_D_ADDR_W-1:0] s_func_d_addr,
+    output wire [`SMB_SLOTS(NUM_D)*`SMB_D_DATA_W-1:0] s_func_d_rdata,
+    output wire [              `SMB_SLOTS(NUM_D)-1:0] m_mem_d_ce,
+    output wire [`SMB_SLOTS(NUM_D)*`SMB_D_ADDR_W-1:0] m_mem_d_addr,
+    input  wire [`SMB_SLOTS(NUM_D)*`SMB_D_DATA_W-1:0] m_mem_d_rdata
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam NI       = NUM_A + NUM_B + NUM_C + NUM_D;
-  localparam BASE_B   = NUM_A;
-  localparam BASE_C   = NUM_A + NUM_B;
-  localparam BASE_D   = NUM_A + NUM_B + NUM_C;
-  localparam NUM_CTRL = `SMB_NUM_CTRL;
-  localparam LFSR_W   = `SMB_LFSR_W;
-  localparam UC_W     = `SMB_UC_W;
+  localparam NI     = NUM_A + NUM_B + NUM_C + NUM_D;
+  localparam BASE_B = NUM_A;
+  localparam BASE_C = NUM_A + NUM_B;
+  localparam BASE_D = NUM_A + NUM_B + NUM_C;
+  localparam LFSR_W = `SMB_LFSR_W;
+  localparam UC_W   = `SMB_UC_W;
+
+  // instance slots of shapes C and D, one when the shape has no instance
+  localparam SLOTS_C = `SMB_SLOTS(NUM_C);
+  localparam SLOTS_D = `SMB_SLOTS(NUM_D);
+
+  // the controllers build a lane only for the shapes that have instances
+  localparam [`SMB_NUM_SHAPES-1:0] LANES = {NUM_D > 0, NUM_C > 0, NUM_B > 0, NUM_A > 0};
+
+  // A group names only a built controller, so the bits of a controller
+  // number that address one select its signals.
+  localparam SLOT_W = (NUM_CTRL > 1) ? $clog2(NUM_CTRL) : 1;
 
   // controller fields of the register file
   localparam BG_COUNT_W = 4;
@@ -169,6 +180,37 @@ module smb_top #(
   localparam RB_B = `SMB_B_ROW_BITS;
   localparam IW_A = `SMB_A_IO_IDX_W;
   localparam IW_B = `SMB_B_IO_IDX_W;
+
+  // ==========================================================================
+  // Configuration limits
+  // ==========================================================================
+  // A configuration outside the limits instantiates a module that does not
+  // exist, whose name states the limit, so elaboration stops there. The
+  // limits come from the register fields, the fuse record and the log record.
+  localparam CTRL_SLOTS = 1 << `SMB_CTRL_W;
+  localparam INST_MAX   = 1 << `SMB_INST_W;
+  localparam ROM_MAX    = 1 << (`SMB_BLK_ADDR_W - 2);
+  localparam TOPO_ROWS  = (1 << (`SMB_TOPO_ROW_BITS_HI - `SMB_TOPO_ROW_BITS_LO + 1)) - 1;
+
+  generate
+    if ((NUM_CTRL < 1) || (NUM_CTRL > CTRL_SLOTS)) begin : g_bad_num_ctrl
+      smb_error_num_ctrl_out_of_range u_error ();
+    end
+    if ((NUM_A < 1) || (NUM_B < 1) || (NUM_C < 0) || (NUM_D < 0) || (NI > INST_MAX) ||
+        (NUM_D > ROM_MAX)) begin : g_bad_num_inst
+      smb_error_instance_count_out_of_range u_error ();
+    end
+    if ((RB_A < 1) || (RB_A > `SMB_FREC_ROW_W) || (RB_A > TOPO_ROWS) ||
+        (IW_A > `SMB_FREC_COL_W) || ((1 << IW_A) < MW_A) || (MW_A > `SMB_FAIL_VEC_W) ||
+        (AW_A > `SMB_ADDR_MAX_W)) begin : g_bad_shape_a
+      smb_error_shape_a_geometry_out_of_range u_error ();
+    end
+    if ((RB_B < 1) || (RB_B > `SMB_FREC_ROW_W) || (RB_B > TOPO_ROWS) ||
+        (IW_B > `SMB_FREC_COL_W) || ((1 << IW_B) < MW_B) || (MW_B > `SMB_FAIL_VEC_W) ||
+        (AW_B > `SMB_ADDR_MAX_W)) begin : g_bad_shape_b
+      smb_error_shape_b_geometry_out_of_range u_error ();
+    end
+  endgenerate
 
   // ==========================================================================
   // Reset
@@ -411,12 +453,12 @@ module smb_top #(
   wire                log_busy;
 
   // per controller, a member's repair analysis or signature compare works
-  wire [      NUM_CTRL-1:0] final_busy;
-  wire [      NUM_CTRL-1:0] ra_final_busy;
-  wire [      NUM_CTRL-1:0] misr_final_busy;
-  wire [NUM_D*NUM_CTRL-1:0] rom_final_busy;
-  wire [      NUM_CTRL-1:0] lanes_end;
-  reg  [      NUM_CTRL-1:0] rom_busy_any;
+  wire [        NUM_CTRL-1:0] final_busy;
+  wire [        NUM_CTRL-1:0] ra_final_busy;
+  wire [        NUM_CTRL-1:0] misr_final_busy;
+  wire [SLOTS_D*NUM_CTRL-1:0] rom_final_busy;
+  wire [        NUM_CTRL-1:0] lanes_end;
+  reg  [        NUM_CTRL-1:0] rom_busy_any;
 
   always @(*) begin : rom_busy_merge
     integer r;
@@ -460,10 +502,11 @@ module smb_top #(
   wire [NI-1:0] inst_dyn_fail;
 
   smb_csr #(
-      .NUM_A(NUM_A),
-      .NUM_B(NUM_B),
-      .NUM_C(NUM_C),
-      .NUM_D(NUM_D)
+      .NUM_CTRL(NUM_CTRL),
+      .NUM_A   (NUM_A),
+      .NUM_B   (NUM_B),
+      .NUM_C   (NUM_C),
+      .NUM_D   (NUM_D)
   ) u_csr (
       .clk               (clk),
       .rst_n             (rst_n_sync),
@@ -544,10 +587,11 @@ module smb_top #(
   wire                                clear_fail;
 
   smb_scheduler #(
-      .NUM_A(NUM_A),
-      .NUM_B(NUM_B),
-      .NUM_C(NUM_C),
-      .NUM_D(NUM_D)
+      .NUM_CTRL(NUM_CTRL),
+      .NUM_A   (NUM_A),
+      .NUM_B   (NUM_B),
+      .NUM_C   (NUM_C),
+      .NUM_D   (NUM_D)
   ) u_scheduler (
       .clk             (clk),
       .rst_n           (rst_n_sync),
@@ -691,7 +735,8 @@ module smb_top #(
   generate
     for (c = 0; c < NUM_CTRL; c = c + 1) begin : g_ctrl
       smb_controller #(
-          .CTRL_ID(c)
+          .CTRL_ID(c),
+          .LANES  (LANES)
       ) u_controller (
           .clk              (clk),
           .rst_n            (rst_n_sync),
@@ -785,14 +830,10 @@ module smb_top #(
   // Collars
   // ==========================================================================
   // compare differences and ROM signature differences for the fail tree
-  wire [NUM_A*MW_A-1:0] fail_vec_a;
-  wire [NUM_B*MW_B-1:0] fail_vec_b;
-  wire [NUM_C*DW_C-1:0] fail_vec_c;
-  wire [NUM_D*DW_D-1:0] fail_vec_d;
-
-  // expected and last signatures of the ROMs
-  wire [NUM_D*`SMB_MISR_W-1:0] rom_exp_sig;
-  wire [NUM_D*`SMB_MISR_W-1:0] rom_sig;
+  wire [  NUM_A*MW_A-1:0] fail_vec_a;
+  wire [  NUM_B*MW_B-1:0] fail_vec_b;
+  wire [SLOTS_C*DW_C-1:0] fail_vec_c;
+  wire [SLOTS_D*DW_D-1:0] fail_vec_d;
 
   genvar i;
   generate
@@ -809,6 +850,7 @@ module smb_top #(
       wire [SC_A*IW_A-1:0] repair_col;
 
       smb_collar_sram #(
+          .NUM_CTRL  (NUM_CTRL),
           .DATA_W    (DW_A),
           .SPARE_IO  (SC_A),
           .SPARE_ROWS(SR_A),
@@ -878,7 +920,7 @@ module smb_top #(
       wire [     SR_A-1:0] ra_row_bad_inst;
       wire [     SC_A-1:0] ra_col_bad_inst;
 
-      wire [`SMB_CTRL_W-1:0] owner = inst_ctrl_sel[i*`SMB_CTRL_W+:`SMB_CTRL_W];
+      wire [SLOT_W-1:0] owner = inst_ctrl_sel[i*`SMB_CTRL_W+:SLOT_W];
 
       smb_ra_slice #(
           .DATA_W    (DW_A),
@@ -943,10 +985,18 @@ module smb_top #(
       assign ra_state[2*i+:2]             = ra_state_inst;
       assign ra_busy[i]                   = ra_busy_inst;
       assign ra_row_en[2*i+:2]            = ra_row_en_inst;
-      assign ra_row[2*FROW_W*i+:2*FROW_W] = ra_row_inst;
+      assign ra_row[2*FROW_W*i+:2*FROW_W] = {
+        {(FROW_W - RB_A) {1'b0}},
+        ra_row_inst[RB_A+:RB_A],
+        {(FROW_W - RB_A) {1'b0}},
+        ra_row_inst[0+:RB_A]
+      };
       assign ra_col_en[2*i+:2]            = ra_col_en_inst;
       assign ra_col[2*FCOL_W*i+:2*FCOL_W] = {
-        1'b0, ra_col_inst[IW_A+:IW_A], 1'b0, ra_col_inst[0+:IW_A]
+        {(FCOL_W - IW_A) {1'b0}},
+        ra_col_inst[IW_A+:IW_A],
+        {(FCOL_W - IW_A) {1'b0}},
+        ra_col_inst[0+:IW_A]
       };
       assign ra_row_bad[2*i+:2]           = ra_row_bad_inst;
       assign ra_col_bad[2*i+:2]           = ra_col_bad_inst;
@@ -967,6 +1017,7 @@ module smb_top #(
       wire [SC_B*IW_B-1:0] repair_col;
 
       smb_collar_sram #(
+          .NUM_CTRL  (NUM_CTRL),
           .DATA_W    (DW_B),
           .SPARE_IO  (SC_B),
           .SPARE_ROWS(SR_B),
@@ -1036,7 +1087,7 @@ module smb_top #(
       wire [     SR_B-1:0] ra_row_bad_inst;
       wire [     SC_B-1:0] ra_col_bad_inst;
 
-      wire [`SMB_CTRL_W-1:0] owner = inst_ctrl_sel[(BASE_B+i)*`SMB_CTRL_W+:`SMB_CTRL_W];
+      wire [SLOT_W-1:0] owner = inst_ctrl_sel[(BASE_B+i)*`SMB_CTRL_W+:SLOT_W];
 
       smb_ra_slice #(
           .DATA_W    (DW_B),
@@ -1101,9 +1152,16 @@ module smb_top #(
       assign ra_state[2*(BASE_B+i)+:2]             = ra_state_inst;
       assign ra_busy[BASE_B+i]                     = ra_busy_inst;
       assign ra_row_en[2*(BASE_B+i)+:2]            = {1'b0, ra_row_en_inst};
-      assign ra_row[2*FROW_W*(BASE_B+i)+:2*FROW_W] = {{(FROW_W + 1) {1'b0}}, ra_row_inst};
+      assign ra_row[2*FROW_W*(BASE_B+i)+:2*FROW_W] = {
+        {(2 * FROW_W - RB_B) {1'b0}}, ra_row_inst
+      };
       assign ra_col_en[2*(BASE_B+i)+:2]            = ra_col_en_inst;
-      assign ra_col[2*FCOL_W*(BASE_B+i)+:2*FCOL_W] = ra_col_inst;
+      assign ra_col[2*FCOL_W*(BASE_B+i)+:2*FCOL_W] = {
+        {(FCOL_W - IW_B) {1'b0}},
+        ra_col_inst[IW_B+:IW_B],
+        {(FCOL_W - IW_B) {1'b0}},
+        ra_col_inst[0+:IW_B]
+      };
       assign ra_row_bad[2*(BASE_B+i)+:2]           = {1'b0, ra_row_bad_inst};
       assign ra_col_bad[2*(BASE_B+i)+:2]           = ra_col_bad_inst;
       assign ra_row_used[2*(BASE_B+i)+:2]          = {1'b0, rep_row_en};
@@ -1119,8 +1177,9 @@ module smb_top #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       smb_collar_rf #(
-          .DATA_W(DW_C),
-          .ADDR_W(AW_C)
+          .NUM_CTRL(NUM_CTRL),
+          .DATA_W  (DW_C),
+          .ADDR_W  (AW_C)
       ) u_collar (
           .clk            (clk),
           .rst_n          (rst_n_sync),
@@ -1162,64 +1221,113 @@ module smb_top #(
       assign inst_spare_fail[BASE_C+i] = 1'b0;
     end
 
+    // The ports of a shape without instances keep one slot. Its outputs are
+    // driven to zero and its inputs are not read.
+    if (NUM_C == 0) begin : g_no_shape_c
+      assign s_func_c_rdata = {DW_C{1'b0}};
+      assign m_mem_c_wen    = 1'b0;
+      assign m_mem_c_waddr  = {AW_C{1'b0}};
+      assign m_mem_c_wmask  = {DW_C{1'b0}};
+      assign m_mem_c_wdata  = {DW_C{1'b0}};
+      assign m_mem_c_ren    = 1'b0;
+      assign m_mem_c_raddr  = {AW_C{1'b0}};
+      assign fail_vec_c     = {DW_C{1'b0}};
+    end
+
     // shape D, checked by a signature register per ROM
-    for (i = 0; i < NUM_D; i = i + 1) begin : g_collar_d
-      wire            test_rd_valid;
-      wire [DW_D-1:0] test_rdata;
+    if (NUM_D > 0) begin : g_shape_d
+      // expected and last signatures of the ROMs
+      wire [NUM_D*`SMB_MISR_W-1:0] rom_exp_sig;
+      wire [NUM_D*`SMB_MISR_W-1:0] rom_sig;
 
-      smb_collar_rom #(
-          .DATA_W(DW_D),
-          .ADDR_W(AW_D)
-      ) u_collar (
-          .clk          (clk),
-          .rst_n        (rst_n_sync),
-          .test_sel     (inst_test_sel[BASE_D+i]),
-          .ctrl_sel     (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
-          .repair_ready (repair_ready),
-          .scan_mode    (scan_mode),
-          .s_lane_valid (lane_d_valid),
-          .s_lane_we    (lane_d_we),
-          .s_lane_addr  (lane_d_addr),
-          .s_func_ce    (s_func_d_ce[i]),
-          .s_func_addr  (s_func_d_addr[i*AW_D+:AW_D]),
-          .s_func_rdata (s_func_d_rdata[i*DW_D+:DW_D]),
-          .m_mem_ce     (m_mem_d_ce[i]),
-          .m_mem_addr   (m_mem_d_addr[i*AW_D+:AW_D]),
-          .m_mem_rdata  (m_mem_d_rdata[i*DW_D+:DW_D]),
-          .test_rd_valid(test_rd_valid),
-          .test_rdata   (test_rdata)
+      smb_rom_sig_regs #(
+          .NUM_D(NUM_D)
+      ) u_rom_sig_regs (
+          .clk      (clk),
+          .rst_n    (rst_n_sync),
+          .blk_req  (blk_req[`SMB_BLK_ROM]),
+          .blk_write(blk_write),
+          .blk_addr (blk_addr),
+          .blk_wdata(blk_wdata),
+          .blk_wstrb(blk_wstrb),
+          .blk_lock (blk_lock),
+          .blk_err  (rom_blk_err),
+          .blk_rdata(rom_blk_rdata),
+          .exp_sig  (rom_exp_sig),
+          .sig      (rom_sig)
       );
 
-      smb_rom_misr u_misr (
-          .clk        (clk),
-          .rst_n      (rst_n_sync),
-          .test_sel   (inst_test_sel[BASE_D+i]),
-          .ctrl_sel   (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
-          .lanes_end  (lanes_end),
-          .abort      (ctl_abort),
-          .clear_fail (clear_fail),
-          .rd_valid   (test_rd_valid),
-          .rd_data    (test_rdata),
-          .exp_sig    (rom_exp_sig[i*`SMB_MISR_W+:`SMB_MISR_W]),
-          .sig        (rom_sig[i*`SMB_MISR_W+:`SMB_MISR_W]),
-          .dyn_fail   (inst_dyn_fail[BASE_D+i]),
-          .fail_sticky(inst_fail[BASE_D+i]),
-          .fail_vec   (fail_vec_d[i*DW_D+:DW_D]),
-          .final_busy (rom_final_busy[i*NUM_CTRL+:NUM_CTRL])
-      );
+      for (i = 0; i < NUM_D; i = i + 1) begin : g_collar_d
+        wire            test_rd_valid;
+        wire [DW_D-1:0] test_rdata;
 
-      assign inst_spare_fail[BASE_D+i] = 1'b0;
+        smb_collar_rom #(
+            .NUM_CTRL(NUM_CTRL),
+            .DATA_W  (DW_D),
+            .ADDR_W  (AW_D)
+        ) u_collar (
+            .clk          (clk),
+            .rst_n        (rst_n_sync),
+            .test_sel     (inst_test_sel[BASE_D+i]),
+            .ctrl_sel     (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
+            .repair_ready (repair_ready),
+            .scan_mode    (scan_mode),
+            .s_lane_valid (lane_d_valid),
+            .s_lane_we    (lane_d_we),
+            .s_lane_addr  (lane_d_addr),
+            .s_func_ce    (s_func_d_ce[i]),
+            .s_func_addr  (s_func_d_addr[i*AW_D+:AW_D]),
+            .s_func_rdata (s_func_d_rdata[i*DW_D+:DW_D]),
+            .m_mem_ce     (m_mem_d_ce[i]),
+            .m_mem_addr   (m_mem_d_addr[i*AW_D+:AW_D]),
+            .m_mem_rdata  (m_mem_d_rdata[i*DW_D+:DW_D]),
+            .test_rd_valid(test_rd_valid),
+            .test_rdata   (test_rdata)
+        );
+
+        smb_rom_misr #(
+            .NUM_CTRL(NUM_CTRL)
+        ) u_misr (
+            .clk        (clk),
+            .rst_n      (rst_n_sync),
+            .test_sel   (inst_test_sel[BASE_D+i]),
+            .ctrl_sel   (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
+            .lanes_end  (lanes_end),
+            .abort      (ctl_abort),
+            .clear_fail (clear_fail),
+            .rd_valid   (test_rd_valid),
+            .rd_data    (test_rdata),
+            .exp_sig    (rom_exp_sig[i*`SMB_MISR_W+:`SMB_MISR_W]),
+            .sig        (rom_sig[i*`SMB_MISR_W+:`SMB_MISR_W]),
+            .dyn_fail   (inst_dyn_fail[BASE_D+i]),
+            .fail_sticky(inst_fail[BASE_D+i]),
+            .fail_vec   (fail_vec_d[i*DW_D+:DW_D]),
+            .final_busy (rom_final_busy[i*NUM_CTRL+:NUM_CTRL])
+        );
+
+        assign inst_spare_fail[BASE_D+i] = 1'b0;
+      end
+    end else begin : g_no_shape_d
+      // the ROM signature block has no register and refuses every access
+      assign rom_blk_err    = 1'b1;
+      assign rom_blk_rdata  = 32'd0;
+      assign s_func_d_rdata = {DW_D{1'b0}};
+      assign m_mem_d_ce     = 1'b0;
+      assign m_mem_d_addr   = {AW_D{1'b0}};
+      assign fail_vec_d     = {DW_D{1'b0}};
+      assign rom_final_busy = {NUM_CTRL{1'b0}};
     end
   endgenerate
 
   // ==========================================================================
-  // Diagnostic log and ROM signature registers
+  // Diagnostic log
   // ==========================================================================
   smb_diag_log #(
-      .NUM_A(NUM_A),
-      .NUM_B(NUM_B),
-      .NUM_C(NUM_C),
-      .NUM_D(NUM_D)
+      .NUM_CTRL(NUM_CTRL),
+      .NUM_A   (NUM_A),
+      .NUM_B   (NUM_B),
+      .NUM_C   (NUM_C),
+      .NUM_D   (NUM_D)
   ) u_diag_log (
       .clk            (clk),
       .rst_n          (rst_n_sync),
@@ -1269,23 +1377,6 @@ module smb_top #(
       .m_bitmap_tready(m_bitmap_tready),
       .m_bitmap_tdata (m_bitmap_tdata),
       .m_bitmap_tlast (m_bitmap_tlast)
-  );
-
-  smb_rom_sig_regs #(
-      .NUM_D(NUM_D)
-  ) u_rom_sig_regs (
-      .clk      (clk),
-      .rst_n    (rst_n_sync),
-      .blk_req  (blk_req[`SMB_BLK_ROM]),
-      .blk_write(blk_write),
-      .blk_addr (blk_addr),
-      .blk_wdata(blk_wdata),
-      .blk_wstrb(blk_wstrb),
-      .blk_lock (blk_lock),
-      .blk_err  (rom_blk_err),
-      .blk_rdata(rom_blk_rdata),
-      .exp_sig  (rom_exp_sig),
-      .sig      (rom_sig)
   );
 
   // ==========================================================================

@@ -4,8 +4,9 @@
 `include "smb_defs.vh"
 
 module smb_controller_checker #(
-    parameter NL = 4,
-    parameter PW = 6
+    parameter          NL    = 4,
+    parameter          PW    = 6,
+    parameter [NL-1:0] LANES = '1
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -20,13 +21,41 @@ module smb_controller_checker #(
     input logic [   NL-1:0] fetch_req,
     input logic [   NL-1:0] fetch_grant,
     input logic [NL*PW-1:0] fetch_addr,
-    input logic [   PW-1:0] ram_rd_addr,
-    input logic [   NL-1:0] seq_op,
-    input logic [   NL-1:0] seq_loop,
-    input logic [   NL-1:0] seq_pass_end,
-    input logic [   NL-1:0] seq_main_end,
-    input logic [   NL-1:0] queue_overrun
+    input logic [   PW-1:0] ram_rd_addr
 );
+
+  // --------------------------------------------------------------------------
+  // Sequencer probes
+  // --------------------------------------------------------------------------
+  // The lanes sit in generate blocks of the controller that exist only for
+  // built lanes, so the probes are taken here and a missing lane reads zero.
+  logic [NL-1:0] seq_op;
+  logic [NL-1:0] seq_loop;
+  logic [NL-1:0] seq_pass_end;
+  logic [NL-1:0] seq_main_end;
+  logic [NL-1:0] queue_overrun;
+
+`define SMB_LANE_PROBE(shape, lane) \
+  if (LANES[shape]) begin : g_probe_``lane \
+    assign seq_op[shape]        = g_``lane.u_``lane.op_valid; \
+    assign seq_loop[shape]      = g_``lane.u_``lane.loop_step; \
+    assign seq_pass_end[shape]  = g_``lane.u_``lane.pass_end; \
+    assign seq_main_end[shape]  = g_``lane.u_``lane.main_end; \
+    assign queue_overrun[shape] = g_``lane.u_``lane.u_sequencer.queue_overrun; \
+  end else begin : g_absent_``lane \
+    assign seq_op[shape]        = 1'b0; \
+    assign seq_loop[shape]      = 1'b0; \
+    assign seq_pass_end[shape]  = 1'b0; \
+    assign seq_main_end[shape]  = 1'b0; \
+    assign queue_overrun[shape] = 1'b0; \
+  end
+
+  `SMB_LANE_PROBE(`SMB_SHAPE_A, lane_a)
+  `SMB_LANE_PROBE(`SMB_SHAPE_B, lane_b)
+  `SMB_LANE_PROBE(`SMB_SHAPE_C, lane_c)
+  `SMB_LANE_PROBE(`SMB_SHAPE_D, lane_d)
+
+`undef SMB_LANE_PROBE
 
   // --------------------------------------------------------------------------
   // Cycles since reset
@@ -128,8 +157,9 @@ module smb_controller_checker #(
 endmodule
 
 bind smb_controller smb_controller_checker #(
-    .NL(`SMB_NUM_SHAPES),
-    .PW(`SMB_UC_ADDR_W)
+    .NL   (`SMB_NUM_SHAPES),
+    .PW   (`SMB_UC_ADDR_W),
+    .LANES(LANES)
 ) u_controller_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -144,15 +174,5 @@ bind smb_controller smb_controller_checker #(
     .fetch_req(fetch_req),
     .fetch_grant(fetch_grant),
     .fetch_addr(fetch_addr),
-    .ram_rd_addr(ram_rd_addr),
-    .seq_op({u_lane_d.op_valid, u_lane_c.op_valid, u_lane_b.op_valid, u_lane_a.op_valid}),
-    .seq_loop({u_lane_d.loop_step, u_lane_c.loop_step, u_lane_b.loop_step, u_lane_a.loop_step}),
-    .seq_pass_end({u_lane_d.pass_end, u_lane_c.pass_end, u_lane_b.pass_end, u_lane_a.pass_end}),
-    .seq_main_end({u_lane_d.main_end, u_lane_c.main_end, u_lane_b.main_end, u_lane_a.main_end}),
-    .queue_overrun({
-      u_lane_d.u_sequencer.queue_overrun,
-      u_lane_c.u_sequencer.queue_overrun,
-      u_lane_b.u_sequencer.queue_overrun,
-      u_lane_a.u_sequencer.queue_overrun
-    })
+    .ram_rd_addr(ram_rd_addr)
 );

@@ -5,31 +5,26 @@
 `include "smb_regs.vh"
 
 module smb_cover #(
-    parameter NAB = `SMB_FULL_NUM_A + `SMB_FULL_NUM_B
+    parameter                       NUM_CTRL = `SMB_NUM_CTRL,
+    parameter [`SMB_NUM_SHAPES-1:0] LANES    = {`SMB_NUM_SHAPES{1'b1}},
+    parameter                       NAB      = `SMB_FULL_NUM_A + `SMB_FULL_NUM_B
 ) (
     input wire                         clk,
     input wire                         rst_n,
     input wire                         tck,
-    // lane sequencers, lane l of controller c at bit 4c+l
-    input wire [                 15:0] lane_current,
-    input wire [                 15:0] lane_element,
-    input wire [                 15:0] lane_loop,
-    input wire [                 15:0] lane_pause,
-    input wire [                 15:0] lane_wait,
-    input wire [                 15:0] lane_end,
     // scheduler and run control
-    input wire [    `SMB_NUM_CTRL-1:0] ctrl_busy,
+    input wire [         NUM_CTRL-1:0] ctrl_busy,
     input wire [    `SMB_BUDGET_W-1:0] cfg_budget,
     input wire [    `SMB_BUDGET_W-1:0] active_weight,
     input wire                         run_busy,
     input wire                         cmd_abort,
     input wire                         invoke_pending,
-    input wire [    `SMB_NUM_CTRL-1:0] mbist_hold,
-    input wire [    `SMB_NUM_CTRL-1:0] mbist_paused,
-    input wire [    `SMB_NUM_CTRL-1:0] cmd_release,
+    input wire [         NUM_CTRL-1:0] mbist_hold,
+    input wire [         NUM_CTRL-1:0] mbist_paused,
+    input wire [         NUM_CTRL-1:0] cmd_release,
     // log and stream
-    input wire [    `SMB_NUM_CTRL-1:0] log_stopped,
-    input wire [    `SMB_NUM_CTRL-1:0] cmd_resume,
+    input wire [         NUM_CTRL-1:0] log_stopped,
+    input wire [         NUM_CTRL-1:0] cmd_resume,
     input wire [ `SMB_LOG_COUNT_W-1:0] overflow_add,
     input wire                         m_bitmap_tvalid,
     input wire                         m_bitmap_tready,
@@ -54,6 +49,49 @@ module smb_cover #(
 
   // MODE_BOOT of smb_fuse_ctrl
   localparam [1:0] FUSE_MODE_BOOT = 2'd0;
+
+  localparam NL = `SMB_NUM_SHAPES;
+
+  // ==========================================================================
+  // Lane sequencers
+  // ==========================================================================
+  // Lane l of controller c is at bit NL*c+l. The lanes sit in generate blocks
+  // of the controllers that exist only for built lanes, so a missing lane
+  // reads zero.
+  logic [NUM_CTRL*NL-1:0] lane_current;
+  logic [NUM_CTRL*NL-1:0] lane_element;
+  logic [NUM_CTRL*NL-1:0] lane_loop;
+  logic [NUM_CTRL*NL-1:0] lane_pause;
+  logic [NUM_CTRL*NL-1:0] lane_wait;
+  logic [NUM_CTRL*NL-1:0] lane_end;
+
+`define SMB_SEQUENCER(lane) g_ctrl[c].u_controller.g_``lane.u_``lane.u_sequencer
+`define SMB_COVER_LANE(shape, lane) \
+    if (LANES[shape]) begin : g_``lane \
+      assign lane_current[NL*c+shape] = `SMB_SEQUENCER(lane).cur_valid_reg; \
+      assign lane_element[NL*c+shape] = `SMB_SEQUENCER(lane).cur_elem; \
+      assign lane_loop[NL*c+shape]    = `SMB_SEQUENCER(lane).cur_loop; \
+      assign lane_pause[NL*c+shape]   = `SMB_SEQUENCER(lane).cur_pause; \
+      assign lane_wait[NL*c+shape]    = `SMB_SEQUENCER(lane).cur_wait; \
+      assign lane_end[NL*c+shape]     = `SMB_SEQUENCER(lane).cur_end; \
+    end else begin : g_absent_``lane \
+      assign lane_current[NL*c+shape] = 1'b0; \
+      assign lane_element[NL*c+shape] = 1'b0; \
+      assign lane_loop[NL*c+shape]    = 1'b0; \
+      assign lane_pause[NL*c+shape]   = 1'b0; \
+      assign lane_wait[NL*c+shape]    = 1'b0; \
+      assign lane_end[NL*c+shape]     = 1'b0; \
+    end
+
+  for (genvar c = 0; c < NUM_CTRL; c++) begin : g_probe
+    `SMB_COVER_LANE(`SMB_SHAPE_A, lane_a)
+    `SMB_COVER_LANE(`SMB_SHAPE_B, lane_b)
+    `SMB_COVER_LANE(`SMB_SHAPE_C, lane_c)
+    `SMB_COVER_LANE(`SMB_SHAPE_D, lane_d)
+  end
+
+`undef SMB_COVER_LANE
+`undef SMB_SEQUENCER
 
   // ==========================================================================
   // Slice results
@@ -166,36 +204,14 @@ endmodule
 // ============================================================================
 // Binding
 // ============================================================================
-`define SMB_COVER_LANES(signal) { \
-  g_ctrl[3].u_controller.u_lane_d.u_sequencer.signal, \
-  g_ctrl[3].u_controller.u_lane_c.u_sequencer.signal, \
-  g_ctrl[3].u_controller.u_lane_b.u_sequencer.signal, \
-  g_ctrl[3].u_controller.u_lane_a.u_sequencer.signal, \
-  g_ctrl[2].u_controller.u_lane_d.u_sequencer.signal, \
-  g_ctrl[2].u_controller.u_lane_c.u_sequencer.signal, \
-  g_ctrl[2].u_controller.u_lane_b.u_sequencer.signal, \
-  g_ctrl[2].u_controller.u_lane_a.u_sequencer.signal, \
-  g_ctrl[1].u_controller.u_lane_d.u_sequencer.signal, \
-  g_ctrl[1].u_controller.u_lane_c.u_sequencer.signal, \
-  g_ctrl[1].u_controller.u_lane_b.u_sequencer.signal, \
-  g_ctrl[1].u_controller.u_lane_a.u_sequencer.signal, \
-  g_ctrl[0].u_controller.u_lane_d.u_sequencer.signal, \
-  g_ctrl[0].u_controller.u_lane_c.u_sequencer.signal, \
-  g_ctrl[0].u_controller.u_lane_b.u_sequencer.signal, \
-  g_ctrl[0].u_controller.u_lane_a.u_sequencer.signal}
-
 bind smb_top smb_cover #(
-    .NAB(NAB)
+    .NUM_CTRL(NUM_CTRL),
+    .LANES   (LANES),
+    .NAB     (NAB)
 ) u_cover (
     .clk              (clk),
     .rst_n            (rst_n_sync),
     .tck              (tck),
-    .lane_current     (`SMB_COVER_LANES(cur_valid_reg)),
-    .lane_element     (`SMB_COVER_LANES(cur_elem)),
-    .lane_loop        (`SMB_COVER_LANES(cur_loop)),
-    .lane_pause       (`SMB_COVER_LANES(cur_pause)),
-    .lane_wait        (`SMB_COVER_LANES(cur_wait)),
-    .lane_end         (`SMB_COVER_LANES(cur_end)),
     .ctrl_busy        (ctrl_busy),
     .cfg_budget       (cfg_budget),
     .active_weight    (active_weight),
@@ -224,5 +240,3 @@ bind smb_top smb_cover #(
     .s_apb_pready     (s_apb_pready),
     .s_apb_pslverr    (s_apb_pslverr)
 );
-
-`undef SMB_COVER_LANES

@@ -5,6 +5,7 @@
 `include "smb_regs.vh"
 
 module smb_csr_checker #(
+    parameter NUM_CTRL   = `SMB_NUM_CTRL,
     parameter CFG_W      = 1,
     parameter TOPO_W     = 12,
     parameter BG_COUNT_W = 4
@@ -20,15 +21,15 @@ module smb_csr_checker #(
     input wire                                run_lock,
     input wire                                cmd_invoke,
     input wire                                cmd_abort,
-    input wire [           `SMB_NUM_CTRL-1:0] cmd_release,
-    input wire [           `SMB_NUM_CTRL-1:0] st_paused,
+    input wire [                NUM_CTRL-1:0] cmd_release,
+    input wire [                NUM_CTRL-1:0] st_paused,
     input wire [                   CFG_W-1:0] locked_cfg,
     // only the COL_BITS fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `SMB_NUM_SHAPES*TOPO_W-1:0] cfg_topo,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [`SMB_NUM_CTRL*BG_COUNT_W-1:0] cfg_bg_count,
-    input wire [           `SMB_NUM_CTRL-1:0] ucode_rd_en,
+    input wire [     NUM_CTRL*BG_COUNT_W-1:0] cfg_bg_count,
+    input wire [                NUM_CTRL-1:0] ucode_rd_en,
     input wire                                ucode_merge,
     input wire                                ucode_write_accepted,
     input wire                                log_write_accepted
@@ -124,7 +125,7 @@ module smb_csr_checker #(
 
   genvar c;
   generate
-    for (c = 0; c < `SMB_NUM_CTRL; c = c + 1) begin : g_bg_count
+    for (c = 0; c < NUM_CTRL; c = c + 1) begin : g_bg_count
       wire [BG_COUNT_W-1:0] bg_count = cfg_bg_count[c*BG_COUNT_W+:BG_COUNT_W];
 
       a_bg_count_range :
@@ -147,9 +148,10 @@ endmodule
 // Binding
 // ============================================================================
 bind smb_csr smb_csr_checker #(
+    .NUM_CTRL  (NUM_CTRL),
     .CFG_W     (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (1 + `SMB_CTRL_W + `SMB_PROG_W) +
                 NI * (1 + `SMB_GROUP_W + `SMB_WEIGHT_W) +
-                `SMB_NUM_CTRL * (BG_COUNT_W + BG_LIST_W + LFSR_W) + `SMB_NUM_SHAPES * TOPO_W),
+                NUM_CTRL * (BG_COUNT_W + BG_LIST_W + LFSR_W) + `SMB_NUM_SHAPES * TOPO_W),
     .TOPO_W    (TOPO_W),
     .BG_COUNT_W(BG_COUNT_W)
 ) u_csr_checker (

@@ -4,6 +4,7 @@
 `include "smb_defs.vh"
 
 module smb_log_checker #(
+    parameter NUM_CTRL     = `SMB_NUM_CTRL,
     parameter NUM_INST     = 48,
     parameter TREE_LATENCY = 2
 ) (
@@ -26,7 +27,7 @@ module smb_log_checker #(
     input wire                        credit_hold,
     input wire [                 2:0] in_flight,
     input wire                        issue,
-    input wire [   `SMB_NUM_CTRL-1:0] stopped,
+    input wire [        NUM_CTRL-1:0] stopped,
     input wire                        log_busy,
     // bitmap stream
     input wire                        stream_mode,
@@ -226,6 +227,7 @@ endmodule
 // Binding
 // ============================================================================
 bind smb_diag_log smb_log_checker #(
+    .NUM_CTRL    (NC),
     .NUM_INST    (NI),
     .TREE_LATENCY(TREE_LATENCY)
 ) u_log_checker (

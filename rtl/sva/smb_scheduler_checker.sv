@@ -4,10 +4,11 @@
 `include "smb_defs.vh"
 
 module smb_scheduler_checker #(
-    parameter NUM_A = `SMB_FULL_NUM_A,
-    parameter NUM_B = `SMB_FULL_NUM_B,
-    parameter NUM_C = `SMB_FULL_NUM_C,
-    parameter NUM_D = `SMB_FULL_NUM_D
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
+    parameter NUM_A    = `SMB_FULL_NUM_A,
+    parameter NUM_B    = `SMB_FULL_NUM_B,
+    parameter NUM_C    = `SMB_FULL_NUM_C,
+    parameter NUM_D    = `SMB_FULL_NUM_D
 ) (
     input wire                                               clk,
     input wire                                               rst_n,
@@ -18,12 +19,12 @@ module smb_scheduler_checker #(
     input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
     input wire                                               cmd_abort,
-    input wire [                          `SMB_NUM_CTRL-1:0] ctl_start,
-    input wire [             `SMB_NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
-    input wire [          `SMB_NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
+    input wire [                               NUM_CTRL-1:0] ctl_start,
+    input wire [                  NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
+    input wire [               NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
     input wire                                               ctl_abort,
-    input wire [                          `SMB_NUM_CTRL-1:0] ctl_busy,
-    input wire [                          `SMB_NUM_CTRL-1:0] ctl_done,
+    input wire [                               NUM_CTRL-1:0] ctl_busy,
+    input wire [                               NUM_CTRL-1:0] ctl_done,
     input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_test_sel,
     input wire                                               clear_fail,
     input wire                                               run_busy,
@@ -37,7 +38,7 @@ module smb_scheduler_checker #(
 
   localparam NI = NUM_A + NUM_B + NUM_C + NUM_D;
   localparam NG = `SMB_NUM_GROUPS;
-  localparam NC = `SMB_NUM_CTRL;
+  localparam NC = NUM_CTRL;
   localparam GW = `SMB_GROUP_W;
   localparam CW = `SMB_CTRL_W;
   localparam NS = `SMB_NUM_SHAPES;
@@ -134,6 +135,16 @@ module smb_scheduler_checker #(
   a_start_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) |ctl_start |-> run_busy && !invoke_pending);
 
+  // GROUP_CFG refuses a controller that is not built
+  genvar gg;
+  generate
+    for (gg = 0; gg < NG; gg = gg + 1) begin : g_group
+      a_group_ctrl_built :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          {{(32 - CW) {1'b0}}, cfg_group_ctrl[gg*CW+:CW]} < NC);
+    end
+  endgenerate
+
   genvar gc;
   generate
     for (gc = 0; gc < NC; gc = gc + 1) begin : g_ctrl
@@ -210,10 +221,11 @@ endmodule
 // Binding
 // ============================================================================
 bind smb_scheduler smb_scheduler_checker #(
-    .NUM_A(NUM_A),
-    .NUM_B(NUM_B),
-    .NUM_C(NUM_C),
-    .NUM_D(NUM_D)
+    .NUM_CTRL(NUM_CTRL),
+    .NUM_A   (NUM_A),
+    .NUM_B   (NUM_B),
+    .NUM_C   (NUM_C),
+    .NUM_D   (NUM_D)
 ) u_scheduler_checker (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -41,9 +41,9 @@ module smb_tap_checker #(
     input wire                    scan_mode,
     input wire [       NUM_A-1:0] mem_a_ce,
     input wire [       NUM_B-1:0] mem_b_ce,
-    input wire [       NUM_C-1:0] mem_c_wen,
-    input wire [       NUM_C-1:0] mem_c_ren,
-    input wire [       NUM_D-1:0] mem_d_ce
+    input wire [`SMB_SLOTS(NUM_C)-1:0] mem_c_wen,
+    input wire [`SMB_SLOTS(NUM_C)-1:0] mem_c_ren,
+    input wire [`SMB_SLOTS(NUM_D)-1:0] mem_d_ce
 );
 
   localparam [3:0] ST_SHIFT_DR = 4'h2;

@@ -5,63 +5,96 @@
 `include "smb_regs.vh"
 
 module smb_top_checker #(
-    parameter NUM_A = `SMB_FULL_NUM_A,
-    parameter NUM_B = `SMB_FULL_NUM_B,
-    parameter NUM_C = `SMB_FULL_NUM_C,
-    parameter NUM_D = `SMB_FULL_NUM_D
+    parameter NUM_CTRL = `SMB_NUM_CTRL,
+    parameter NUM_A    = `SMB_FULL_NUM_A,
+    parameter NUM_B    = `SMB_FULL_NUM_B,
+    parameter NUM_C    = `SMB_FULL_NUM_C,
+    parameter NUM_D    = `SMB_FULL_NUM_D
 ) (
     input wire                                                clk,
     input wire                                                rst_n,
     // scheduler to controllers
-    input wire [                          `SMB_NUM_CTRL-1:0] ctl_start,
-    input wire [              `SMB_NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
-    input wire [          `SMB_NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
+    input wire [                               NUM_CTRL-1:0] ctl_start,
+    input wire [                   NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
+    input wire [               NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
     input wire                                                ctl_abort,
     // controller state
-    input wire [                          `SMB_NUM_CTRL-1:0] ctrl_busy,
-    input wire [                          `SMB_NUM_CTRL-1:0] ctrl_done,
-    input wire [                          `SMB_NUM_CTRL-1:0] ctrl_frozen,
-    input wire [             `SMB_NUM_CTRL*`SMB_GROUP_W-1:0] ctrl_group,
+    input wire [                               NUM_CTRL-1:0] ctrl_busy,
+    input wire [                               NUM_CTRL-1:0] ctrl_done,
+    input wire [                               NUM_CTRL-1:0] ctrl_frozen,
+    // only the group field of each controller STATUS is read
+    input wire [                            NUM_CTRL*16-1:0] ctrl_status,
     // configuration
-    input wire [                        `SMB_NUM_CTRL*4-1:0] cfg_bg_count,
+    input wire [                             NUM_CTRL*4-1:0] cfg_bg_count,
     input wire [                      `SMB_NUM_SHAPES*4-1:0] cfg_row_bits,
-    input wire [                          `SMB_NUM_CTRL-1:0] cfg_sw_hold,
-    input wire [                          `SMB_NUM_CTRL-1:0] log_hold,
-    input wire [                          `SMB_NUM_CTRL-1:0] final_busy,
+    input wire [                               NUM_CTRL-1:0] cfg_sw_hold,
+    input wire [                               NUM_CTRL-1:0] log_hold,
+    input wire [                               NUM_CTRL-1:0] final_busy,
     input wire [                          `SMB_BUDGET_W-1:0] cfg_budget,
     input wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0]   cfg_inst_en,
     input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0]   cfg_inst_group,
     // run status and test control
     input wire [                          `SMB_BUDGET_W-1:0] active_weight,
-    input wire [                          `SMB_NUM_CTRL-1:0] mbist_hold,
-    input wire [                          `SMB_NUM_CTRL-1:0] mbist_paused,
+    input wire [                               NUM_CTRL-1:0] mbist_hold,
+    input wire [                               NUM_CTRL-1:0] mbist_paused,
     input wire                                                mbist_done,
     input wire                                                mbist_fail,
     input wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0]   mbist_dyn_fail,
     // collars
     input wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0]   inst_test_sel,
     input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0]   inst_ctrl_sel,
-    input wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0]   pin_active,
+    // macro operation per instance, one slot for a shape without instances
+    input wire [                                  NUM_A-1:0] pin_active_a,
+    input wire [                                  NUM_B-1:0] pin_active_b,
+    input wire [                      `SMB_SLOTS(NUM_C)-1:0] pin_active_c,
+    input wire [                      `SMB_SLOTS(NUM_D)-1:0] pin_active_d,
     input wire                                                scan_mode,
-    input wire [                          `SMB_NUM_CTRL-1:0] lane_d_write,
+    input wire [                               NUM_CTRL-1:0] lane_d_write,
     // tag valid of shape s and controller c at bit s*NUM_CTRL+c
-    input wire [          `SMB_NUM_SHAPES*`SMB_NUM_CTRL-1:0] tag_valid
+    input wire [               `SMB_NUM_SHAPES*NUM_CTRL-1:0] tag_valid
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
   localparam NI = NUM_A + NUM_B + NUM_C + NUM_D;
-  localparam NC = `SMB_NUM_CTRL;
+  localparam NC = NUM_CTRL;
   localparam NS = `SMB_NUM_SHAPES;
   localparam GW = `SMB_GROUP_W;
   localparam CW = `SMB_CTRL_W;
   localparam PW = `SMB_PROG_W;
 
-  localparam [NI-1:0] MASK_A = {{(NI - NUM_A) {1'b0}}, {NUM_A{1'b1}}};
-  localparam [NI-1:0] MASK_B = {{(NI - NUM_B) {1'b0}}, {NUM_B{1'b1}}} << NUM_A;
-  localparam [NI-1:0] MASK_C = {{(NI - NUM_C) {1'b0}}, {NUM_C{1'b1}}} << (NUM_A + NUM_B);
-  localparam [NI-1:0] MASK_D = {{(NI - NUM_D) {1'b0}}, {NUM_D{1'b1}}} << (NUM_A + NUM_B + NUM_C);
+  function automatic [NI-1:0] shape_mask(input integer first, input integer count);
+    for (int k = 0; k < NI; k++) begin
+      shape_mask[k] = (k >= first) && (k < first + count);
+    end
+  endfunction
+
+  localparam [NI-1:0] MASK_A = shape_mask(0, NUM_A);
+  localparam [NI-1:0] MASK_B = shape_mask(NUM_A, NUM_B);
+  localparam [NI-1:0] MASK_C = shape_mask(NUM_A + NUM_B, NUM_C);
+  localparam [NI-1:0] MASK_D = shape_mask(NUM_A + NUM_B + NUM_C, NUM_D);
+
+  // ==========================================================================
+  // Inputs by instance
+  // ==========================================================================
+  wire [NI-1:0] pin_active;
+  wire [NC*GW-1:0] ctrl_group;
+
+  assign pin_active[0+:NUM_A]     = pin_active_a;
+  assign pin_active[NUM_A+:NUM_B] = pin_active_b;
+
+  generate
+    if (NUM_C > 0) begin : g_pin_c
+      assign pin_active[NUM_A+NUM_B+:NUM_C] = pin_active_c;
+    end
+    if (NUM_D > 0) begin : g_pin_d
+      assign pin_active[NUM_A+NUM_B+NUM_C+:NUM_D] = pin_active_d;
+    end
+    for (genvar c = 0; c < NC; c++) begin : g_group
+      assign ctrl_group[c*GW+:GW] = ctrl_status[c*16+`SMB_CST_GROUP_LO+:GW];
+    end
+  endgenerate
 
   // Cycles from the start pulse to the first operation at the macro pins of
   // an unfrozen controller (PRIME0, PRIME1 and GO, then the sequencer,
@@ -354,10 +387,11 @@ endmodule
 // Binding
 // ============================================================================
 bind smb_top smb_top_checker #(
-    .NUM_A(NUM_A),
-    .NUM_B(NUM_B),
-    .NUM_C(NUM_C),
-    .NUM_D(NUM_D)
+    .NUM_CTRL(NUM_CTRL),
+    .NUM_A   (NUM_A),
+    .NUM_B   (NUM_B),
+    .NUM_C   (NUM_C),
+    .NUM_D   (NUM_D)
 ) u_top_checker (
     .clk           (clk),
     .rst_n         (rst_n_sync),
@@ -368,12 +402,7 @@ bind smb_top smb_top_checker #(
     .ctrl_busy     (ctrl_busy),
     .ctrl_done     (ctrl_done),
     .ctrl_frozen   (ctrl_frozen),
-    .ctrl_group    ({
-      ctrl_status[3*16+`SMB_CST_GROUP_LO+:`SMB_GROUP_W],
-      ctrl_status[2*16+`SMB_CST_GROUP_LO+:`SMB_GROUP_W],
-      ctrl_status[1*16+`SMB_CST_GROUP_LO+:`SMB_GROUP_W],
-      ctrl_status[0*16+`SMB_CST_GROUP_LO+:`SMB_GROUP_W]
-    }),
+    .ctrl_status   (ctrl_status),
     .cfg_bg_count  (cfg_bg_count),
     .cfg_row_bits  ({
       cfg_topo[`SMB_SHAPE_D*12+`SMB_TOPO_ROW_BITS_LO+:4],
@@ -395,7 +424,10 @@ bind smb_top smb_top_checker #(
     .mbist_dyn_fail(mbist_dyn_fail),
     .inst_test_sel (inst_test_sel),
     .inst_ctrl_sel (inst_ctrl_sel),
-    .pin_active    ({m_mem_d_ce, m_mem_c_wen | m_mem_c_ren, m_mem_b_ce, m_mem_a_ce}),
+    .pin_active_a  (m_mem_a_ce),
+    .pin_active_b  (m_mem_b_ce),
+    .pin_active_c  (m_mem_c_wen | m_mem_c_ren),
+    .pin_active_d  (m_mem_d_ce),
     .scan_mode     (scan_mode),
     .lane_d_write  (lane_d_valid & lane_d_we),
     .tag_valid     ({tag_d_valid, tag_c_valid, tag_b_valid, tag_a_valid})
