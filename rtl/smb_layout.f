@@ -1,0 +1,50 @@
++incdir+rtl/include
++define+SMB_A_DATA_W=32
++define+SMB_A_ROW_BITS=4
++define+SMB_A_COL_BITS=3
++define+SMB_A_IO_IDX_W=6
++define+SMB_B_DATA_W=64
++define+SMB_B_ROW_BITS=5
++define+SMB_B_COL_BITS=2
++define+SMB_B_IO_IDX_W=7
+rtl/smb_addr_lane.v
+rtl/smb_apb_slave.v
+rtl/smb_bitmap_stream.v
+rtl/smb_cmd_arbiter.v
+rtl/smb_collar_rf.v
+rtl/smb_collar_rom.v
+rtl/smb_collar_sram.v
+rtl/smb_comparator.v
+rtl/smb_controller.v
+rtl/smb_csr.v
+rtl/smb_csr_ucode.v
+rtl/smb_ctrl_lane.v
+rtl/smb_data_expand.v
+rtl/smb_diag_log.v
+rtl/smb_fail_tree.v
+rtl/smb_lane_select.v
+rtl/smb_log_regs.v
+rtl/smb_data_gen.v
+rtl/smb_fuse_ctrl.v
+rtl/smb_march_rom.v
+rtl/smb_ra_final.v
+rtl/smb_ra_slice.v
+rtl/smb_ra_table.v
+rtl/smb_ram_1r1w.v
+rtl/smb_repair_regs.v
+rtl/smb_repair_seg.v
+rtl/smb_reset_sync.v
+rtl/smb_rom_misr.v
+rtl/smb_rom_sig_regs.v
+rtl/smb_scan_iso.v
+rtl/smb_scheduler.v
+rtl/smb_sequencer.v
+rtl/smb_sync.v
+rtl/smb_tap.v
+rtl/smb_tap_cdc.v
+rtl/smb_top.v
+-GNUM_CTRL=1
+-GNUM_A=4
+-GNUM_B=4
+-GNUM_C=0
+-GNUM_D=0
