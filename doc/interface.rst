@@ -30,25 +30,34 @@ input register during cycle n and is sampled by the macro at edge n+1.
 2 Configurations
 ================
 
-The same RTL builds two configurations through the parameters of
-``smb_top``. The full tile is the product. The reduced configuration has
-fewer instances per shape and is used by most simulation cases.
+The same RTL builds three configurations through the parameters of
+``smb_top`` and the defines of its file list. The full tile
+(``rtl/smb_tile.f``) is the product. The reduced configuration
+(``rtl/smb_reduced.f``) has fewer instances per shape and is used by most
+simulation cases. The layout configuration (``rtl/smb_layout.f``) exists to
+place and route one controller with eight collars of shapes A and B around
+small ASAP7 SRAM macros, and has no shape C or D. The macros themselves are
+not part of this specification.
 
-The instance counts of both configurations are given in the following table.
+The controller and instance counts of the configurations are given in the
+following table.
 
-============  ======  ======  ======  ======  =========
-Build         NUM_A   NUM_B   NUM_C   NUM_D   Instances
-============  ======  ======  ======  ======  =========
-full tile     24      16      6       2       48
-reduced       4       2       2       2       10
-============  ======  ======  ======  ======  =========
+============  ========  ======  ======  ======  ======  =========
+Build         NUM_CTRL  NUM_A   NUM_B   NUM_C   NUM_D   Instances
+============  ========  ======  ======  ======  ======  =========
+full tile     4         24      16      6       2       48
+reduced       4         4       2       2       2       10
+layout        1         4       4       0       0       8
+============  ========  ======  ======  ======  ======  =========
 
 Instances are numbered shape by shape: shape A takes 0 to NUM_A-1, shape B
 follows, then C and D. In the full tile that is A 0-23, B 24-39, C 40-45 and
-D 46-47. In the reduced build it is A 0-3, B 4-5, C 6-7 and D 8-9. Every
-per-instance register, status bit and port bit uses this number.
+D 46-47. In the reduced build it is A 0-3, B 4-5, C 6-7 and D 8-9, and in
+the layout build A 0-3 and B 4-7. Every per-instance register, status bit
+and port bit uses this number.
 
-The macro geometry of each shape is given in the following table.
+The macro geometry of each shape in the full tile and the reduced build is
+given in the following table.
 
 =====  =================  ============  ====  =====  =====  ====  =====  ==========
 Shape  Kind               Words x bits  Addr  Row    Col    Sp.   Sp.    Macro data
@@ -64,6 +73,41 @@ The column field is the low address bits and the row field the bits above
 it, so a word address ``a`` has column ``a[COL_BITS-1:0]`` and row
 ``a >> COL_BITS``. The spare I/O columns of shapes A and B are data bits
 DATA_W and DATA_W+1 of the macro's test interface.
+
+A file list can set the data width, row bits, column bits and I/O index
+width of shapes A and B with the defines ``SMB_A_DATA_W``,
+``SMB_A_ROW_BITS``, ``SMB_A_COL_BITS`` and ``SMB_A_IO_IDX_W`` (``SMB_B_`` for
+shape B). The address width, the macro data width, the RA table and the
+repair segment follow from them. The spare rows and spare I/O, the fuse
+record, the log record and the register map stay as they are. The layout
+build sets the geometry in the following table.
+
+=====  =================  ============  ====  =====  =====  ====  =====  ==========  =========
+Shape  Kind               Words x bits  Addr  Row    Col    Sp.   Sp.    Macro data  I/O index
+                                        bits  bits   bits   rows  I/O    width       width
+=====  =================  ============  ====  =====  =====  ====  =====  ==========  =========
+A      single-port SRAM   128 x 32      7     4      3      2     2      34          6
+B      single-port SRAM   128 x 64      7     5      2      1     2      66          7
+=====  =================  ============  ====  =====  =====  ====  =====  ==========  =========
+
+Elaboration stops with an error naming the failed limit when a parameter or
+a shape define is outside the limits in the following table.
+
+==============================  ================================================
+Limit                           Set by
+==============================  ================================================
+NUM_CTRL from 1 to 4            CTRL fields of two bits
+NUM_A and NUM_B at least 1,     instance fields of six bits, ROM signature block
+NUM_C and NUM_D at least 0,
+at most 64 instances and
+32 ROMs
+ROW_BITS from 1 to 10           row fields of the fuse record and of TOPO
+ROW_BITS + COL_BITS at most 13  address field of the log record
+IO_IDX_W at most 8              column fields of the fuse record
+2^IO_IDX_W at least the macro   an I/O index reaches every macro bit
+data width
+macro data width at most 146    failing bits of the log record
+==============================  ================================================
 
 3 Clocks and resets
 ===================
@@ -103,10 +147,19 @@ that follows every ``rst_n`` reset (section 21.3).
 4 Top-level ports
 =================
 
-``smb_top`` has the parameters NUM_A, NUM_B, NUM_C and NUM_D (defaults of
-the full tile) and IDCODE (default 0x1534_D0A3). Per-instance buses are flattened per shape with
-instance 0 of the shape in the low bits. In the tables, Nx is the count of
-shape x and Wx, Ax and Mx its data, address and macro data widths.
+``smb_top`` has the parameters NUM_CTRL, NUM_A, NUM_B, NUM_C and NUM_D
+(defaults of the full tile) and IDCODE (default 0x1534_D0A3). NUM_CTRL is
+the number of controllers built, from 1 to 4. Controller fields keep two bits
+in every register, record and tag whatever NUM_CTRL is, and section 7 gives
+the register behaviour of a controller that is not built. Per-instance buses
+are flattened per shape with instance 0 of the shape in the low bits. In the
+tables, Nx is the count of shape x and Wx, Ax and Mx its data, address and
+macro data widths.
+
+NUM_C and NUM_D can be 0, while NUM_A and NUM_B are at least 1. The ports of
+a shape without instances keep the width of one instance, so the port list
+stays legal. Their inputs are ignored and their outputs are driven to zero.
+The controllers then build no lane for that shape.
 
 The clock, reset, APB and JTAG ports are given in the following table.
 
@@ -136,31 +189,31 @@ tdo_en              out  1        TDO drive enable (Shift-IR, Shift-DR)
 The test control, scan, bitmap stream and fuse ports are given in the
 following table.
 
-==================  ===  =======  =============================================
-Port                Dir  Width    Description
-==================  ===  =======  =============================================
-mbist_hold          in   4        hold per controller, synchronous to clk
-mbist_done          out  1        global done, sticky until the next invoke
-mbist_fail          out  1        global fail, sticky until the next invoke
-mbist_busy          out  1        run in progress (equals the lock)
-mbist_paused        out  4        controller waits for release or resume
-mbist_dyn_fail      out  N        one-cycle fail per instance, N = NUM_A+NUM_B
-                                  +NUM_C+NUM_D
-repair_ready        out  1        repair registers loaded
-repair_error        out  1        fuse image rejected at the boot load
-scan_mode           in   1        scan test active, static during scan
-scan_iso_mode       in   2        isolation mode, static during scan
-m_bitmap_tvalid     out  1        bitmap stream valid
-m_bitmap_tready     in   1        bitmap stream ready
-m_bitmap_tdata      out  64       bitmap stream data
-m_bitmap_tlast      out  1        last beat of a record
-m_fuse_addr         out  10       fuse word address
-m_fuse_rd           out  1        fuse read request, one cycle
-m_fuse_rdata        in   32       fuse read data
-m_fuse_rvalid       in   1        fuse read data valid
-m_fuse_prog         out  1        fuse program strobe
-m_fuse_wdata        out  32       fuse program data
-==================  ===  =======  =============================================
+==================  ===  ========  =============================================
+Port                Dir  Width     Description
+==================  ===  ========  =============================================
+mbist_hold          in   NUM_CTRL  hold per controller, synchronous to clk
+mbist_done          out  1         global done, sticky until the next invoke
+mbist_fail          out  1         global fail, sticky until the next invoke
+mbist_busy          out  1         run in progress (equals the lock)
+mbist_paused        out  NUM_CTRL  controller waits for release or resume
+mbist_dyn_fail      out  N         one-cycle fail per instance, N = NUM_A+NUM_B
+                                   +NUM_C+NUM_D
+repair_ready        out  1         repair registers loaded
+repair_error        out  1         fuse image rejected at the boot load
+scan_mode           in   1         scan test active, static during scan
+scan_iso_mode       in   2         isolation mode, static during scan
+m_bitmap_tvalid     out  1         bitmap stream valid
+m_bitmap_tready     in   1         bitmap stream ready
+m_bitmap_tdata      out  64        bitmap stream data
+m_bitmap_tlast      out  1         last beat of a record
+m_fuse_addr         out  10        fuse word address
+m_fuse_rd           out  1         fuse read request, one cycle
+m_fuse_rdata        in   32        fuse read data
+m_fuse_rvalid       in   1         fuse read data valid
+m_fuse_prog         out  1         fuse program strobe
+m_fuse_wdata        out  32        fuse program data
+==================  ===  ========  =============================================
 
 The functional and macro ports of shapes A and B are given in the following
 table. Shape B has the same ports with prefix ``_b_``.
@@ -188,9 +241,9 @@ m_mem_a_rep_col         out  NA*SC*IOW      repaired I/O indices
 ======================  ===  =============  ===================================
 
 SR and SC are the spare rows and spare I/O of the shape, ROWS its row bits
-and IOW the width of an I/O index (7 for A, 8 for B). Repair entry k of an
-instance is at bits k*ROWS (rows) and k*IOW (columns) of that instance's
-slice.
+and IOW the width of an I/O index (7 for A and 8 for B by default, section
+2). Repair entry k of an instance is at bits k*ROWS (rows) and k*IOW
+(columns) of that instance's slice.
 
 The register file (shape C) has separate ports, as the following table
 shows.
@@ -340,12 +393,12 @@ Offset       Name                  Type  Locked  Reset            Notes
 0x03C        SPARE_FAIL_HI         RO    no      0                inst 47:32
 0x040+4g     GROUP_CFG[g]          RW    yes     0                g = 0..15
 0x080+4i     INST_CFG[i]           RW    yes     0                i < N
-0x200+64c    controller c block    --    --      --               c = 0..3
+0x200+64c    controller c block    --    --      --               c < NUM_CTRL
 0x400+4s     TOPO[s]               RW    yes     see 9.1          s = A..D
 0x800        log block             --    --      --               see 7.5
 0xA00        repair block          --    --      --               see 7.7
 0xC00        ROM signature block   --    --      --               see 7.6
-0x1000+256c  UCODE[c][0..63]       RW    yes     0                per word
+0x1000+256c  UCODE[c][0..63]       RW    yes     0                c < NUM_CTRL
 ===========  ====================  ====  ======  ===============  =============
 
 The controller block at 0x200 + 64c holds the registers in the following
@@ -363,6 +416,10 @@ Offset  Name        Type  Locked  Reset        Fields
 Controller STATUS holds the lanes of the running group (3:0, bit s for shape
 s), the lanes that have finished (7:4), busy (8), paused (9), frozen (10) and
 the running group number (15:12).
+
+The controller blocks and microcode windows of controllers that the
+configuration does not build (c of NUM_CTRL or more) are unmapped. Every
+access to them is refused with PSLVERR, and a read returns zero.
 
 7.2 CMD
 -------
@@ -384,6 +441,9 @@ Bits     Field      Action, and when the write is refused
                     Refused when any set bit names a controller that is
                     not stopped.
 =======  =========  =========================================================
+
+RELEASE and RESUME bits of controllers that are not built are ignored. They
+never cause a refusal.
 
 7.3 STATUS
 ----------
@@ -408,25 +468,31 @@ Bits     Field           Meaning
 19:16    CTRL_BUSY       per controller, a group is running
 =======  ==============  ====================================================
 
+PAUSED and CTRL_BUSY bits of controllers that are not built read zero.
+
 7.4 Configuration fields
 ------------------------
 
 GROUP_CFG[g] holds CTRL (1:0), the controller that runs the group, and PROG
 (5:4), the program: 0 built-in March C+, 1 built-in ROM read, 2 the
-controller's user microcode. PROG value 3 is refused.
+controller's user microcode. PROG value 3 is refused, and so is a CTRL value
+that names a controller the configuration does not build (NUM_CTRL or more).
 
 INST_CFG[i] holds EN (0), GROUP (7:4) and WEIGHT (15:8). An instance with EN
 clear is in no group. BUDGET and ACTIVE_WEIGHT are in the same units as
 WEIGHT.
 
 TOPO[s] holds ROW_BITS (3:0), COL_BITS (7:4), TWIST (8), MIRROR (9), SCR_ROW
-(10) and SCR_COL (11). COL_BITS is fixed by the macro, and a write of any
+(10) and SCR_COL (11). ROW_BITS and COL_BITS reset to the row and column bits
+of the shape in the build (section 2), and the other fields to the values of
+section 9.1. COL_BITS is fixed by the macro, and a write of any
 other value is refused. ROW_BITS must be at least 1 and at most
 the shape's row bits, or the write is refused. A smaller ROW_BITS makes the
 lanes test only the first 2^(ROW_BITS+COL_BITS) words, which is how a
 smaller macro of the shape is covered.
 
-HOLD bits 3:0 are the software hold of each controller.
+HOLD bits 3:0 are the software hold of each controller. Bits of controllers
+that are not built read zero and ignore writes.
 
 The microcode store is not reset. It is cleared to zero in the 64 cycles
 after the clk domain leaves reset, and a read of a word not yet cleared
@@ -448,7 +514,8 @@ Offset  Name         Type  Locked  Reset  Fields
 0x08    STOP_COUNT   RW    yes     0      15:0 stop on the Nth fail, 0 never stops
 0x0C    LOG_STATUS   RO    no      0      5:0 records held (0 to 32), 8 empty, 9 full,
                                           10 OVF_SAT, 15:12 STOPPED per controller,
-                                          19:16 log hold per controller
+                                          19:16 log hold per controller; bits of
+                                          controllers that are not built read 0
 0x10    OVERFLOW     RO    no      0      31:0 fails counted instead of logged
 0x14    LOG_CMD      WO    no      --     0 POP, 1 CLEAR; reads 0
 0x20    ENTRY0..5    RO    no      0      oldest record, section 18.2
@@ -458,7 +525,8 @@ Offset  Name         Type  Locked  Reset  Fields
 -----------------------
 
 The ROM signature block at 0xC00 holds four registers per ROM instance r
-(r = 0 to NUM_D-1) at 0x10 x r, as the following table shows.
+(r = 0 to NUM_D-1) at 0x10 x r, as the following table shows. A
+configuration without ROMs has no register in the block.
 
 ======  ===========  ====  ======  =====  ==========================================
 Offset  Name         Type  Locked  Reset  Fields
@@ -488,8 +556,10 @@ Offset  Name            Type  Locked  Reset   Fields
                                               RA_COLS; an instance not of shape A or
                                               B is refused
 0x18    RA_RESULT       RO    no      0       see below
-0x1C    RA_ROWS         RO    no      0       row 0 in 9:0, row 1 in 25:16
-0x20    RA_COLS         RO    no      0       column 0 I/O in 7:0, column 1 in 15:8
+0x1C    RA_ROWS         RO    no      0       row 0 in 9:0, row 1 in 25:16,
+                                              zero-extended
+0x20    RA_COLS         RO    no      0       column 0 I/O in 7:0, column 1 in 15:8,
+                                              zero-extended
 0x30    FUSE_CMD        WO    no      --      0 PROGRAM; reads 0
 0x34    FUSE_STATUS     RO    no      0       see below
 0x38    FUSE_PULSE      RW    no      0x0100  15:0 strobe cycles; 0 is refused, and
@@ -809,7 +879,8 @@ effect, and the run ends as done.
 =======================
 
 Software places each instance in one of 16 groups, or in none, and gives it
-an 8-bit weight. Each enabled group names its controller and program.
+an 8-bit weight. Each enabled group names its controller and program, and
+only a built controller can be named (section 7.4).
 Invoke is accepted when BUSY is clear. If ``repair_ready`` is low, the
 invoke is held (INVOKE_PENDING) and acts when it rises.
 
