@@ -8,9 +8,10 @@ SMB_CONFIG ?= tile
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
-# The sources and the -G overrides of a configuration are taken from its own
-# file list (rtl/smb_tile.f or rtl/smb_reduced.f), so lint, simulation and
-# synthesis always read the same design.
+# The sources, +define+ lines and -G overrides of a configuration are taken
+# from its own file list (rtl/smb_tile.f, rtl/smb_reduced.f or
+# rtl/smb_layout.f), so lint, simulation and synthesis always read the same
+# design.
 SMB_FILE_LIST  := $(SMB_ROOT)/rtl/smb_$(SMB_CONFIG).f
 SMB_FILE_WORDS := $(shell cat $(SMB_FILE_LIST))
 
@@ -18,13 +19,26 @@ ifeq ($(SMB_FILE_WORDS),)
   $(error file list $(SMB_FILE_LIST) is missing or empty)
 endif
 
-export DESIGN_NAME          = smb_top
-export PLATFORM             = asap7
+SMB_SOURCES := $(addprefix $(SMB_ROOT)/,$(filter %.v,$(SMB_FILE_WORDS)))
+SMB_DEFINES := $(subst +, ,$(patsubst +define+%,%,$(filter +define+%,$(SMB_FILE_WORDS))))
 
-export VERILOG_FILES        = $(addprefix $(SMB_ROOT)/,$(filter %.v,$(SMB_FILE_WORDS)))
+export PLATFORM             = asap7
 export VERILOG_INCLUDE_DIRS = $(SMB_ROOT)/rtl/include
+export VERILOG_DEFINES      = $(addprefix -D,$(SMB_DEFINES))
 export VERILOG_TOP_PARAMS   = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(SMB_FILE_WORDS))))
 export SDC_FILE             = $(SMB_ROOT)/syn/constraint.sdc
+
+# The layout wraps smb_top with its SRAM macros, and its register arrays use
+# the ASAP7 body of smb_ram_1r1w in place of the flop array.
+ifeq ($(SMB_CONFIG),layout)
+export DESIGN_NAME          = smb_layout
+export VERILOG_FILES        = $(filter-out %/rtl/smb_ram_1r1w.v,$(SMB_SOURCES)) \
+                              $(SMB_ROOT)/syn/asap7/smb_ram_1r1w.v \
+                              $(SMB_ROOT)/syn/smb_layout.v
+else
+export DESIGN_NAME          = smb_top
+export VERILOG_FILES        = $(SMB_SOURCES)
+endif
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -54,3 +68,43 @@ export CORNER               = WC
 export CORNERS              = WC BC
 export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Layout
+# ============================================================================
+ifeq ($(SMB_CONFIG),layout)
+
+# ----------------------------------------------------------------------------
+# Macros
+# ----------------------------------------------------------------------------
+SMB_MACROS := fakeram7_256x34 fakeregfile_32x46 fakeregfile_64x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SMB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The fake macros have LEF views only, no layout.
+export GDS_ALLOW_EMPTY = fake.*
+
+# Full adders are not extracted. Mapped to the adder cells they stay fixed
+# ripple chains that the setup repair after placement cannot restructure,
+# while ABC maps them to gates it sizes against the slow library.
+export ADDER_MAP_FILE :=
+
+# ----------------------------------------------------------------------------
+# Floorplan
+# ----------------------------------------------------------------------------
+export DIE_AREA         = 0 0 170 170
+export CORE_AREA        = 2 2 168 168
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# ----------------------------------------------------------------------------
+# Power grid
+# ----------------------------------------------------------------------------
+# The fake macros bring VDD and VSS as M4 stripes. The platform grid for a
+# flat design gives every macro an instance grid that ties those stripes to
+# the M5 straps of the core grid. The BLOCKS strategy is meant for hardened
+# sub-blocks with M5 and M6 pins and does not fit here.
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
+
+endif
