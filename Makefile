@@ -209,6 +209,7 @@ formal:
 # ----------------------------------------------------------------------------
 include syn/synth.mk
 include syn/gatesim.mk
+include syn/pnr.mk
 
 clean:
 	rm -rf $(BUILD)
