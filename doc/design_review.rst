@@ -125,6 +125,39 @@ No.   Failing case                                 Severity  Fix                
                                                                                                              ``ra_abort_reads_incomplete``
       in the cycle that raises ``ctl_abort``, so
       aborted members kept their last result.
+41    The TOPO reset values were fixed numbers of  Serious   TOPO reset values and the COL_BITS check        ``make gatesim GATE_CONFIG=layout`` (TOPO
+      the tile's macros, so a build with smaller             follow the shape geometry defines.              reset read), ``make lint``
+      shapes refused every read-modify-write of
+      TOPO and tested too few words.
+42    Geometry defines set in a file list did not  Serious   Guarded defines, file-list defines passed to    ``make lint``, ``make elab``, ``make gatesim
+      reach every tool: the include file won in              synthesis and to Icarus, and an elaboration     GATE_CONFIG=layout`` (port width check),
+      Icarus, and synthesis took only sources and            check of the limits in ``smb_top``.             ``make pnr``
+      parameters.
+43    The layout macros have no repair inputs, so  Serious   None in the RTL. The layout build exists for    ``repair_*`` on the reduced build; stated in
+      a repair applied on the layout build does              layout and timing, its repair outputs are       the README
+      not reach the memory and a retest reports              wrapper ports for a macro that has repair, and
+      unrepairable.                                          repair is verified on the reduced and full
+                                                             builds.
+44    The layout macros have no bit write mask,    Serious   None in the RTL. The mask is a wrapper port,    stated in the README
+      so a functional partial write on the layout            and BIST writes never use a partial data mask.
+      build overwrites the whole word.
+45    A register file macro gives no defined read  Serious   The ASAP7 body of the RAM wrapper holds the     ``make gatesim GATE_CONFIG=layout`` on the
+      data after an edge with its read enable                word of the last enabled read.                  RTL and on the routed netlist
+      low, so a microcode fetch held across a
+      freeze reads a wrong instruction.
+46    The final GDS merge stops on the register    Serious   ``GDS_ALLOW_EMPTY`` matches every fake macro.   ``make pnr``
+      file macros, which have no layout view.
+47    The platform's macro models do not parse or  Serious   The project writes its own models of the        ``make gatesim GATE_CONFIG=layout``
+      ignore the write mask, so no layout netlist            macros it uses.
+      can be simulated.
+48    With one controller, INVOKE together with    Minor     None. The bits of a controller that is not      interface specification, section 7.2
+      RESUME of controller 1 is accepted, where a            built name no controller and are ignored, as
+      four-controller build refuses it.                      its HOLD bit is.
+49    A fuse record whose row or I/O field         Minor     None. Records come from this block's own chain  ``repair_boot_bad_check_word``
+      exceeds the shape's range passes the check             capture, whose fields are always in range, and
+      and repairs a truncated address.                       the check word rejects a corrupted image.
+50    Software cannot tell the builds apart by     Minor     None. Only the full tile is a product build;    --
+      the ID register.                                       the others exist for simulation and layout.
 ====  ===========================================  ========  ==============================================  ============================================
 
 Row 25 was found by reading the RTL against the specification after the plan
@@ -140,3 +173,10 @@ cycles for a TAP response, at most 14 log entries reserved by credits, about
 the full tile) all held. Rows 38 and 39 were found by the unit's own tests,
 and row 40 by the top-level tests of row 28 and of coverage. Every fix in the table has a
 test of its own.
+
+Rows 41 to 50 come from a review of the same kind of the plan for a
+configurable controller count and the layout build, made before that work
+was merged. Its budget checks (macro words and widths of the layout shapes,
+the repair segment widths, a boot load of 600 cycles, the RA table sizes and
+the March C+ cycle count of 2,020 cycles on shape A and 1,852 on shape B)
+all held. Rows 43, 44, 48, 49 and 50 have no fix, for the reasons given.
