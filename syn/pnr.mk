@@ -7,7 +7,7 @@
 # builds the layout by default.
 BUILD        ?= build
 PNR_CONFIG   := $(if $(filter command line environment,$(origin SMB_CONFIG)),$(SMB_CONFIG),layout)
-PNR_CORES    ?= $(shell nproc)
+NUM_CORES    ?= $(shell nproc)
 
 PNR_WORK     := $(abspath $(BUILD)/pnr/$(PNR_CONFIG))
 PNR_SUMMARY  := $(PNR_WORK)/pnr_summary.txt
@@ -19,7 +19,7 @@ PNR_MAKE      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
                 WORK_HOME=$(PNR_WORK) \
                 SMB_CONFIG=$(PNR_CONFIG) \
-                NUM_CORES=$(PNR_CORES)
+                NUM_CORES=$(NUM_CORES)
 
 # ----------------------------------------------------------------------------
 # Layout and summary

@@ -100,9 +100,8 @@ module smb_layout #(
   localparam MW_A = `SMB_A_MACRO_W;
   localparam MW_B = `SMB_B_MACRO_W;
 
-  // shapes without instances keep the ports of one
-  localparam PORTS_C = (NUM_C > 0) ? NUM_C : 1;
-  localparam PORTS_D = (NUM_D > 0) ? NUM_D : 1;
+  localparam PORTS_C = `SMB_SLOTS(NUM_C);
+  localparam PORTS_D = `SMB_SLOTS(NUM_D);
 
   // ==========================================================================
   // Macro buses
