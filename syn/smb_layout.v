@@ -267,7 +267,7 @@ module smb_layout #(
 endmodule
 
 // ============================================================================
-// smb_layout_sram : one collar's SRAM from fakeram7_256x34 macros
+// SRAM of one collar
 // ============================================================================
 module smb_layout_sram #(
     parameter ADDR_W     = 7,
