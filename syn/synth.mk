@@ -215,3 +215,13 @@ synth: | $(SYNTH_WORK)
 
 $(SYNTH_WORK):
 	mkdir -p $@
+
+# ----------------------------------------------------------------------------
+# Generic gate counts
+# ----------------------------------------------------------------------------
+# A few minutes of generic Yosys synthesis of the RA slice and the SRAM collar
+# at the shape A and B parameters, with the hierarchy kept, for comparing RTL
+# changes. It needs no FLOW_HOME.
+.PHONY: gates
+gates:
+	python3 syn/unit_gates.py $(BUILD)/gates
