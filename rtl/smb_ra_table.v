@@ -49,6 +49,7 @@ module smb_ra_table #(
   localparam [2:0]       ROWS_MAX         = SPARE_ROWS_COUNT[2:0];
   localparam integer     SPARE_IO_COUNT   = SPARE_IO;
   localparam [2:0]       COLS_MAX         = SPARE_IO_COUNT[2:0];
+  localparam             PAIRS            = CELLS * (CELLS - 1) / 2;
 
   // ==========================================================================
   // Saturating counts
@@ -122,6 +123,15 @@ module smb_ra_table #(
     end
   endfunction
 
+  // bit of the pair s < t in the packed upper triangle
+  function automatic integer pair_index;
+    input integer s;
+    input integer t;
+    begin
+      pair_index = s * (2 * CELLS - s - 1) / 2 + t - s - 1;
+    end
+  endfunction
+
   // ==========================================================================
   // Registers
   // ==========================================================================
@@ -140,8 +150,15 @@ module smb_ra_table #(
   reg [  IO_IDX_W-1:0] cc_io_next     [  0:SPARE_IO-1];
 
   // ==========================================================================
-  // Pairwise matches and leaders
+  // Pair matrices and leaders
   // ==========================================================================
+  // An entry never changes while it is valid, so whether two entries share a
+  // row or an I/O is written once, when the later of the two is inserted, and
+  // held for pairs s < t only. Pairs with a free slot hold stale bits, which
+  // every reader masks with the valid flags.
+  reg [     PAIRS-1:0] pair_row_reg;
+  reg [     PAIRS-1:0] pair_io_reg;
+
   reg [     CELLS-1:0] same_row       [     0:CELLS-1];
   reg [     CELLS-1:0] same_io        [     0:CELLS-1];
   reg [     CELLS-1:0] lead_row;
@@ -153,8 +170,16 @@ module smb_ra_table #(
 
     for (s = 0; s < CELLS; s = s + 1) begin
       for (t = 0; t < CELLS; t = t + 1) begin
-        same_row[s][t] = (tab_row_reg[s] == tab_row_reg[t]);
-        same_io[s][t]  = (tab_io_reg[s] == tab_io_reg[t]);
+        if (s < t) begin
+          same_row[s][t] = pair_row_reg[pair_index(s, t)];
+          same_io[s][t]  = pair_io_reg[pair_index(s, t)];
+        end else if (s > t) begin
+          same_row[s][t] = pair_row_reg[pair_index(t, s)];
+          same_io[s][t]  = pair_io_reg[pair_index(t, s)];
+        end else begin
+          same_row[s][t] = 1'b1;
+          same_io[s][t]  = 1'b1;
+        end
       end
     end
     for (s = 0; s < CELLS; s = s + 1) begin
@@ -453,6 +478,32 @@ module smb_ra_table #(
     end
     for (k = 0; k < SPARE_IO; k = k + 1) begin
       cc_io_reg[k] <= cc_io_next[k];
+    end
+  end
+
+  // The pair of two cells inserted together shares the row and not the I/O,
+  // because a read inserts two cells only for two different failing I/Os.
+  wire [CELLS-1:0] new_slot;
+
+  assign new_slot = lo_slot | hi_slot;
+
+  always @(posedge clk) begin : pair_regs
+    integer s;
+    integer t;
+
+    for (s = 0; s < CELLS; s = s + 1) begin
+      for (t = s + 1; t < CELLS; t = t + 1) begin
+        if (new_slot[s] && new_slot[t]) begin
+          pair_row_reg[pair_index(s, t)] <= 1'b1;
+          pair_io_reg[pair_index(s, t)]  <= 1'b0;
+        end else if (new_slot[s]) begin
+          pair_row_reg[pair_index(s, t)] <= row_hit[t];
+          pair_io_reg[pair_index(s, t)]  <= lo_slot[s] ? lo_hit[t] : hi_hit[t];
+        end else if (new_slot[t]) begin
+          pair_row_reg[pair_index(s, t)] <= row_hit[s];
+          pair_io_reg[pair_index(s, t)]  <= lo_slot[t] ? lo_hit[s] : hi_hit[s];
+        end
+      end
     end
   end
 

@@ -4,6 +4,7 @@
 
 module ra_slice_formal #(
     parameter CELLS      = 10,
+    parameter IO_IDX_W   = 7,
     parameter SPARE_ROWS = 2,
     parameter SPARE_IO   = 2
 ) (
@@ -17,6 +18,9 @@ module ra_slice_formal #(
     input wire                  s1_valid,
     input wire                  s1_cells,
     input wire                  s1_used,
+    input wire [           1:0] s1_count,
+    input wire [  IO_IDX_W-1:0] s1_io_lo,
+    input wire [  IO_IDX_W-1:0] s1_io_hi,
     input wire [  SPARE_IO-1:0] used_col,
     input wire [  SPARE_IO-1:0] bad_col,
     input wire [  SPARE_IO-1:0] good,
@@ -89,10 +93,22 @@ module ra_slice_formal #(
     end
   end
 
+  // ==========================================================================
+  // Stage 1 encoding
+  // ==========================================================================
+  // A read with exactly two failing I/Os names two different ones. The table
+  // relies on it when it inserts both cells (ra_slice_table.sby).
+  always @(*) begin
+    if (!init_reg) begin
+      a_two_io_apart : assert (s1_count != 2'd2 || s1_io_lo != s1_io_hi);
+    end
+  end
+
 endmodule
 
 bind smb_ra_slice ra_slice_formal #(
     .CELLS     (CELLS),
+    .IO_IDX_W  (IO_IDX_W),
     .SPARE_ROWS(SPARE_ROWS),
     .SPARE_IO  (SPARE_IO)
 ) u_ra_slice_formal (
@@ -106,6 +122,9 @@ bind smb_ra_slice ra_slice_formal #(
     .s1_valid    (s1_valid_reg),
     .s1_cells    (s1_cells_reg),
     .s1_used     (s1_used_reg),
+    .s1_count    (s1_count_reg),
+    .s1_io_lo    (s1_io_lo_reg),
+    .s1_io_hi    (s1_io_hi_reg),
     .used_col    (used_col_reg),
     .bad_col     (bad_col_reg),
     .good        (good_reg),

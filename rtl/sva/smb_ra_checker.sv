@@ -37,6 +37,8 @@ module smb_ra_checker #(
     input wire [              CELLS-1:0] tab_valid,
     input wire [     CELLS*ROW_BITS-1:0] tab_row,
     input wire [     CELLS*IO_IDX_W-1:0] tab_io,
+    input wire [        CELLS*CELLS-1:0] row_same,
+    input wire [        CELLS*CELLS-1:0] io_same,
     input wire [         SPARE_ROWS-1:0] cr_valid,
     input wire [SPARE_ROWS*ROW_BITS-1:0] cr_row,
     input wire [           SPARE_IO-1:0] cc_valid,
@@ -207,6 +209,30 @@ module smb_ra_checker #(
   a_table_consistent :
   assert property (disable iff (!rst_n) !unrep |-> !table_broken);
 
+  // The row and I/O matrices are written at insertion, and must equal a
+  // compare of the stored entries for every pair of valid slots.
+  logic pairs_broken;
+
+  always_comb begin
+    logic row_match;
+    logic io_match;
+
+    pairs_broken = 1'b0;
+    for (int s = 0; s < CELLS; s++) begin
+      for (int t = 0; t < CELLS; t++) begin
+        row_match = tab_row[s*ROW_BITS+:ROW_BITS] == tab_row[t*ROW_BITS+:ROW_BITS];
+        io_match  = tab_io[s*IO_IDX_W+:IO_IDX_W] == tab_io[t*IO_IDX_W+:IO_IDX_W];
+        if (tab_valid[s] && tab_valid[t] &&
+            (row_same[s*CELLS+t] != row_match || io_same[s*CELLS+t] != io_match)) begin
+          pairs_broken = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pairs_match :
+  assert property (disable iff (!rst_n) !pairs_broken);
+
   // An allocation with new lines needs a cell or a committed line behind it.
   a_repair_needs_work :
   assert property (disable iff (!rst_n) ($fell(
@@ -261,6 +287,8 @@ bind smb_ra_slice smb_ra_checker #(
     .tab_valid   (tab_valid),
     .tab_row     (tab_row),
     .tab_io      (tab_io),
+    .row_same    (row_same),
+    .io_same     (io_same),
     .cr_valid    (cr_valid),
     .cr_row      (cr_row),
     .cc_valid    (cc_valid),
