@@ -13,7 +13,8 @@ TIMING_SCRIPT   := $(SYNTH_WORK)/timing.tcl
 TIMING_PATHS    := 10
 TIMING_SECTIONS := Cells Registers Area "Setup at WC" "Hold at BC" \
                    "Worst setup paths at WC" "Worst hold paths at BC" \
-                   "Worst setup slack per unit at WC" "Constraint checks"
+                   "Worst setup slack per unit at WC" "Unit cells and area" \
+                   "Module cells and area" "Constraint checks"
 
 ORFS_MAKE        = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                    DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -156,6 +157,106 @@ dict for {unit registers} $unit_registers {
 }
 
 # ----------------------------------------------------------------------------
+# Cells and area per unit and module
+# ----------------------------------------------------------------------------
+# Mapping leaves the combinational cells with bare numbers for names (_123_),
+# so only flops and macros are placed by name. Every other cell goes to the
+# instance of the named cell it drives first, found by a breadth-first walk
+# backwards from the named cells through the net drivers. A cell that drives
+# no named cell stays with the top level.
+set block [ord::get_db_block]
+set dbu   [$block getDbUnitsPerMicron]
+
+set owner [dict create]
+set queue [list]
+foreach inst [$block getInsts] {
+  set name [string map {\\ {}} [$inst getName]]
+  if {![regexp {^_[0-9]+_$} $name]} {
+    dict set owner $inst [lindex [owner_of $name] 0]
+    lappend queue $inst
+  }
+}
+set named_count [llength $queue]
+if {$named_count == 0} {
+  error "no cell of the netlist carries an instance name"
+}
+
+set driver_of [dict create]
+for {set head 0} {$head < [llength $queue]} {incr head} {
+  set inst [lindex $queue $head]
+  set path [dict get $owner $inst]
+  foreach iterm [$inst getITerms] {
+    if {![$iterm isInputSignal]} {
+      continue
+    }
+    set net [$iterm getNet]
+    if {$net eq "NULL"} {
+      continue
+    }
+    # clock and reset nets have thousands of loads, so each driver is looked up once
+    if {![dict exists $driver_of $net]} {
+      set output [$net getFirstOutput]
+      dict set driver_of $net [expr {$output eq "NULL" ? {} : [$output getInst]}]
+    }
+    set source [dict get $driver_of $net]
+    if {$source ne {} && ![dict exists $owner $source]} {
+      dict set owner $source $path
+      lappend queue $source
+    }
+  }
+}
+
+set driven_count [expr {[llength $queue] - $named_count}]
+set left_count   [expr {[llength [$block getInsts]] - [llength $queue]}]
+
+set instances [dict create $top 1]
+dict for {path module} $module_of {
+  dict incr instances $module
+}
+
+proc add_area {sums_name key area} {
+  upvar $sums_name sums
+  if {[dict exists $sums $key]} {
+    set area [expr {[dict get $sums $key] + $area}]
+  }
+  dict set sums $key $area
+}
+
+set unit_cells   [dict create]
+set unit_area    [dict create]
+set module_cells [dict create]
+set module_area  [dict create]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area   [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set path   [expr {[dict exists $owner $inst] ? [dict get $owner $inst] : {}}]
+  if {$path eq {}} {
+    set unit   -
+    set module $top
+  } else {
+    set unit   [unit_of $path.cell]
+    set module [dict get $module_of $path]
+  }
+  dict incr unit_cells $unit
+  dict incr module_cells $module
+  add_area unit_area $unit $area
+  add_area module_area $module $area
+}
+
+set unit_area_rows [list]
+dict for {unit cells} $unit_cells {
+  set module [expr {$unit eq "-" ? $top : [dict get $module_of $unit]}]
+  lappend unit_area_rows [list $unit $module $cells [dict get $unit_area $unit]]
+}
+set module_area_rows [list]
+dict for {module cells} $module_cells {
+  set count [dict get $instances $module]
+  set area  [dict get $module_area $module]
+  lappend module_area_rows [list $module $count $cells $area \
+    [expr {double($cells) / $count}] [expr {$area / $count}]]
+}
+
+# ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
 set channel [open ${stem}_summary.txt w]
@@ -183,6 +284,21 @@ puts $channel "Worst setup slack per unit at WC"
 puts $channel [format "  %9s  %-32s %s" "slack ps" instance module]
 foreach row [lsort -real -index 0 $unit_rows] {
   puts $channel [format "  %9.1f  %-32s %s" {*}$row]
+}
+puts $channel ""
+puts $channel "Unit cells and area"
+puts $channel "  $named_count cells placed by name, $driven_count by the cells they drive,\
+  $left_count left with the top level"
+puts $channel [format "  %-32s %-20s %8s %10s" instance module cells "area um2"]
+foreach row [lsort -real -decreasing -index 3 $unit_area_rows] {
+  puts $channel [format "  %-32s %-20s %8d %10.1f" {*}$row]
+}
+puts $channel ""
+puts $channel "Module cells and area"
+puts $channel [format "  %-20s %9s %8s %10s %10s %10s" module instances cells "area um2" \
+  "cells each" "area each"]
+foreach row [lsort -real -decreasing -index 3 $module_area_rows] {
+  puts $channel [format "  %-20s %9d %8d %10.1f %10.1f %10.1f" {*}$row]
 }
 puts $channel ""
 puts $channel "Constraint checks"

@@ -53,25 +53,31 @@ def parameters(defines, shape, extra):
 # ----------------------------------------------------------------------------
 # The slang front end keeps every instance as its own module, named
 # <module>$<top>.<instance path>, and synth leaves the hierarchy in place.
+# The second count has every flop legalized to a plain D flop with its enable
+# and synchronous reset in gates, because ASAP7 has no flop with either.
 def synthesize(out, top, shape, values):
     stem = out / f"{top}_{shape}"
     overrides = " ".join(f"-G {name}={value}" for name, value in values.items())
     script = (f"read_slang --keep-hierarchy -I rtl/include -y rtl {overrides} "
               f"--top {top} rtl/{top}.v; "
               f"synth -top {top}; "
-              f"tee -q -o {stem}.json stat -json")
+              f"tee -q -o {stem}.json stat -json; "
+              f"dfflegalize -cell $_DFF_P_ x; "
+              f"opt_clean; "
+              f"tee -q -o {stem}_plain.json stat -json")
     done = subprocess.run(["yosys", "-q", "-l", f"{stem}.log", "-p", script],
                           cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
     if done.returncode != 0:
         raise SystemExit(f"yosys failed on {top} shape {shape}, see {stem}.log")
 
-    modules = json.loads(Path(f"{stem}.json").read_text())["modules"]
+    generic = json.loads(Path(f"{stem}.json").read_text())["modules"]
+    plain = json.loads(Path(f"{stem}_plain.json").read_text())["modules"]
     rows = []
-    for name, stat in modules.items():
+    for name, stat in generic.items():
         module = name.lstrip("\\").split("$", 1)[0]
         flops = sum(count for kind, count in stat["num_cells_by_type"].items()
                     if "DFF" in kind)
-        rows.append((module, stat["num_cells"], flops))
+        rows.append((module, stat["num_cells"], flops, plain[name]["num_cells"]))
     if top not in [row[0] for row in rows]:
         raise SystemExit(f"{stem}.json holds no module {top}")
     return rows
@@ -90,13 +96,13 @@ def main():
     with ThreadPoolExecutor(max_workers=4) as pool:
         results = list(pool.map(lambda job: synthesize(out, *job), jobs))
 
-    print(f"{'shape':<6} {'top':<18} {'module':<18} {'cells':>7} {'flops':>7}")
+    print(f"{'shape':<6} {'top':<18} {'module':<18} {'cells':>7} {'flops':>7} "
+          f"{'plain-flop cells':>16}")
     for (top, shape, _), rows in zip(jobs, results):
-        for module, cells, flops in sorted(rows, key=lambda row: row[0] != top):
-            print(f"{shape:<6} {top:<18} {module:<18} {cells:>7} {flops:>7}")
-        total = sum(row[1] for row in rows)
-        total_flops = sum(row[2] for row in rows)
-        print(f"{shape:<6} {top:<18} {'total':<18} {total:>7} {total_flops:>7}")
+        rows = sorted(rows, key=lambda row: row[0] != top)
+        rows.append(("total", *(sum(row[column] for row in rows) for column in (1, 2, 3))))
+        for module, cells, flops, plain in rows:
+            print(f"{shape:<6} {top:<18} {module:<18} {cells:>7} {flops:>7} {plain:>16}")
     return 0
 
 
