@@ -38,7 +38,10 @@ module smb_comparator #(
 
   wire [ WIDTH-1:0] diff_next;
 
-  assign diff_next = (rd_data ^ rd_expected) & rd_mask & {WIDTH{rd_valid}};
+  // The word is registered without a rd_valid gate. Every reader of fail_vec
+  // qualifies it with fail_valid or dyn_fail, and the gate cost about three
+  // cells per bit.
+  assign diff_next = (rd_data ^ rd_expected) & rd_mask;
 
   always @(posedge clk) begin
     if (!rst_n) begin
