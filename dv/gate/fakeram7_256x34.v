@@ -96,6 +96,35 @@ module fakeram7_256x34 (
   endfunction
 
   // ==========================================================================
+  // Pin trace
+  // ==========================================================================
+  // The index is taken after the control module has set its count at time 0.
+  integer macro_index;
+
+  initial begin
+    macro_index = -1;
+    #(SETUP);
+    if (gate_macro_ctl.macros < gate_macro_ctl.MAX_MACROS) begin
+      macro_index = gate_macro_ctl.macros;
+    end
+    gate_macro_ctl.macros = gate_macro_ctl.macros + 1;
+  end
+
+  task record_op;
+    begin
+      if (macro_index >= 0) begin
+        gate_macro_ctl.pin_op[macro_index]      = 1'b1;
+        gate_macro_ctl.pin_write[macro_index]   = we_pin;
+        gate_macro_ctl.pin_address[macro_index] = addr_pin;
+        gate_macro_ctl.pin_count[macro_index]   = gate_macro_ctl.pin_count[macro_index] + 1;
+        if (gate_macro_ctl.identify === 1'b1 && we_pin === 1'b1) begin
+          gate_macro_ctl.macro_owner[macro_index] = gate_macro_ctl.identify_instance;
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Access
   // ==========================================================================
   integer word_index;
@@ -123,6 +152,7 @@ module fakeram7_256x34 (
 
     if (ce_pin === 1'b1) begin
       gate_macro_ctl.sram_ops = gate_macro_ctl.sram_ops + 1;
+      record_op;
       if (we_pin === 1'b1) begin
         if (^addr_pin === 1'bx) begin
           corrupt;
