@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_layout.v : reset and March test of smb_layout from X
+// tb_layout.v : reset, March and user microcode test of smb_layout
 // ============================================================================
 `timescale 1ns / 10ps
 `include "smb_defs.vh"
@@ -64,6 +64,8 @@ module tb_layout;
   localparam APB_WAIT_LIMIT  = 16;
   localparam MAX_FAULTS      = 2;
   localparam MAX_FAILS       = 32;
+  localparam MAX_WINDOWS     = 16;
+  localparam SCHEDULE_SLOTS  = 2048;
 
   // rst_n is low from cycle 0 and sampled at edge 1, so edge 3 is the first
   // reset edge and every control output must be known from cycle 3 on. The
@@ -73,7 +75,8 @@ module tb_layout;
   // one group on controller 0 with every instance, one solid background
   localparam GROUP      = 0;
   localparam CTRL       = 0;
-  localparam PROG_MARCH = 0;
+  localparam PROG_MARCH = `SMB_PROG_MARCH_CP;
+  localparam PROG_USER  = `SMB_PROG_USER;
   localparam WEIGHT     = 1;
   localparam BUDGET     = NI * WEIGHT;
   localparam BG_COUNT   = 1;
@@ -133,6 +136,31 @@ module tb_layout;
 
   // one stuck data cell is covered by spare column 0 alone
   localparam RA_RESULT_COLUMN = (`SMB_RA_REPAIRED << `SMB_RAR_STATE_LO) | (1 << `SMB_RAR_COL_EN_LO);
+
+  // controller STATUS while a hold freezes the group's two lanes
+  localparam CTRL_STATUS_FROZEN = (2'b11 << `SMB_CST_LANE_ACTIVE_LO) | (1 << `SMB_CST_BUSY) |
+                                  (1 << `SMB_CST_FROZEN) | (GROUP << `SMB_CST_GROUP_LO);
+
+  // ==========================================================================
+  // User program run
+  // ==========================================================================
+  // The main pass is cut to 4 rows of shape A and 8 of shape B through TOPO,
+  // which keeps the run short and leaves every consecutive pair of
+  // instructions at least SMB_FETCH_WINDOW cycles long in both lanes.
+  localparam USER_ROWS_A   = 2;
+  localparam USER_ROWS_B   = 3;
+  localparam FETCH_WINDOW  = `SMB_FETCH_WINDOW;
+  localparam FETCH_STALL   = `SMB_FETCH_STALL_MAX;
+  localparam HOLD_REGISTER = 1;
+  localparam HOLD_PIN      = 0;
+
+  // Instance 3 (A) at row 3, column 5, data bit 20 stuck at 0. The cell is
+  // in an odd physical row, so it stores the inverse and fails every r0.
+  localparam USER_INST  = 3;
+  localparam USER_ROW   = 3;
+  localparam USER_COL   = 5;
+  localparam USER_BIT   = 20;
+  localparam USER_VALUE = 0;
 
   // ==========================================================================
   // Faults
@@ -484,12 +512,285 @@ module tb_layout;
   end
 
   // ==========================================================================
+  // Programs
+  // ==========================================================================
+  localparam UC_DEPTH   = `SMB_UC_DEPTH;
+  localparam LANE_A     = 0;
+  localparam LANE_B     = 1;
+  localparam LANES      = 2;
+  localparam PASS_SPARE = `SMB_PASS_SPARE;
+  localparam PASS_MAIN  = `SMB_PASS_MAIN;
+
+  // op codes {invert, write}
+  localparam [1:0] OP_R0 = 2'b00;
+  localparam [1:0] OP_W0 = 2'b01;
+  localparam [1:0] OP_R1 = 2'b10;
+  localparam [1:0] OP_W1 = 2'b11;
+
+  localparam [1:0] COLUMN_FAST = `SMB_ORDER_COL_FAST;
+  localparam [1:0] ROW_FAST    = `SMB_ORDER_ROW_FAST;
+  localparam [1:0] COMPLEMENT  = `SMB_ORDER_ADDR_COMP;
+  localparam       UP          = `SMB_DIR_UP;
+  localparam       DOWN        = `SMB_DIR_DOWN;
+
+  reg     [31:0] program_word    [0:UC_DEPTH-1];
+  integer        program_length;
+  reg            program_builtin;
+
+  function [31:0] element;
+    input mark;
+    input [1:0] order;
+    input direction;
+    input integer count;
+    input [1:0] op0;
+    input [1:0] op1;
+    input [1:0] op2;
+    begin
+      element = (`SMB_KIND_ELEM << `SMB_UC_KIND_LO) | (mark << `SMB_UC_MARK) |
+          (order << `SMB_UC_ORDER_LO) | (direction << `SMB_UC_DIR) |
+          ((count - 1) << `SMB_UC_NOPS_LO) | (op0 | (op1 << 2) | (op2 << 4));
+    end
+  endfunction
+
+  function [31:0] control_word;
+    input [`SMB_KIND_W-1:0] kind;
+    control_word = kind << `SMB_UC_KIND_LO;
+  endfunction
+
+  task clear_program;
+    integer word;
+    begin
+      for (word = 0; word < UC_DEPTH; word = word + 1) begin
+        program_word[word] = 32'd0;
+      end
+    end
+  endtask
+
+  // built-in March C+
+  task load_march_c_plus;
+    begin
+      clear_program;
+      program_word[0] = element(1, COLUMN_FAST, UP, 1, OP_W0, OP_R0, OP_R0);
+      program_word[1] = element(0, COLUMN_FAST, UP, 3, OP_R0, OP_W1, OP_R1);
+      program_word[2] = element(0, COLUMN_FAST, UP, 3, OP_R1, OP_W0, OP_R0);
+      program_word[3] = element(0, COLUMN_FAST, DOWN, 3, OP_R0, OP_W1, OP_R1);
+      program_word[4] = element(0, COLUMN_FAST, DOWN, 3, OP_R1, OP_W0, OP_R0);
+      program_word[5] = element(0, COLUMN_FAST, DOWN, 1, OP_R0, OP_R0, OP_R0);
+      program_word[6] = control_word(`SMB_KIND_LOOP);
+      program_word[7] = control_word(`SMB_KIND_END);
+      program_length  = 8;
+      program_builtin = 1'b1;
+    end
+  endtask
+
+  // March C- with a double read in the last element, one element row-fast,
+  // one in address-complement order
+  task load_user_program;
+    begin
+      clear_program;
+      program_word[0] = element(0, COLUMN_FAST, UP, 1, OP_W0, OP_R0, OP_R0);
+      program_word[1] = element(0, ROW_FAST, UP, 2, OP_R0, OP_W1, OP_R0);
+      program_word[2] = element(0, COMPLEMENT, UP, 2, OP_R1, OP_W0, OP_R0);
+      program_word[3] = element(0, COLUMN_FAST, DOWN, 2, OP_R0, OP_W1, OP_R0);
+      program_word[4] = element(0, ROW_FAST, DOWN, 2, OP_R1, OP_W0, OP_R0);
+      program_word[5] = element(0, COLUMN_FAST, DOWN, 2, OP_R0, OP_R0, OP_R0);
+      program_word[6] = control_word(`SMB_KIND_END);
+      program_length  = 7;
+      program_builtin = 1'b0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Schedules
+  // ==========================================================================
+  // The operation of each lane in every cycle of an unheld run, slot 0 being
+  // cycle s. Instructions execute as in 8.1, the addresses follow 9.2 and the
+  // costs 10.2.
+  localparam OP_NONE  = 0;
+  localparam OP_READ  = 1;
+  localparam OP_WRITE = 2;
+
+  integer schedule_kind         [0:LANES*SCHEDULE_SLOTS-1];
+  integer schedule_pass         [0:LANES*SCHEDULE_SLOTS-1];
+  integer schedule_address      [0:LANES*SCHEDULE_SLOTS-1];
+  integer schedule_instruction  [0:LANES*SCHEDULE_SLOTS-1];
+  integer schedule_operation    [0:LANES*SCHEDULE_SLOTS-1];
+  integer schedule_invert       [0:LANES*SCHEDULE_SLOTS-1];
+  integer schedule_background   [0:LANES*SCHEDULE_SLOTS-1];
+
+  integer lane_cost             [               0:LANES-1];
+  integer lane_ops              [               0:LANES-1];
+  integer lane_instructions     [               0:LANES-1];
+  integer topo_rows             [               0:LANES-1];
+  integer cost_max;
+  integer executed_instructions;
+  reg     schedule_exact;
+
+  function integer order_address;
+    input [1:0] order;
+    input integer step;
+    input integer words;
+    input integer row_bits;
+    input integer col_bits;
+    begin
+      case (order)
+        ROW_FAST:   order_address = ((step % (1 << row_bits)) << col_bits) | (step >> row_bits);
+        COMPLEMENT: order_address = (step % 2) ? words - 1 - step / 2 : step / 2;
+        default:    order_address = step;
+      endcase
+    end
+  endfunction
+
+  task schedule_slot;
+    input integer lane;
+    input integer kind;
+    input integer pass;
+    input integer address;
+    input integer instruction;
+    input integer operation;
+    input integer invert;
+    input integer background;
+    integer entry;
+    begin
+      if (lane_cost[lane] >= SCHEDULE_SLOTS) begin
+        fatal("program longer than the schedule");
+      end
+      entry                       = lane * SCHEDULE_SLOTS + lane_cost[lane];
+      schedule_kind[entry]        = kind;
+      schedule_pass[entry]        = pass;
+      schedule_address[entry]     = address;
+      schedule_instruction[entry] = instruction;
+      schedule_operation[entry]   = operation;
+      schedule_invert[entry]      = invert;
+      schedule_background[entry]  = background;
+      lane_cost[lane]             = lane_cost[lane] + 1;
+      if (kind != OP_NONE) begin
+        lane_ops[lane] = lane_ops[lane] + 1;
+      end
+    end
+  endtask
+
+  // The count of a user program is exact only while every two consecutive
+  // instructions of a lane last at least FETCH_WINDOW cycles together (10.3).
+  task build_schedule;
+    input integer lane;
+    integer    pass;
+    integer    row_bits;
+    integer    col_bits;
+    integer    words;
+    integer    pc;
+    integer    next_pc;
+    integer    loop_start;
+    integer    background;
+    integer    finished;
+    integer    step;
+    integer    address;
+    integer    op;
+    integer    cycles;
+    integer    start;
+    integer    previous_length;
+    reg [31:0] instruction;
+    reg [ 1:0] code;
+    begin
+      lane_cost[lane]         = 0;
+      lane_ops[lane]          = 0;
+      lane_instructions[lane] = 0;
+      previous_length         = -1;
+      col_bits                = lane == LANE_B ? CB_B : CB_A;
+      for (pass = PASS_SPARE; pass <= PASS_MAIN; pass = pass + 1) begin
+        if (pass == PASS_SPARE) begin
+          row_bits = lane == LANE_B ? 0 : 1;
+        end else begin
+          row_bits = topo_rows[lane];
+        end
+        words      = 1 << (row_bits + col_bits);
+        pc         = 0;
+        loop_start = 0;
+        background = 0;
+        finished   = 0;
+        while (!finished) begin
+          instruction = pc < UC_DEPTH ? program_word[pc] : control_word(`SMB_KIND_END);
+          next_pc     = pc + 1;
+          start       = lane_cost[lane];
+          if (instruction[`SMB_UC_MARK]) begin
+            loop_start = pc;
+          end
+          case (instruction[`SMB_UC_KIND_HI:`SMB_UC_KIND_LO])
+            `SMB_KIND_ELEM: begin
+              for (step = 0; step < words; step = step + 1) begin
+                address = order_address(
+                    instruction[`SMB_UC_ORDER_HI:`SMB_UC_ORDER_LO],
+                    instruction[`SMB_UC_DIR] ? words - 1 - step : step,
+                    words,
+                    row_bits,
+                    col_bits
+                );
+                for (op = 0; op <= instruction[`SMB_UC_NOPS_HI:`SMB_UC_NOPS_LO]; op = op + 1) begin
+                  code = instruction[2*op+:2];
+                  schedule_slot(lane, code[`SMB_OP_WRITE_BIT] ? OP_WRITE : OP_READ, pass, address,
+                                pc, op, code[`SMB_OP_INVERT_BIT], background);
+                end
+              end
+            end
+            `SMB_KIND_LOOP: begin
+              schedule_slot(lane, OP_NONE, pass, 0, pc, 0, 0, background);
+              if (background < BG_COUNT - 1) begin
+                background = background + 1;
+                next_pc    = loop_start;
+              end
+            end
+            `SMB_KIND_PAUSE: begin
+              cycles = instruction[`SMB_UC_PAUSE_HI:`SMB_UC_PAUSE_LO];
+              if (cycles == 0) begin
+                cycles = 1;
+              end
+              for (step = 0; step < cycles; step = step + 1) begin
+                schedule_slot(lane, OP_NONE, pass, 0, pc, 0, 0, background);
+              end
+            end
+            `SMB_KIND_WAIT: begin
+              fatal("a wait for release has no schedule");
+            end
+            default: begin
+              schedule_slot(lane, OP_NONE, pass, 0, pc, 0, 0, background);
+              finished = 1;
+            end
+          endcase
+          if (!program_builtin && previous_length >= 0 &&
+              previous_length + lane_cost[lane] - start < FETCH_WINDOW) begin
+            schedule_exact = 1'b0;
+          end
+          previous_length         = lane_cost[lane] - start;
+          lane_instructions[lane] = lane_instructions[lane] + 1;
+          pc                      = next_pc;
+        end
+      end
+    end
+  endtask
+
+  task build_schedules;
+    integer lane;
+    begin
+      schedule_exact        = 1'b1;
+      cost_max              = 0;
+      executed_instructions = 0;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        build_schedule(lane);
+        if (lane_cost[lane] > cost_max) begin
+          cost_max = lane_cost[lane];
+        end
+        executed_instructions = executed_instructions + lane_instructions[lane];
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Expected fails
   // ==========================================================================
-  // Each fault is one stuck cell. Its failing reads follow from March C+
-  // (8.2), the column-fast order (9.2), the pass costs (10.2) and the bit
-  // scramble of the topology (9.1, 9.3). The macro stores the pin value, so a
-  // read fails when the stuck value differs from the expected pin value.
+  // Each fault is one stuck cell. Its failing reads are the reads of its
+  // word in the schedule whose pin value differs from the stuck value, after
+  // the bit scramble of the topology (9.1, 9.3) on the solid background. The
+  // macro stores the pin value.
   integer fault_count;
   integer fault_instance  [0:MAX_FAULTS-1];
   integer fault_spare     [0:MAX_FAULTS-1];
@@ -498,7 +799,7 @@ module tb_layout;
   integer fault_bit       [0:MAX_FAULTS-1];
   integer fault_value     [0:MAX_FAULTS-1];
 
-  // failing reads in order of their cycle, ties by instance
+  // failing reads in order of their slot, ties by instance
   integer fail_count;
   integer fail_offset     [ 0:MAX_FAILS-1];
   integer fail_instance   [ 0:MAX_FAILS-1];
@@ -507,41 +808,6 @@ module tb_layout;
   integer fail_operation  [ 0:MAX_FAILS-1];
   integer fail_address    [ 0:MAX_FAILS-1];
   integer fail_bit        [ 0:MAX_FAILS-1];
-
-  function integer march_op_count;
-    input integer element;
-    march_op_count = (element == 0 || element == 5) ? 1 : 3;
-  endfunction
-
-  function integer march_down;
-    input integer element;
-    march_down = element >= 3;
-  endfunction
-
-  // op code {invert, write} of op j of element e
-  function [1:0] march_op;
-    input integer element;
-    input integer op;
-    begin
-      case (element * 4 + op)
-        0:       march_op = 2'b01;
-        4:       march_op = 2'b00;
-        5:       march_op = 2'b11;
-        6:       march_op = 2'b10;
-        8:       march_op = 2'b10;
-        9:       march_op = 2'b01;
-        10:      march_op = 2'b00;
-        12:      march_op = 2'b00;
-        13:      march_op = 2'b11;
-        14:      march_op = 2'b10;
-        16:      march_op = 2'b10;
-        17:      march_op = 2'b01;
-        18:      march_op = 2'b00;
-        20:      march_op = 2'b00;
-        default: march_op = 2'bxx;
-      endcase
-    end
-  endfunction
 
   task add_fail;
     input integer offset;
@@ -582,52 +848,43 @@ module tb_layout;
 
   task expect_fault_fails;
     input integer index;
-    integer       shape_b;
-    integer       columns;
-    integer       words;
-    integer       row;
-    integer       column;
-    integer       address;
-    integer       flags;
-    integer       phys_row_0;
-    integer       phys_col_0;
-    integer       scramble;
-    integer       start;
-    integer       element;
-    integer       op;
-    integer       step;
-    reg     [1:0] code;
+    integer lane;
+    integer columns;
+    integer row;
+    integer address;
+    integer pass;
+    integer flags;
+    integer phys_row_0;
+    integer phys_col_0;
+    integer scramble;
+    integer slot;
+    integer entry;
     begin
-      shape_b = fault_instance[index] >= NUM_A;
-      columns = shape_b ? COLUMNS_B : COLUMNS_A;
-      flags   = shape_b ? TOPO_FLAGS_B : TOPO_FLAGS_A;
+      lane    = fault_instance[index] >= NUM_A ? LANE_B : LANE_A;
+      columns = lane == LANE_B ? COLUMNS_B : COLUMNS_A;
+      flags   = lane == LANE_B ? TOPO_FLAGS_B : TOPO_FLAGS_A;
       row     = fault_row[index];
-      column  = fault_column[index];
-      address = row * columns + column;
+      address = row * columns + fault_column[index];
+      pass    = fault_spare[index] ? PASS_SPARE : PASS_MAIN;
 
-      // spare row k has row parity k[0] and no twist
+      // spare row k has row parity k[0] and no twist, and r[1] is zero with
+      // one row bit
       if (fault_spare[index]) begin
-        words      = shape_b ? SPARE_WORDS_B : SPARE_WORDS_A;
-        start      = 0;
         phys_row_0 = row % 2;
       end else begin
-        words      = shape_b ? MAIN_WORDS_B : MAIN_WORDS_A;
-        start      = shape_b ? SPARE_COST_B : SPARE_COST_A;
-        phys_row_0 = (row % 2) ^ (flags[0] & ((row >> 1) % 2));
+        phys_row_0 = (row % 2) ^ (flags[0] & (topo_rows[lane] > 1) & ((row >> 1) % 2));
       end
-      phys_col_0 = (column % 2) ^ (flags[1] & (fault_bit[index] % 2));
+      phys_col_0 = (fault_column[index] % 2) ^ (flags[1] & (fault_bit[index] % 2));
       scramble   = (flags[2] & phys_row_0) ^ (flags[3] & phys_col_0);
 
-      for (element = 0; element < 6; element = element + 1) begin
-        step = march_down(element) ? words - 1 - address : address;
-        for (op = 0; op < march_op_count(element); op = op + 1) begin
-          code = march_op(element, op);
-          if (!code[0] && fault_value[index] != (scramble ^ code[1])) begin
-            add_fail(start + step * march_op_count(element) + op, fault_instance[index],
-                     !fault_spare[index], element, op, address, fault_bit[index]);
-          end
+      for (slot = 0; slot < lane_cost[lane]; slot = slot + 1) begin
+        entry = lane * SCHEDULE_SLOTS + slot;
+        if (schedule_kind[entry] == OP_READ && schedule_pass[entry] == pass &&
+            schedule_address[entry] == address &&
+            fault_value[index] != (scramble ^ schedule_invert[entry])) begin
+          add_fail(slot, fault_instance[index], pass, schedule_instruction[entry],
+                   schedule_operation[entry], address, fault_bit[index]);
         end
-        start = start + march_op_count(element) * words;
       end
     end
   endtask
@@ -648,19 +905,31 @@ module tb_layout;
   integer first_op_cycle;
   integer done_cycle;
   integer ops_before;
-  integer pulse_count    [          0:NI-1];
-  integer pulse_cycle    [0:NI*MAX_FAILS-1];
+  integer pulse_count    [            0:NI-1];
+  integer pulse_cycle    [  0:NI*MAX_FAILS-1];
   reg     done_before;
   reg     monitor_on;
   integer instance_index;
 
+  // slots passed at the pins, the pin cycle of each, and the frozen cycles
+  // before the last slot of the longest lane
+  integer slot_count;
+  integer slot_cycle     [0:SCHEDULE_SLOTS-1];
+  integer held_cycles;
+
   task monitor_clear;
+    integer macro;
     begin
       first_op_cycle = -1;
       done_cycle     = -1;
       ops_before     = gate_macro_ctl.sram_ops;
+      slot_count     = 0;
+      held_cycles    = 0;
       for (instance_index = 0; instance_index < NI; instance_index = instance_index + 1) begin
         pulse_count[instance_index] = 0;
+      end
+      for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
+        gate_macro_ctl.pin_count[macro] = 0;
       end
     end
   endtask
@@ -676,6 +945,9 @@ module tb_layout;
       if (first_op_cycle < 0 && gate_macro_ctl.sram_ops != ops_before) begin
         first_op_cycle = cycle - 1;
       end
+      if (first_op_cycle >= 0) begin
+        check_pin_cycle(cycle - 1);
+      end
       if (done_cycle < 0 && mbist_done === 1'b1 && done_before === 1'b0) begin
         done_cycle = cycle;
       end
@@ -687,9 +959,124 @@ module tb_layout;
           pulse_count[instance_index] = pulse_count[instance_index] + 1;
         end
       end
+      if (mbist_paused !== {NC{1'b0}}) begin
+        error("mbist_paused set during a run");
+      end
     end
+    clear_pin_ops;
     done_before = mbist_done;
   end
+
+  // ==========================================================================
+  // Pin trace
+  // ==========================================================================
+  // A hold pin or HOLD bit high in cycle h leaves the pins idle in cycle h+2
+  // (11.1). A HOLD write at edge w sets the bit from cycle w on. Every
+  // other cycle from s on takes the next slot of each lane's schedule, so
+  // each macro must show exactly that slot's operation or none.
+  reg     [2:0] hold_history;
+  integer       hold_set_edge;
+  integer       hold_clear_edge;
+
+  initial begin
+    hold_history    = 3'b000;
+    hold_set_edge   = -1;
+    hold_clear_edge = -1;
+  end
+
+  always @(posedge clk) hold_history <= {hold_history[1:0], mbist_hold[CTRL]};
+
+  function [8*5-1:0] op_name;
+    input integer kind;
+    case (kind)
+      OP_READ:  op_name = "read";
+      OP_WRITE: op_name = "write";
+      default:  op_name = "none";
+    endcase
+  endfunction
+
+  task check_pin_cycle;
+    input integer pin_cycle;
+    integer macro;
+    integer lane;
+    integer entry;
+    integer expected_kind;
+    integer expected_word;
+    integer seen_kind;
+    reg     gap;
+    begin
+      gap = hold_history[2] === 1'b1 ||
+          (hold_set_edge <= pin_cycle - 2 && pin_cycle - 2 < hold_clear_edge);
+      if (gap && slot_count < cost_max) begin
+        held_cycles = held_cycles + 1;
+      end
+      if (!gap && slot_count < SCHEDULE_SLOTS) begin
+        slot_cycle[slot_count] = pin_cycle;
+      end
+
+      for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
+        lane          = gate_macro_ctl.macro_owner[macro] >= NUM_A ? LANE_B : LANE_A;
+        expected_kind = OP_NONE;
+        expected_word = 0;
+        if (!gap && slot_count < lane_cost[lane]) begin
+          entry         = lane * SCHEDULE_SLOTS + slot_count;
+          expected_kind = schedule_kind[entry];
+          expected_word = schedule_address[entry];
+          // spare rows sit above the main array in the macro
+          if (schedule_pass[entry] == PASS_SPARE) begin
+            expected_word = expected_word + (lane == LANE_B ? MAIN_WORDS_B : MAIN_WORDS_A);
+          end
+        end
+        seen_kind = OP_NONE;
+        if (gate_macro_ctl.pin_op[macro] === 1'b1) begin
+          seen_kind = gate_macro_ctl.pin_write[macro] === 1'b1 ? OP_WRITE : OP_READ;
+        end
+        if (seen_kind != expected_kind || (seen_kind != OP_NONE &&
+                                           gate_macro_ctl.pin_address[macro] !==
+                                           expected_word)) begin
+          errors = errors + 1;
+          if (reports < REPORT_LIMIT) begin
+            $display("ERROR cycle %0d: macro %0d of instance %0d has %0s of word %0d in cycle %0d,",
+                     cycle, macro, gate_macro_ctl.macro_owner[macro], op_name(seen_kind),
+                     gate_macro_ctl.pin_address[macro], pin_cycle,
+                     " expected %0s of word %0d (slot %0d%0s)", op_name(expected_kind),
+                     expected_word, slot_count, gap ? ", held" : "");
+          end
+          reports = reports + 1;
+        end
+      end
+
+      if (!gap) begin
+        slot_count = slot_count + 1;
+      end
+    end
+  endtask
+
+  task clear_pin_ops;
+    integer macro;
+    begin
+      for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
+        gate_macro_ctl.pin_op[macro] = 1'b0;
+      end
+    end
+  endtask
+
+  // every macro took each operation of its lane once
+  task check_pin_counts;
+    integer macro;
+    integer lane;
+    begin
+      for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
+        lane = gate_macro_ctl.macro_owner[macro] >= NUM_A ? LANE_B : LANE_A;
+        if (gate_macro_ctl.pin_count[macro] != lane_ops[lane]) begin
+          $display("ERROR: macro %0d of instance %0d took %0d operations, expected %0d", macro,
+                   gate_macro_ctl.macro_owner[macro], gate_macro_ctl.pin_count[macro],
+                   lane_ops[lane]);
+          errors = errors + 1;
+        end
+      end
+    end
+  endtask
 
   // ==========================================================================
   // APB
@@ -697,6 +1084,7 @@ module tb_layout;
   // Inputs change at the falling edge and PREADY is taken half a cycle
   // later, ahead of the rising edge that completes the transfer.
   integer apb_waits;
+  integer apb_setup_cycle;
 
   task apb_transfer;
     input write;
@@ -706,12 +1094,13 @@ module tb_layout;
     output slave_error;
     begin
       @(negedge clk);
-      s_apb_psel    = 1'b1;
-      s_apb_penable = 1'b0;
-      s_apb_pwrite  = write;
-      s_apb_paddr   = address;
-      s_apb_pwdata  = write_data;
-      s_apb_pstrb   = 4'hf;
+      apb_setup_cycle = cycle;
+      s_apb_psel      = 1'b1;
+      s_apb_penable   = 1'b0;
+      s_apb_pwrite    = write;
+      s_apb_paddr     = address;
+      s_apb_pwdata    = write_data;
+      s_apb_pstrb     = 4'hf;
 
       @(negedge clk);
       s_apb_penable = 1'b1;
@@ -813,6 +1202,98 @@ module tb_layout;
   endtask
 
   // ==========================================================================
+  // Hold plan
+  // ==========================================================================
+  // A window is given by the slot that its gap starts at and its length in
+  // cycles, so it lands at the same point of the program whatever s is.
+  integer window_count;
+  integer window_slot    [0:MAX_WINDOWS-1];
+  integer window_length  [0:MAX_WINDOWS-1];
+  reg     window_register[0:MAX_WINDOWS-1];
+
+  task add_window;
+    input integer slot;
+    input integer length;
+    input register;
+    begin
+      if (window_count >= MAX_WINDOWS) begin
+        fatal("too many hold windows");
+      end
+      window_slot[window_count]     = slot;
+      window_length[window_count]   = length;
+      window_register[window_count] = register;
+      window_count                  = window_count + 1;
+    end
+  endtask
+
+  // pin cycle of a slot behind the windows ahead of it
+  function integer window_cycle;
+    input integer slot;
+    integer window;
+    begin
+      window_cycle = first_op_cycle + slot;
+      for (window = 0; window < window_count; window = window + 1) begin
+        if (window_slot[window] < slot) begin
+          window_cycle = window_cycle + window_length[window];
+        end
+      end
+    end
+  endfunction
+
+  task drive_pin_holds;
+    integer window;
+    integer hold_cycle;
+    begin
+      while (first_op_cycle < 0) @(negedge clk);
+      for (window = 0; window < window_count; window = window + 1) begin
+        if (!window_register[window]) begin
+          hold_cycle = window_cycle(window_slot[window]) - 2;
+          if (cycle > hold_cycle) begin
+            error("hold window missed");
+          end
+          while (cycle < hold_cycle) @(negedge clk);
+          mbist_hold[CTRL] = 1'b1;
+          repeat (window_length[window]) @(negedge clk);
+          mbist_hold[CTRL] = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // A write is granted in the first access cycle, so it acts at the edge
+  // two cycles after its setup cycle (6.1).
+  task drive_register_holds;
+    integer window;
+    integer set_edge;
+    integer clear_edge;
+    begin
+      for (window = 0; window < window_count; window = window + 1) begin
+        if (window_register[window]) begin
+          set_edge   = window_cycle(window_slot[window]) - 2;
+          clear_edge = set_edge + window_length[window];
+          if (cycle > set_edge - 3) begin
+            error("HOLD window missed");
+          end
+          while (cycle < set_edge - 3) @(negedge clk);
+          hold_clear_edge = WATCHDOG_CYCLES;
+          hold_set_edge   = set_edge;
+          apb_write(`SMB_REG_HOLD, 1 << CTRL);
+          expect_value("HOLD set edge", apb_setup_cycle + 2, set_edge);
+          apb_expect(`SMB_REG_CTRL_BASE + CTRL * `SMB_REG_CTRL_STRIDE + `SMB_CREG_STATUS,
+                     CTRL_STATUS_FROZEN, "controller STATUS");
+          if (cycle > clear_edge - 3) begin
+            error("HOLD window too short");
+          end
+          while (cycle < clear_edge - 3) @(negedge clk);
+          hold_clear_edge = clear_edge;
+          apb_write(`SMB_REG_HOLD, 0);
+          expect_value("HOLD clear edge", apb_setup_cycle + 2, clear_edge);
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Fault selection
   // ==========================================================================
   // A functional write of one set data bit to the instance, with the capture
@@ -821,7 +1302,6 @@ module tb_layout;
   task select_fault;
     input integer index;
     integer captures_before;
-    integer slot;
     integer macro_word;
     begin
       if (fault_spare[index]) begin
@@ -837,27 +1317,9 @@ module tb_layout;
       gate_macro_ctl.capture_value = fault_value[index];
       gate_macro_ctl.capture       = 1'b1;
 
-      @(negedge clk);
-      if (fault_instance[index] < NUM_A) begin
-        slot                                       = fault_instance[index];
-        s_func_a_ce[slot]                          = 1'b1;
-        s_func_a_we[slot]                          = 1'b1;
-        s_func_a_wmask[slot*DW_A+:DW_A]            = {DW_A{1'b1}};
-        s_func_a_addr[slot*AW_A+:AW_A]             = macro_word % MAIN_WORDS_A;
-        s_func_a_wdata[slot*DW_A+:DW_A]            = {DW_A{1'b0}};
-        s_func_a_wdata[slot*DW_A+fault_bit[index]] = 1'b1;
-      end else begin
-        slot                                       = fault_instance[index] - NUM_A;
-        s_func_b_ce[slot]                          = 1'b1;
-        s_func_b_we[slot]                          = 1'b1;
-        s_func_b_wmask[slot*DW_B+:DW_B]            = {DW_B{1'b1}};
-        s_func_b_addr[slot*AW_B+:AW_B]             = macro_word % MAIN_WORDS_B;
-        s_func_b_wdata[slot*DW_B+:DW_B]            = {DW_B{1'b0}};
-        s_func_b_wdata[slot*DW_B+fault_bit[index]] = 1'b1;
-      end
-
-      @(negedge clk);
-      functional_idle;
+      functional_write(fault_instance[index],
+                       macro_word % (fault_instance[index] < NUM_A ? MAIN_WORDS_A : MAIN_WORDS_B),
+                       fault_bit[index]);
       repeat (3) @(negedge clk);
       gate_macro_ctl.capture = 1'b0;
       if (gate_macro_ctl.captures != captures_before + 1) begin
@@ -865,6 +1327,42 @@ module tb_layout;
                  cycle, fault_instance[index], gate_macro_ctl.captures - captures_before);
         errors = errors + 1;
       end
+    end
+  endtask
+
+  // one functional write with all mask bits set and data bit data_bit alone
+  // set, or none when it is negative
+  task functional_write;
+    input integer instance_number;
+    input integer word;
+    input integer data_bit;
+    integer slot;
+    begin
+      @(negedge clk);
+      if (instance_number < NUM_A) begin
+        slot                            = instance_number;
+        s_func_a_ce[slot]               = 1'b1;
+        s_func_a_we[slot]               = 1'b1;
+        s_func_a_wmask[slot*DW_A+:DW_A] = {DW_A{1'b1}};
+        s_func_a_addr[slot*AW_A+:AW_A]  = word;
+        s_func_a_wdata[slot*DW_A+:DW_A] = {DW_A{1'b0}};
+        if (data_bit >= 0) begin
+          s_func_a_wdata[slot*DW_A+data_bit] = 1'b1;
+        end
+      end else begin
+        slot                            = instance_number - NUM_A;
+        s_func_b_ce[slot]               = 1'b1;
+        s_func_b_we[slot]               = 1'b1;
+        s_func_b_wmask[slot*DW_B+:DW_B] = {DW_B{1'b1}};
+        s_func_b_addr[slot*AW_B+:AW_B]  = word;
+        s_func_b_wdata[slot*DW_B+:DW_B] = {DW_B{1'b0}};
+        if (data_bit >= 0) begin
+          s_func_b_wdata[slot*DW_B+data_bit] = 1'b1;
+        end
+      end
+
+      @(negedge clk);
+      functional_idle;
     end
   endtask
 
@@ -912,6 +1410,49 @@ module tb_layout;
   endtask
 
   // ==========================================================================
+  // Macro identification
+  // ==========================================================================
+  // A functional write to one instance names that instance the owner of
+  // every macro that takes it, which is how the pin trace finds the lane of
+  // each macro.
+  task identify_macros;
+    integer instance_number;
+    integer macro;
+    integer owned;
+    begin
+      if (gate_macro_ctl.macros > gate_macro_ctl.MAX_MACROS) begin
+        fatal("more SRAM macros than the pin trace holds");
+      end
+      gate_macro_ctl.identify = 1'b1;
+      for (instance_number = 0; instance_number < NI; instance_number = instance_number + 1) begin
+        gate_macro_ctl.identify_instance = instance_number;
+        functional_write(instance_number, 0, -1);
+        repeat (3) @(negedge clk);
+      end
+      gate_macro_ctl.identify = 1'b0;
+
+      for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
+        if (gate_macro_ctl.macro_owner[macro] < 0) begin
+          $display("an SRAM macro took no functional write");
+        end
+      end
+      for (instance_number = 0; instance_number < NI; instance_number = instance_number + 1) begin
+        owned = 0;
+        for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
+          if (gate_macro_ctl.macro_owner[macro] == instance_number) begin
+            owned = owned + 1;
+          end
+        end
+        if (owned == 0) begin
+          fatal("an instance has no SRAM macro");
+        end
+      end
+      $display("macros: %0d SRAM macros, each taken by the writes of one instance",
+               gate_macro_ctl.macros);
+    end
+  endtask
+
+  // ==========================================================================
   // Checks after a run
   // ==========================================================================
   // dyn_fail pulses of every instance, FAIL_DELAY cycles after each failing
@@ -928,10 +1469,10 @@ module tb_layout;
           if (fail_instance[slot] == instance_index) begin
             if (seen < pulse_count[instance_index] && seen < MAX_FAILS &&
                 pulse_cycle[instance_index*MAX_FAILS+seen] !=
-                first_op_cycle + fail_offset[slot] + FAIL_DELAY) begin
+                slot_cycle[fail_offset[slot]] + FAIL_DELAY) begin
               $display("ERROR: mbist_dyn_fail pulse %0d of instance %0d in cycle %0d, expected %0d",
                        seen, instance_index, pulse_cycle[instance_index*MAX_FAILS+seen],
-                       first_op_cycle + fail_offset[slot] + FAIL_DELAY);
+                       slot_cycle[fail_offset[slot]] + FAIL_DELAY);
               errors = errors + 1;
             end
             seen     = seen + 1;
@@ -1006,8 +1547,8 @@ module tb_layout;
             apb_read(`SMB_REG_LOG_BASE + `SMB_LREG_ENTRY0 + 4 * word, read_data);
             if (read_data !== record[32*word+:32]) begin
               $display("ERROR cycle %0d: log record of the read in cycle %0d, ENTRY%0d is 0x%08h,",
-                       cycle, first_op_cycle + fail_offset[slot], word, read_data,
-                       " expected 0x%08h", record[32*word+:32]);
+                       cycle, slot_cycle[fail_offset[slot]], word, read_data, " expected 0x%08h",
+                       record[32*word+:32]);
               errors = errors + 1;
             end
           end
@@ -1067,8 +1608,43 @@ module tb_layout;
   // ==========================================================================
   // Run
   // ==========================================================================
-  task run_march;
-    integer        wait_cycles;
+  // Done rises in cycle s + Cmax - 1 + 8 + H (10.3), with H the frozen cycles
+  // up to the lanes' end (11.1). A program that breaks the fetch window has
+  // only the bound s + Cmax + 8 + 8F + H (10.4). A fail cell left for the
+  // final allocation may add up to SMB_RA_FINAL_MAX (20.3).
+  integer done_earliest;
+  integer done_latest;
+
+  task wait_first_op;
+    integer wait_cycles;
+    begin
+      wait_cycles = 0;
+      while (first_op_cycle < 0) begin
+        wait_cycles = wait_cycles + 1;
+        if (wait_cycles > NI + 16 + 8) begin
+          fatal("no macro operation after the invoke");
+        end
+        @(negedge clk);
+      end
+    end
+  endtask
+
+  task wait_done;
+    integer wait_cycles;
+    begin
+      wait_cycles = 0;
+      while (done_cycle < 0) begin
+        wait_cycles = wait_cycles + 1;
+        if (wait_cycles > RUN_MAX + window_count * 32) begin
+          fatal("mbist_done did not rise");
+        end
+        @(negedge clk);
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task run_test;
     integer        elapsed;
     integer        slot;
     reg            expect_fail;
@@ -1076,6 +1652,7 @@ module tb_layout;
     reg     [31:0] inst_fail;
     reg     [31:0] spare_fail;
     begin
+      build_schedules;
       expect_fails;
       inst_fail  = 32'd0;
       spare_fail = 32'd0;
@@ -1093,45 +1670,47 @@ module tb_layout;
       monitor_on = 1'b1;
       apb_write(`SMB_REG_CMD, 32'd1 << `SMB_CMD_INVOKE);
 
-      // while the group runs
-      wait_cycles = 0;
-      while (first_op_cycle < 0) begin
-        wait_cycles = wait_cycles + 1;
-        if (wait_cycles > NI + 16 + 8) begin
-          fatal("no macro operation after the invoke");
+      fork
+        drive_pin_holds;
+        begin
+          wait_first_op;
+          apb_expect(`SMB_REG_STATUS, STATUS_BUSY, "STATUS");
+          apb_expect(`SMB_REG_ACTIVE_WEIGHT, NI * WEIGHT, "ACTIVE_WEIGHT");
+          if (mbist_busy !== 1'b1) begin
+            error("mbist_busy low during the run");
+          end
+          drive_register_holds;
+          wait_done;
         end
-        @(negedge clk);
-      end
-      apb_expect(`SMB_REG_STATUS, STATUS_BUSY, "STATUS");
-      apb_expect(`SMB_REG_ACTIVE_WEIGHT, NI * WEIGHT, "ACTIVE_WEIGHT");
-      if (mbist_busy !== 1'b1) begin
-        error("mbist_busy low during the run");
-      end
-
-      while (done_cycle < 0) begin
-        wait_cycles = wait_cycles + 1;
-        if (wait_cycles > RUN_MAX) begin
-          fatal("mbist_done did not rise");
-        end
-        @(negedge clk);
-      end
-      @(negedge clk);
+      join
       monitor_on = 1'b0;
 
       // done from the first operation at the pins
+      done_earliest = first_op_cycle + cost_max - 1 + DONE_DELAY + held_cycles;
+      done_latest = done_earliest;
+      if (!schedule_exact) begin
+        done_latest = first_op_cycle + cost_max + DONE_DELAY + FETCH_STALL * executed_instructions +
+            held_cycles;
+      end
+      if (expect_fail) begin
+        done_latest = done_latest + RA_FINAL_MAX;
+      end
       elapsed = done_cycle - first_op_cycle;
       $display("run: first operation in cycle %0d, done in cycle %0d, %0d cycles apart",
                first_op_cycle, done_cycle, elapsed);
-      if (!expect_fail && elapsed != DONE_CYCLES) begin
-        $display("ERROR: done %0d cycles after the first operation, expected %0d", elapsed,
-                 DONE_CYCLES);
-        errors = errors + 1;
-      end else if (expect_fail && (elapsed < DONE_CYCLES ||
-                                   elapsed > DONE_CYCLES + RA_FINAL_MAX)) begin
-        $display("ERROR: done %0d cycles after the first operation, expected %0d to %0d", elapsed,
-                 DONE_CYCLES, DONE_CYCLES + RA_FINAL_MAX);
+      $display("run: Cmax %0d, %0d frozen cycles, %0s count, done expected in cycle %0d to %0d",
+               cost_max, held_cycles, schedule_exact ? "exact" : "bounded", done_earliest,
+               done_latest);
+      if (done_cycle < done_earliest || done_cycle > done_latest) begin
+        $display("ERROR: done in cycle %0d, expected %0d to %0d", done_cycle, done_earliest,
+                 done_latest);
         errors = errors + 1;
       end
+      if (slot_count < cost_max) begin
+        $display("ERROR: %0d of %0d slots at the pins before done", slot_count, cost_max);
+        errors = errors + 1;
+      end
+      check_pin_counts;
 
       // pins
       if (mbist_fail !== expect_fail) begin
@@ -1164,6 +1743,41 @@ module tb_layout;
     end
   endtask
 
+  // TOPO of one shape with the reset flags and the given row bits
+  task set_rows;
+    input integer lane;
+    input integer rows;
+    reg [31:0] value;
+    begin
+      if (lane == LANE_B) begin
+        value = rows | (CB_B << `SMB_TOPO_COL_BITS_LO) | (TOPO_FLAGS_B << `SMB_TOPO_TWIST);
+        apb_write(`SMB_REG_TOPO_BASE + `SMB_SHAPE_B * `SMB_REG_TOPO_STRIDE, value);
+        apb_expect(`SMB_REG_TOPO_BASE + `SMB_SHAPE_B * `SMB_REG_TOPO_STRIDE, value, "TOPO[B]");
+      end else begin
+        value = rows | (CB_A << `SMB_TOPO_COL_BITS_LO) | (TOPO_FLAGS_A << `SMB_TOPO_TWIST);
+        apb_write(`SMB_REG_TOPO_BASE + `SMB_SHAPE_A * `SMB_REG_TOPO_STRIDE, value);
+        apb_expect(`SMB_REG_TOPO_BASE + `SMB_SHAPE_A * `SMB_REG_TOPO_STRIDE, value, "TOPO[A]");
+      end
+      topo_rows[lane] = rows;
+    end
+  endtask
+
+  // the program into the store of controller 0, read back with the word
+  // after it, which the clear after reset left zero
+  task write_program;
+    integer word;
+    begin
+      for (word = 0; word < program_length; word = word + 1) begin
+        apb_write(`SMB_REG_UCODE_BASE + CTRL * `SMB_REG_UCODE_STRIDE + 4 * word,
+                  program_word[word]);
+      end
+      for (word = 0; word <= program_length; word = word + 1) begin
+        apb_expect(`SMB_REG_UCODE_BASE + CTRL * `SMB_REG_UCODE_STRIDE + 4 * word,
+                   program_word[word], "UCODE");
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Test
   // ==========================================================================
@@ -1173,25 +1787,29 @@ module tb_layout;
 
   initial begin
     // every input known from time 0, both resets asserted
-    rst_n           = 1'b0;
-    trst_n          = 1'b0;
-    tck             = 1'b0;
-    tms             = 1'b1;
-    tdi             = 1'b0;
-    s_apb_psel      = 1'b0;
-    s_apb_penable   = 1'b0;
-    s_apb_pwrite    = 1'b0;
-    s_apb_paddr     = {`SMB_PADDR_W{1'b0}};
-    s_apb_pwdata    = 32'd0;
-    s_apb_pstrb     = 4'd0;
-    s_apb_pprot     = 3'd0;
-    mbist_hold      = {NC{1'b0}};
-    scan_mode       = 1'b0;
-    scan_iso_mode   = 2'd0;
-    m_bitmap_tready = 1'b1;
-    fault_count     = 0;
-    fail_count      = 0;
+    rst_n             = 1'b0;
+    trst_n            = 1'b0;
+    tck               = 1'b0;
+    tms               = 1'b1;
+    tdi               = 1'b0;
+    s_apb_psel        = 1'b0;
+    s_apb_penable     = 1'b0;
+    s_apb_pwrite      = 1'b0;
+    s_apb_paddr       = {`SMB_PADDR_W{1'b0}};
+    s_apb_pwdata      = 32'd0;
+    s_apb_pstrb       = 4'd0;
+    s_apb_pprot       = 3'd0;
+    mbist_hold        = {NC{1'b0}};
+    scan_mode         = 1'b0;
+    scan_iso_mode     = 2'd0;
+    m_bitmap_tready   = 1'b1;
+    fault_count       = 0;
+    fail_count        = 0;
+    window_count      = 0;
+    topo_rows[LANE_A] = RB_A;
+    topo_rows[LANE_B] = RB_B;
     functional_idle;
+    load_march_c_plus;
 
 `ifdef GATE_RTL
     $display("tb_layout: RTL");
@@ -1230,6 +1848,11 @@ module tb_layout;
       error("repair_error set by a blank fuse array");
     end
 
+    identify_macros;
+    build_schedules;
+    expect_value("March C+ cost of lane A", lane_cost[LANE_A], COST_A);
+    expect_value("March C+ cost of lane B", lane_cost[LANE_B], COST_B);
+
     apb_expect(`SMB_REG_ID, ID_VALUE, "ID");
     apb_expect(`SMB_REG_STATUS, STATUS_READY, "STATUS");
     apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_FUSE_STATUS, 0, "FUSE_STATUS");
@@ -1263,13 +1886,13 @@ module tb_layout;
 
     // fault-free run
     $display("run 1: fault-free memories");
-    run_march;
+    run_test;
 
     // stuck cells in the main array
     $display("run 2: stuck cells in the main array of one instance per shape");
     add_fault(MAIN_INST_A, 0, MAIN_ROW_A, MAIN_COL_A, MAIN_BIT_A, MAIN_VALUE_A);
     add_fault(MAIN_INST_B, 0, MAIN_ROW_B, MAIN_COL_B, MAIN_BIT_B, MAIN_VALUE_B);
-    run_march;
+    run_test;
 
     // stuck cells in spare rows
     $display("run 3: stuck cells in a spare row of one instance per shape");
@@ -1278,7 +1901,40 @@ module tb_layout;
     apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_REPAIRED_LO, 0, "RA_REPAIRED_LO");
     add_fault(SPARE_INST_A, 1, SPARE_ROW_A, SPARE_COL_A, SPARE_BIT_A, SPARE_VALUE_A);
     add_fault(SPARE_INST_B, 1, SPARE_ROW_B, SPARE_COL_B, SPARE_BIT_B, SPARE_VALUE_B);
-    run_march;
+    run_test;
+
+    // user program in the store, fetched across holds
+    $display("run 4: user microcode across holds, one stuck cell in the main array");
+    clear_faults;
+    apb_write(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_CMD, 1 << `SMB_RACMD_CLEAR);
+    apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_REPAIRED_LO, 0, "RA_REPAIRED_LO");
+    add_fault(USER_INST, 0, USER_ROW, USER_COL, USER_BIT, USER_VALUE);
+    set_rows(LANE_A, USER_ROWS_A);
+    set_rows(LANE_B, USER_ROWS_B);
+    load_user_program;
+    write_program;
+    apb_write(`SMB_REG_GROUP_CFG + 4 * GROUP,
+              (CTRL << `SMB_GCFG_CTRL_LO) | (PROG_USER << `SMB_GCFG_PROG_LO));
+
+    // Gaps by slot of the unheld run. Lane A has 16 spare and 32 main words,
+    // lane B 4 and 32, and instance 3 fails in slots 255, 341, 469 and 470.
+    add_window(4, 1, HOLD_PIN);  // B spare, first element change
+    add_window(10, 2, HOLD_PIN);  // B spare, two ahead of an element change
+    add_window(19, 3, HOLD_PIN);  // B spare, one ahead of an element change
+    add_window(43, 2, HOLD_PIN);  // B spare, last read, END, main pass start
+    add_window(140, 1, HOLD_PIN);  // B main, last read of an element
+    add_window(176, 3, HOLD_PIN);  // A spare END, main pass start
+    add_window(207, 2, HOLD_PIN);  // A main, two ahead of an element change
+    add_window(255, 1, HOLD_PIN);  // failing read
+    add_window(268, 20, HOLD_PIN);  // B element change at 269, A at 273
+    add_window(330, 12, HOLD_REGISTER);  // B element change at 333, A at 337
+    add_window(342, 3, HOLD_PIN);  // after a failing read
+    add_window(396, 2, HOLD_PIN);  // B main, last read and END
+    add_window(463, 1, HOLD_PIN);  // A main, two ahead of the last element
+    add_window(470, 1, HOLD_PIN);  // between the two failing reads of a word
+    add_window(527, 3, HOLD_PIN);  // A main, last two operations and END
+    run_test;
+    apb_expect(`SMB_REG_HOLD, 0, "HOLD");
 
     if (gate_macro_ctl.unknown_pins != 0) begin
       $display("ERROR: %0d unknown macro enable samples", gate_macro_ctl.unknown_pins);
