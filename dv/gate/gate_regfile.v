@@ -112,11 +112,14 @@ module gate_regfile #(
   // ==========================================================================
   // Read port
   // ==========================================================================
+  // The Liberty view gives rdata_out no function after an edge with ren_in
+  // low, so the model drives X there. A design that needs the last word must
+  // hold it itself.
   always @(posedge rclk) begin
     check_pin(ren_pin, "ren_in");
     if (ren_pin === 1'b1) begin
       rdata_out <= (^raddr_pin === 1'bx) ? {BITS{1'bx}} : with_fault(raddr_pin, array[raddr_pin]);
-    end else if (ren_pin !== 1'b0) begin
+    end else begin
       rdata_out <= {BITS{1'bx}};
     end
   end
