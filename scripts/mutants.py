@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -18,7 +19,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 COLUMNS = ["id", "file", "line", "unit", "class", "old", "new", "test", "status"]
-RESULT_COLUMNS = ["id", "unit", "class", "test", "result", "seconds", "status"]
+RESULT_COLUMNS = ["id", "unit", "class", "test", "result", "seconds", "build_cpu", "test_cpu",
+                  "status"]
 
 # ----------------------------------------------------------------------------
 # Line scanner
@@ -371,16 +373,28 @@ def binary_path(binary):
 
 
 def run_logged(command, cwd, timeout, log, env=None):
-    """Run in its own process group so a time-out also stops make's children."""
+    """Return the exit code, or None after a time-out, and the CPU seconds used."""
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+    expired = threading.Event()
+
+    # The command runs in its own process group, so a time-out also stops
+    # make's children
+    def stop():
+        expired.set()
         try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), seconds
 
 
 def locate(lines, number, old):
@@ -414,42 +428,51 @@ def test_verdict(code, output, name):
     return "error"
 
 
-def build_and_test(tree, binary, name, env, args, log_prefix):
-    target = binary_path(binary)
-    code = run_logged(["make", f"NPROC={args.build_jobs}", target], tree,
-                      args.build_timeout, f"{log_prefix}.build.log", env)
-    if code != 0:
-        return "no-build" if code is not None else "build-timeout"
-    code = run_logged([str(tree / target), "--test", name], tree, args.timeout,
-                      f"{log_prefix}.run.log", env)
-    output = Path(f"{log_prefix}.run.log").read_text(errors="replace")
-    return test_verdict(code, output, name)
+def build(tree, binary, env, args, log):
+    """Return None or the verdict of a failed build, and the CPU seconds."""
+    code, seconds = run_logged(["make", f"NPROC={args.build_jobs}", binary_path(binary)], tree,
+                               args.build_timeout, log, env)
+    if code is None:
+        return "build-timeout", seconds
+    return ("no-build" if code != 0 else None), seconds
+
+
+def run_test(tree, binary, name, env, args, log):
+    code, seconds = run_logged([str(tree / binary_path(binary)), "--test", name], tree,
+                               args.timeout, log, env)
+    return test_verdict(code, Path(log).read_text(errors="replace"), name), seconds
 
 
 def run_mutant(row, env, args, baseline, work):
     started = time.time()
+    outcome = {"result": None, "build_cpu": 0.0, "test_cpu": 0.0}
     if row["test"] in ("", "-") or ":" not in row["test"]:
-        return "no-test", started
-    binary, name = row["test"].split(":", 1)
-    if baseline.get(row["test"]) != "survived":
-        return "bad-baseline", started
-
-    tree = work / row["id"]
-    copy_tree(tree)
-    source = tree / row["file"]
-    lines = source.read_text().splitlines(keepends=True) if source.exists() else []
-    found = locate([text.rstrip("\n") for text in lines], int(row["line"]), row["old"])
-    if found is None:
-        shutil.rmtree(tree)
-        return "line-gone", started
-    indent = lines[found - 1][:len(lines[found - 1]) - len(lines[found - 1].lstrip())]
-    lines[found - 1] = indent + row["new"] + "\n"
-    source.write_text("".join(lines))
-
-    verdict = build_and_test(tree, binary, name, env, args, work / row["id"])
-    if not args.keep:
-        shutil.rmtree(tree)
-    return verdict, started
+        outcome["result"] = "no-test"
+    elif baseline.get(row["test"]) != "survived":
+        outcome["result"] = "bad-baseline"
+    else:
+        binary, name = row["test"].split(":", 1)
+        tree = work / row["id"]
+        copy_tree(tree)
+        source = tree / row["file"]
+        lines = source.read_text().splitlines(keepends=True) if source.exists() else []
+        found = locate([text.rstrip("\n") for text in lines], int(row["line"]), row["old"])
+        if found is None:
+            outcome["result"] = "line-gone"
+        else:
+            indent = lines[found - 1][:len(lines[found - 1]) - len(lines[found - 1].lstrip())]
+            lines[found - 1] = indent + row["new"] + "\n"
+            source.write_text("".join(lines))
+            failed, outcome["build_cpu"] = build(tree, binary, env, args, work / f"{row['id']}.build.log")
+            if failed:
+                outcome["result"] = failed
+            else:
+                outcome["result"], outcome["test_cpu"] = run_test(
+                    tree, binary, name, env, args, work / f"{row['id']}.run.log")
+        if not args.keep or found is None:
+            shutil.rmtree(tree)
+    outcome["seconds"] = time.time() - started
+    return outcome
 
 
 def command_run(args):
@@ -468,33 +491,52 @@ def command_run(args):
     work.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"))
 
-    # The catching test must pass on the unmutated copy first
-    baseline = {}
+    # Baseline
+    # The catching tests must pass on the unmutated work tree first. The CPU
+    # seconds of each test and of its binary's build order the mutants, so
+    # that the longest ones start first.
     tests = sorted({row["test"] for row in rows if ":" in row["test"]})
-    if tests:
-        base = work / "base"
-        copy_tree(base)
-        for test in tests:
-            binary, name = test.split(":", 1)
-            baseline[test] = build_and_test(base, binary, name, env, args,
-                                            work / f"base-{binary}-{name}")
-            shown = {"survived": "passes", "killed": "fails"}.get(baseline[test], baseline[test])
-            print(f"baseline {test}: {shown}")
-        if not args.keep:
-            shutil.rmtree(base)
+    binaries = sorted({test.split(":", 1)[0] for test in tests})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        built = dict(zip(binaries, pool.map(
+            lambda binary: build(ROOT, binary, env, args, work / f"base-{binary}.build.log"),
+            binaries)))
 
+    def check(test):
+        binary, name = test.split(":", 1)
+        failed, _ = built[binary]
+        if failed:
+            return failed, 0.0
+        return run_test(ROOT, binary, name, env, args, work / f"base-{binary}-{name}.run.log")
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        checked = dict(zip(tests, pool.map(check, tests)))
+    baseline = {}
+    cost = {}
+    for test in tests:
+        baseline[test], seconds = checked[test]
+        cost[test] = built[test.split(":", 1)[0]][1] + seconds
+        shown = {"survived": "passes", "killed": "fails"}.get(baseline[test], baseline[test])
+        print(f"baseline {test}: {shown}")
+
+    # Mutants, longest first
+    ordered = sorted(rows, key=lambda row: -cost.get(row["test"], 0.0))
     results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [(row, pool.submit(run_mutant, row, env, args, baseline, work)) for row in rows]
+        futures = [(row, pool.submit(run_mutant, row, env, args, baseline, work)) for row in ordered]
         for row, future in futures:
-            verdict, started = future.result()
+            outcome = future.result()
             results.append({
                 "id": row["id"], "unit": row["unit"], "class": row["class"],
-                "test": row["test"], "result": verdict,
-                "seconds": f"{time.time() - started:.0f}", "status": row["status"],
+                "test": row["test"], "result": outcome["result"],
+                "seconds": f"{outcome['seconds']:.0f}",
+                "build_cpu": f"{outcome['build_cpu']:.0f}",
+                "test_cpu": f"{outcome['test_cpu']:.0f}",
+                "status": row["status"],
             })
-            print(f"{row['id']}  {verdict}", flush=True)
+            print(f"{row['id']}  {outcome['result']}", flush=True)
 
+    results.sort(key=lambda result: result["id"])
     write_tsv(work / "results.tsv", RESULT_COLUMNS, results)
     widths = {c: max(len(c), *(len(str(r[c])) for r in results)) for c in RESULT_COLUMNS}
     print()
@@ -502,10 +544,16 @@ def command_run(args):
     for result in results:
         print("  ".join(str(result[c]).ljust(widths[c]) for c in RESULT_COLUMNS))
 
+    base_cpu = sum(seconds for _, seconds in built.values()) + sum(s for _, s in checked.values())
+    build_cpu = sum(float(r["build_cpu"]) for r in results)
+    test_cpu = sum(float(r["test_cpu"]) for r in results)
+    print(f"\nCPU seconds: baseline {base_cpu:.0f}, mutant builds {build_cpu:.0f}, "
+          f"mutant tests {test_cpu:.0f}")
+
     open_rows = [r for r in results
                  if r["result"] != "killed" and not r["status"].startswith(("waived", "equivalent"))]
     killed = sum(r["result"] == "killed" for r in results)
-    print(f"\n{killed} killed, {len(open_rows)} open, {len(results)} mutants")
+    print(f"{killed} killed, {len(open_rows)} open, {len(results)} mutants")
     return 1 if open_rows else 0
 
 
