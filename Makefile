@@ -138,10 +138,17 @@ include dv/coverage.mk
 # Test run
 # ----------------------------------------------------------------------------
 # Every binary prints PASS, FAIL or XFAIL lines and closes with
-# "N passed, M failed". A binary that crashes, times out, runs nothing or
-# prints no closing line is counted as one more failure. With COVERAGE=1 the
-# coverage summary comes before the test summary, so that the test summary
-# still closes the log, and a missed coverage target also fails the target.
+# "N passed, M failed". The binaries of TEST_SPLIT run one process per test,
+# so that no single binary holds the end of the run, and the others run
+# whole. tb_collar runs all of its tests in one process, where a test alone
+# would start from another random state, and tb_scheduler has no --list.
+# A process that crashes, times out, runs nothing or prints no closing line
+# counts as one more failure, and so does a binary that lists no test.
+#
+# test-run leaves the logs and test-summary reads them, so that CI can print
+# the summary after every other target. With COVERAGE=1 the coverage summary
+# comes before the test summary, so that the test summary still closes the
+# log, and a missed coverage target also fails.
 ifeq ($(COV_ON),1)
 TEST_BINS := $(COV_BINS)
 TEST_LOGS := $(COV_LOGS)
@@ -149,44 +156,95 @@ else
 TEST_BINS := $(BUILD)/reduced/tb_reduced $(BUILD)/full/tb_full $(UNIT_BINS)
 TEST_LOGS := $(BUILD)/logs
 endif
-CLOSING   := ^[0-9]+ passed, [0-9]+ failed$$
+TEST_JOBS  ?= $(NPROC)
+TEST_SPLIT ?= tb_reduced tb_full tb_controller tb_ra
+TEST_WHOLE := all-tests
+CLOSING    := ^[0-9]+ passed, [0-9]+ failed$$
 
-test: $(TEST_BINS)
-	@mkdir -p $(TEST_LOGS)
+.PHONY: test-run test-summary
+
+# One job of the run: the binary and a test name or $(TEST_WHOLE)
+define TEST_JOB
+bin=$$1
+part=$$2
+name=$${bin##*/}
+log=$(TEST_LOGS)/$$name/$$part.log
+select=
+[ "$$part" = $(TEST_WHOLE) ] || select="--test $$part"
+$(if $(COV_ON),$(COV_ENV))
+start=$$(date +%s)
+timeout -k 10 $(TEST_TIMEOUT) $$bin $(TEST_ARGS) $$select > $$log 2>&1 && rc=0 || rc=$$?
+echo "exit $$rc" >> $$log
+echo "$$name $$part $$(( $$(date +%s) - start ))" >> $(TEST_LOGS)/seconds.txt
+endef
+export TEST_JOB
+
+test-run: $(TEST_BINS)
+	@rm -rf $(TEST_LOGS) && mkdir -p $(TEST_LOGS)
 	$(if $(COV_ON),@$(COV_PREPARE))
 	@for bin in $^; do \
-	  name=$${bin##*/}; log=$(TEST_LOGS)/$$name.log; \
-	  { $(if $(COV_ON),$(COV_ENV)) \
-	      timeout -k 10 $(TEST_TIMEOUT) $$bin $(TEST_ARGS) > $$log 2>&1 && rc=0 || rc=$$?; \
-	    echo "exit $$rc" >> $$log; } & \
-	done; \
-	wait
-	@total_passed=0; total_failed=0; summary=""; \
-	for bin in $^; do \
-	  name=$${bin##*/}; log=$(TEST_LOGS)/$$name.log; \
-	  grep -Ev '$(CLOSING)|^exit [0-9]+$$' $$log || true; \
-	  rc=$$(tail -n 1 $$log | cut -d' ' -f2); \
-	  closing=$$(grep -E '$(CLOSING)' $$log | tail -n 1 || true); \
-	  passed=$$(echo "$$closing" | awk '{print $$1 + 0}'); \
-	  failed=$$(echo "$$closing" | awk '{print $$3 + 0}'); \
-	  xfail=$$(grep -c '^XFAIL ' $$log || true); \
-	  status=ok; \
-	  if [ -z "$$closing" ]; then status="no closing line, exit $$rc"; \
-	  elif [ $$((passed + failed + xfail)) -eq 0 ]; then status="ran no test"; \
-	  elif [ $$failed -gt 0 ]; then status=failed; \
-	  elif [ $$rc -ne 0 ]; then status="exit $$rc"; fi; \
-	  if [ "$$status" != ok ] && [ "$$status" != failed ]; then failed=$$((failed + 1)); fi; \
-	  total_passed=$$((total_passed + passed)); total_failed=$$((total_failed + failed)); \
-	  summary+=$$(printf '%-24s %7d %7d %7d   %s' $$name $$passed $$failed $$xfail "$$status")$$'\n'; \
-	done; \
-	{ echo; \
-	  printf '%-24s %7s %7s %7s   %s\n' binary passed failed xfail status; \
-	  printf '%s' "$$summary"; \
-	  echo "$$total_passed passed, $$total_failed failed"; } > $(TEST_LOGS)/summary.txt
-	$(if $(COV_ON),@$(COV_REPORT))
-	@cat $(TEST_LOGS)/summary.txt; \
-	tail -n 1 $(TEST_LOGS)/summary.txt | grep -q ' 0 failed$$' \
-	$(if $(COV_ON),&& [ ! -s $(COV_VERDICT) ])
+	  name=$${bin##*/}; tests=$(TEST_LOGS)/$$name/tests.txt; mkdir -p $(TEST_LOGS)/$$name; \
+	  if [ -z "$(strip $(TEST_ARGS))" ] && [[ " $(TEST_SPLIT) " == *" $$name "* ]]; then \
+	    $$bin --list > $$tests || { echo "$$bin --list failed" >&2; : > $$tests; }; \
+	  else \
+	    echo $(TEST_WHOLE) > $$tests; \
+	  fi; \
+	done
+	@for bin in $^; do sed "s|^|$$bin |" $(TEST_LOGS)/$${bin##*/}/tests.txt; done > $(TEST_LOGS)/jobs.txt
+	@xargs -P $(TEST_JOBS) -L 1 bash -c "$$TEST_JOB" job < $(TEST_LOGS)/jobs.txt
+
+define TEST_SUMMARY
+total_passed=0; total_failed=0; summary=""; \
+for bin in $(TEST_BINS); do \
+  name=$${bin##*/}; passed=0; failed=0; xfail=0; status=ok; \
+  parts=$$(cat $(TEST_LOGS)/$$name/tests.txt 2>/dev/null || true); \
+  if [ -z "$$parts" ]; then status="no test list"; failed=1; fi; \
+  for part in $$parts; do \
+    log=$(TEST_LOGS)/$$name/$$part.log; where=$${part#$(TEST_WHOLE)}; \
+    if [ ! -f $$log ]; then \
+      [ "$$status" != ok ] || status="$${where:+$$where: }not run"; failed=$$((failed + 1)); continue; \
+    fi; \
+    grep -Ev '$(CLOSING)|^exit [0-9]+$$' $$log || true; \
+    rc=$$(tail -n 1 $$log | sed -n 's/^exit \([0-9]*\)$$/\1/p'); \
+    closing=$$(grep -E '$(CLOSING)' $$log | tail -n 1 || true); \
+    part_passed=$$(echo "$$closing" | awk '{print $$1 + 0}'); \
+    part_failed=$$(echo "$$closing" | awk '{print $$3 + 0}'); \
+    part_xfail=$$(grep -c '^XFAIL ' $$log || true); \
+    part_status=ok; \
+    if [ -z "$$rc" ]; then part_status="no exit status"; \
+    elif [ -z "$$closing" ]; then part_status="no closing line, exit $$rc"; \
+    elif [ $$((part_passed + part_failed + part_xfail)) -eq 0 ]; then part_status="ran no test"; \
+    elif [ $$part_failed -gt 0 ]; then part_status=failed; \
+    elif [ $$rc -ne 0 ]; then part_status="exit $$rc"; fi; \
+    if [ "$$part_status" != ok ] && [ "$$part_status" != failed ]; then \
+      part_failed=$$((part_failed + 1)); part_status="$${where:+$$where: }$$part_status"; \
+    fi; \
+    [ "$$status" != ok ] || status=$$part_status; \
+    passed=$$((passed + part_passed)); failed=$$((failed + part_failed)); xfail=$$((xfail + part_xfail)); \
+  done; \
+  total_passed=$$((total_passed + passed)); total_failed=$$((total_failed + failed)); \
+  summary+=$$(printf '%-24s %7d %7d %7d   %s' $$name $$passed $$failed $$xfail "$$status")$$'\n'; \
+done; \
+{ echo; \
+  printf '%-24s %7s %7s %7s   %s\n' binary passed failed xfail status; \
+  printf '%s' "$$summary"; \
+  echo "$$total_passed passed, $$total_failed failed"; } > $(TEST_LOGS)/summary.txt
+endef
+
+define TEST_REPORT
+@mkdir -p $(TEST_LOGS)
+@$(TEST_SUMMARY)
+$(if $(COV_ON),@$(COV_REPORT))
+@cat $(TEST_LOGS)/summary.txt; \
+tail -n 1 $(TEST_LOGS)/summary.txt | grep -q ' 0 failed$$' \
+$(if $(COV_ON),&& [ ! -s $(COV_VERDICT) ])
+endef
+
+test: test-run
+	$(TEST_REPORT)
+
+test-summary:
+	$(TEST_REPORT)
 
 # ----------------------------------------------------------------------------
 # Mutants

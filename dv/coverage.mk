@@ -196,12 +196,12 @@ export COV_SUMMARY_AWK
 # ----------------------------------------------------------------------------
 # Merge and report
 # ----------------------------------------------------------------------------
-# The test target calls these steps when COVERAGE=1. COV_PREPARE empties the
-# data folders, COV_ENV gives each binary its own folder in SMB_COVERAGE_DIR,
-# and COV_REPORT merges the data and prints the summary. COV_REPORT does not
-# stop the recipe, because the test summary must still close the log. It
-# writes every reason for failing to $(COV_VERDICT) instead, and the test
-# target fails while that file is not empty.
+# The test targets call these steps when COVERAGE=1. COV_PREPARE empties the
+# data folders, COV_ENV gives every process of the run its own folder in
+# SMB_COVERAGE_DIR, and COV_REPORT merges the data and prints the summary.
+# COV_REPORT does not stop the recipe, because the test summary must still
+# close the log. It writes every reason for failing to $(COV_VERDICT)
+# instead, and the test target fails while that file is not empty.
 #
 # Every binary must write at least one non-empty .dat file per simulation
 # context. A binary that leaves its folder empty fails the run, because its
@@ -209,11 +209,14 @@ export COV_SUMMARY_AWK
 COV_PREPARE = rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_VERDICT) && \
               mkdir -p $(COV_DATA) && touch $(COV_VERDICT)
 
-COV_ENV = mkdir -p $(COV_DATA)/$$name && SMB_COVERAGE_DIR=$(abspath $(COV_DATA))/$$name
+COV_ENV = mkdir -p $(COV_DATA)/$$name/$$part && \
+          export SMB_COVERAGE_DIR=$(abspath $(COV_DATA))/$$name/$$part
 
 define COV_REPORT
-for bin in $^; do \
+mkdir -p $(COV_LOGS); \
+for bin in $(TEST_BINS); do \
   name=$${bin##*/}; \
+  mkdir -p $(COV_DATA)/$$name; \
   written=$$(find $(COV_DATA)/$$name -name '*.dat' -size +0 | wc -l); \
   empty=$$(find $(COV_DATA)/$$name -name '*.dat' -empty | wc -l); \
   if [ $$written -eq 0 ]; then echo "$$name wrote no coverage data" >> $(COV_VERDICT); fi; \
