@@ -263,6 +263,21 @@ formal:
 	bash dv/formal/run_proofs.sh $(BUILD)/formal
 
 # ----------------------------------------------------------------------------
+# CI
+# ----------------------------------------------------------------------------
+# .ci/run makes ci-checks with -j and -k, then test-summary, so that every
+# check runs even after a failure and the test summary closes the log. The
+# longest targets come first, because make starts the prerequisites in this
+# order.
+CI_GATESIM := ci-gatesim-rtl
+
+.PHONY: ci-checks $(CI_GATESIM)
+ci-checks: test-run mutants formal $(CI_GATESIM) lint elab
+
+ci-gatesim-rtl:
+	$(MAKE) --no-print-directory gatesim GATE_SOURCE=rtl
+
+# ----------------------------------------------------------------------------
 # Synthesis and unplaced timing (outside CI)
 # ----------------------------------------------------------------------------
 include syn/synth.mk
