@@ -144,6 +144,7 @@ include dv/coverage.mk
 # would start from another random state, and tb_scheduler has no --list.
 # A process that crashes, times out, runs nothing or prints no closing line
 # counts as one more failure, and so does a binary that lists no test.
+# The tests of the largest binaries start first, because they take longest.
 #
 # test-run leaves the logs and test-summary reads them, so that CI can print
 # the summary after every other target. With COVERAGE=1 the coverage summary
@@ -190,7 +191,7 @@ test-run: $(TEST_BINS)
 	    echo $(TEST_WHOLE) > $$tests; \
 	  fi; \
 	done
-	@for bin in $^; do sed "s|^|$$bin |" $(TEST_LOGS)/$${bin##*/}/tests.txt; done > $(TEST_LOGS)/jobs.txt
+	@for bin in $$(ls -S $^); do sed "s|^|$$bin |" $(TEST_LOGS)/$${bin##*/}/tests.txt; done > $(TEST_LOGS)/jobs.txt
 	@xargs -P $(TEST_JOBS) -L 1 bash -c "$$TEST_JOB" job < $(TEST_LOGS)/jobs.txt
 
 define TEST_SUMMARY
