@@ -1,5 +1,5 @@
 # ============================================================================
-# coverage.mk : RTL line, branch and cover point coverage with Verilator
+# coverage.mk : RTL block, branch and cover point coverage with Verilator
 # ============================================================================
 
 COV_DIR      := $(BUILD)/coverage
@@ -109,10 +109,15 @@ COV_BINS := $(COV_DIR)/reduced/tb_reduced $(COV_DIR)/full/tb_full $(COV_UNIT_BIN
 # ----------------------------------------------------------------------------
 # A point counts as covered when any instance of its module takes it in any
 # binary, so a branch that only a unit bench reaches is covered. The hierarchy
-# and parameter page are dropped from the key for that reason. Line and branch
-# figures count only the shipped RTL (rtl/*.v). Cover points are the cover
-# property statements of the checkers (rtl/sva/*.sv), summed over every
+# and parameter page are dropped from the key for that reason. Block and
+# branch figures count only the shipped RTL (rtl/*.v). Cover points are the
+# cover property statements of the checkers (rtl/sva/*.sv), summed over every
 # instance and binary, and each one must be hit at least once.
+#
+# Verilator's line points are statement blocks, not source lines, so they are
+# reported as blocks. A block is the body of a process, a case item or an
+# arm of an else-if chain. Branch points come in pairs on the two arms of every if
+# statement and every conditional operator.
 define COV_SUMMARY_AWK
 /^C / {
   count = $$NF
@@ -143,25 +148,36 @@ END {
     files[file] = 1
     total[file, type]++
     grand[type]++
+    kinds[type, part[5]]++
     if (hits[point] > 0) {
       covered[file, type]++
       grand_covered[type]++
+      kinds_covered[type, part[5]]++
     } else {
-      printf "%s:%d:%d  %-6s  %s\n", file, part[2], part[3], type, part[5] > missed
+      printf "%s:%d:%d  %-6s  %s\n", file, part[2], part[3], type == "line" ? "block" : type, part[5] > missed
     }
   }
   if (grand["line"] == 0 || grand["branch"] == 0) {
-    print "no line or branch points of the RTL in the merged data" > "/dev/stderr"
+    print "no block or branch points of the RTL in the merged data" > "/dev/stderr"
     exit 1
   }
 
-  printf "%-28s %18s %18s\n", "file", "lines", "branches"
+  printf "%-28s %18s %18s\n", "file", "blocks", "branches"
   for (file in files)
     printf "%-28s %s %s\n", file, cell(covered[file, "line"], total[file, "line"]),
            cell(covered[file, "branch"], total[file, "branch"]) | "sort"
   close("sort")
   printf "%-28s %s %s\n", "total", cell(grand_covered["line"], grand["line"]),
          cell(grand_covered["branch"], grand["branch"])
+
+  print ""
+  printf "%-28s %-18s %s\n", "counted as", "Verilator point", "covered"
+  for (kind in kinds) {
+    split(kind, part, SUBSEP)
+    printf "%-28s %-18s %s\n", part[1] == "line" ? "block" : "branch", part[1] " " part[2],
+           cell(kinds_covered[kind], kinds[kind]) | "sort"
+  }
+  close("sort")
 
   print ""
   printf "%-36s %-28s %12s\n", "cover point", "checker", "hits"
@@ -181,10 +197,10 @@ END {
   line_rate = 100 * grand_covered["line"] / grand["line"]
   branch_rate = 100 * grand_covered["branch"] / grand["branch"]
   met = line_rate >= target && branch_rate >= target
-  printf "target %d%% lines and branches: %s\n", target, met ? "met" : "missed"
+  printf "target %d%% blocks and branches: %s\n", target, met ? "met" : "missed"
   if (points == 0) print "no cover points in the merged data" >> verdict
   if (unhit > 0) printf "%d cover points never hit\n", unhit >> verdict
-  if (!met) printf "line and branch target of %d%% missed\n", target >> verdict
+  if (!met) printf "block and branch target of %d%% missed\n", target >> verdict
 }
 
 function cell(hit, all) {
