@@ -243,62 +243,81 @@ proof.
 5 Coverage
 ==========
 
-``make test COVERAGE=1`` builds every binary with Verilator line, branch and
-user coverage under ``$(BUILD)/coverage``, runs the suite once and merges the
-data of every binary. A point counts as covered when any instance of its
-module takes it in any binary. Only ``rtl/*.v`` is counted, and checkers and
-testbenches are left out. The target fails when lines or branches are under
-90%, when a binary writes no data or when a cover point is never hit, and CI
-runs it in place of the plain ``make test``. Verilator counts one point per
-code block, which is coarser than a statement count. Code that no stimulus
-can reach may be waived in ``dv/coverage_waivers.txt`` with a reason. No
-waiver is in use.
+``make test COVERAGE=1`` builds every binary with Verilator's
+``--coverage-line`` and ``--coverage-user`` under ``$(BUILD)/coverage``, runs
+the suite once and merges the data of every test process. A point counts as
+covered when any instance of its module takes it in any binary. Only
+``rtl/*.v`` is counted, and checkers and testbenches are left out. The target
+fails when blocks or branches are under 90%, when a binary writes no data or
+when a cover point is never hit, and CI runs it in place of the plain
+``make test``. Code that no stimulus can reach may be waived in
+``dv/coverage_waivers.txt`` with a reason. No waiver is in use.
+
+Verilator places its line points on statement blocks, not on source lines.
+One point stands for every statement of its block, and a line that holds only
+a declaration, a continuous assignment, a ``begin`` or an ``end`` carries no
+block point. The report therefore calls them blocks. The kinds of point
+counted are given in the following table with the figures of one
+``make test COVERAGE=1`` run.
+
+=============  ===================================================  ======  =======
+Kind           Placed on                                            Points  Covered
+=============  ===================================================  ======  =======
+block          the body of every always block, for loop and            312      312
+               function
+block          every case item, ``default`` included                   132      131
+block          every arm of an ``if`` and ``else if`` chain            140      140
+branch         the taken and the not-taken arm of every other          518      518
+               ``if``, an absent ``else`` included
+branch         both arms of every conditional operator (``?:``)        198      197
+cover point    every ``cover property`` of the checkers                 26       26
+=============  ===================================================  ======  =======
 
 The cover points are ``cover property`` statements in the bound checkers
 ``smb_cover`` (bound to ``smb_top``) and ``smb_ra_checker``. They are listed
 in the following table.
 
-===========================  ===================  ==============================================
-Cover point                  Checker              Hit when
-===========================  ===================  ==============================================
-``c_kind_element``           ``smb_cover``        a lane executes an element
-``c_kind_loop``              ``smb_cover``        a lane executes a LOOP
-``c_kind_pause``             ``smb_cover``        a lane executes a PAUSE
-``c_kind_wait``              ``smb_cover``        a lane executes a WAIT
-``c_kind_end``               ``smb_cover``        a lane executes an END
-``c_all_busy_budget_full``   ``smb_cover``        all four controllers run a group and
-                                                  ACTIVE_WEIGHT equals BUDGET
-``c_abort_in_run``           ``smb_cover``        CMD.ABORT acts while a run is busy
-``c_invoke_held_for_repair`` ``smb_cover``        an invoke waits for ``repair_ready``
-                                                  (INVOKE_PENDING)
-``c_hold_in_run``            ``smb_cover``        ``mbist_hold`` is high for a busy controller
-``c_release_from_wait``      ``smb_cover``        CMD.RELEASE acts on a paused controller
-``c_log_overflow``           ``smb_cover``        a fail is counted in OVERFLOW instead of
-                                                  logged
-``c_log_stop``               ``smb_cover``        a controller is stopped by STOP_COUNT
-``c_log_resume``             ``smb_cover``        CMD.RESUME acts on a stopped controller
-``c_stream_backpressure``    ``smb_cover``        ``m_bitmap_tvalid`` is high while
-                                                  ``m_bitmap_tready`` is low
-``c_must_repair_row``        ``smb_ra_checker``   an RA slice commits a must-repair row
-``c_must_repair_column``     ``smb_ra_checker``   an RA slice commits a must-repair column
-``c_ra_final_allocation``    ``smb_cover``        an RA slice is busy, settling or allocating
-``c_ra_repaired``            ``smb_cover``        an RA slice holds the result repaired
-``c_ra_unrepairable``        ``smb_cover``        an RA slice holds the result unrepairable
-``c_fuse_program_retry``     ``smb_cover``        a fuse word that read back wrong is
-                                                  programmed again
-``c_fuse_boot_timeout``      ``smb_cover``        a fuse read of the boot load times out
-``c_tap_refused``            ``smb_cover``        the TAP crossing holds a refused access
-``c_scan_black_box``         ``smb_cover``        scan mode with isolation black box
-``c_scan_transparent``       ``smb_cover``        scan mode with isolation transparency
-``c_scan_fake_word``         ``smb_cover``        scan mode with isolation fake word
-``c_apb_error``              ``smb_cover``        an APB transfer ends with PSLVERR
-===========================  ===================  ==============================================
+=============================  ===================  ==============================================
+Cover point                    Checker              Hit when
+=============================  ===================  ==============================================
+``c_kind_element``             ``smb_cover``        a lane executes an element
+``c_kind_loop``                ``smb_cover``        a lane executes a LOOP
+``c_kind_pause``               ``smb_cover``        a lane executes a PAUSE
+``c_kind_wait``                ``smb_cover``        a lane executes a WAIT
+``c_kind_end``                 ``smb_cover``        a lane executes an END
+``c_all_busy_budget_full``     ``smb_cover``        all four controllers run a group and
+                                                    ACTIVE_WEIGHT equals BUDGET
+``c_abort_in_run``             ``smb_cover``        CMD.ABORT acts while a run is busy
+``c_invoke_held_for_repair``   ``smb_cover``        an invoke waits for ``repair_ready``
+                                                    (INVOKE_PENDING)
+``c_hold_in_run``              ``smb_cover``        ``mbist_hold`` is high for a busy controller
+``c_release_from_wait``        ``smb_cover``        CMD.RELEASE acts on a paused controller
+``c_log_overflow``             ``smb_cover``        a fail is counted in OVERFLOW instead of
+                                                    logged
+``c_log_stop``                 ``smb_cover``        a controller is stopped by STOP_COUNT
+``c_log_resume``               ``smb_cover``        CMD.RESUME acts on a stopped controller
+``c_stream_backpressure``      ``smb_cover``        ``m_bitmap_tvalid`` is high while
+                                                    ``m_bitmap_tready`` is low
+``c_must_repair_row``          ``smb_ra_checker``   an RA slice commits a must-repair row
+``c_must_repair_column``       ``smb_ra_checker``   an RA slice commits a must-repair column
+``c_ra_final_allocation``      ``smb_cover``        an RA slice is busy, settling or allocating
+``c_ra_repaired``              ``smb_cover``        an RA slice holds the result repaired
+``c_ra_unrepairable``          ``smb_cover``        an RA slice holds the result unrepairable
+``c_fuse_program_retry``       ``smb_cover``        a fuse word that read back wrong is
+                                                    programmed again
+``c_fuse_boot_timeout``        ``smb_cover``        a fuse read of the boot load times out
+``c_tap_refused``              ``smb_cover``        the TAP crossing holds a refused access
+``c_scan_black_box``           ``smb_cover``        scan mode with isolation black box
+``c_scan_transparent``         ``smb_cover``        scan mode with isolation transparency
+``c_scan_fake_word``           ``smb_cover``        scan mode with isolation fake word
+``c_apb_error``                ``smb_cover``        an APB transfer ends with PSLVERR
+=============================  ===================  ==============================================
 
-The measured figures are given in the following table, with the files below
-100%.
+The covered blocks and branches are given per file in the following table,
+with the files below 100%.
 
 =======================  ===============  ===============
-File                     Lines            Branches
+File                     Blocks           Branches
 =======================  ===============  ===============
 ``smb_diag_log.v``       16/16            43/44
 ``smb_fuse_ctrl.v``      37/38            54/54

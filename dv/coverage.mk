@@ -115,9 +115,10 @@ COV_BINS := $(COV_DIR)/reduced/tb_reduced $(COV_DIR)/full/tb_full $(COV_UNIT_BIN
 # instance and binary, and each one must be hit at least once.
 #
 # Verilator's line points are statement blocks, not source lines, so they are
-# reported as blocks. A block is the body of a process, a case item or an
-# arm of an else-if chain. Branch points come in pairs on the two arms of every if
-# statement and every conditional operator.
+# reported as blocks. A block is the body of an always block, for loop or
+# function, a case item or an arm of an if and else-if chain. Branch points
+# come in pairs, on the taken and not-taken arms of the other if statements
+# and on the two arms of every conditional operator.
 define COV_SUMMARY_AWK
 /^C / {
   count = $$NF
