@@ -61,17 +61,25 @@ C++ Verilator harness.
 ## Use
 
 `make test` builds and runs every test and ends with a line `N passed, M failed`.
+`tb_reduced`, `tb_full`, `tb_controller` and `tb_ra` run one process per
+test, and `TEST_JOBS` processes (one per core by default) run at once.
 `make test COVERAGE=1` runs the same tests once on binaries built with
-Verilator line, branch and user coverage, prints the coverage of `rtl/*.v`
-and every cover point, and fails when lines or branches are under 90% or a
-cover point is never hit; the test summary still closes its output.
+Verilator's `--coverage-line` and `--coverage-user`. It prints the statement
+blocks and branches of `rtl/*.v` that the tests reach and the hits of every
+cover point, and fails when blocks or branches are under 90% or a cover
+point is never hit. Verilator's line points are statement blocks, not
+source lines (section 5 of the verification plan). The test summary still
+closes the output.
 `make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs
 the Yosys elaboration checks, `make formal` the SymbiYosys proofs and
 `make mutants` the mutant table.
 `bash .ci/run` installs what is missing (OpenOCD and ccache among it) and
 runs lint, elab, formal, mutants, the gate-level testbench on the RTL and
-`make test COVERAGE=1`. From a fresh clone on 8 cores it took 37 minutes,
-with a full-tile synthesis running beside it.
+the instrumented test run side by side in one `make -j -k`, so that every
+check runs even after a failure. It then prints the coverage and test
+summaries. With an empty build folder on 8 cores it took 52 minutes and 140
+CPU-minutes, while a layout run and other jobs loaded the same machine. The
+CPU time puts a 2-core machine at about 75 minutes.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
 `FLOW_HOME`, is not part of CI and takes 75 to 90 minutes for the full tile
@@ -113,7 +121,7 @@ that measured it.
 | 533 MHz (1.876 ns) at the slow corner | full tile with every unit: 624,428 cells, worst setup slack +87.4 ps at WC and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 215,266 cells, +193.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at 8b7fa8b (later commits change only comments in the RTL) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, scheduler budget and spacing, TAP crossing | 10 of 10 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
 | Mutants caught | 43 of 44 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table (16 of the 44 drawn this release over the new units) | `make mutants` |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | lines 583 of 584 (99.8%), branches 715 of 716 (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 583 of 584 statement blocks (99.8%), which Verilator reports as line points, 715 of 716 branches (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
 
 ## Known issues
