@@ -1,5 +1,5 @@
 # ============================================================================
-# coverage.mk : RTL line, branch and cover point coverage with Verilator
+# coverage.mk : RTL block, branch and cover point coverage with Verilator
 # ============================================================================
 
 COV_DIR      := $(BUILD)/coverage
@@ -109,10 +109,16 @@ COV_BINS := $(COV_DIR)/reduced/tb_reduced $(COV_DIR)/full/tb_full $(COV_UNIT_BIN
 # ----------------------------------------------------------------------------
 # A point counts as covered when any instance of its module takes it in any
 # binary, so a branch that only a unit bench reaches is covered. The hierarchy
-# and parameter page are dropped from the key for that reason. Line and branch
-# figures count only the shipped RTL (rtl/*.v). Cover points are the cover
-# property statements of the checkers (rtl/sva/*.sv), summed over every
+# and parameter page are dropped from the key for that reason. Block and
+# branch figures count only the shipped RTL (rtl/*.v). Cover points are the
+# cover property statements of the checkers (rtl/sva/*.sv), summed over every
 # instance and binary, and each one must be hit at least once.
+#
+# Verilator's line points are statement blocks, not source lines, so they are
+# reported as blocks. A block is the body of an always block, for loop or
+# function, a case item or an arm of an if and else-if chain. Branch points
+# come in pairs, on the taken and not-taken arms of the other if statements
+# and on the two arms of every conditional operator.
 define COV_SUMMARY_AWK
 /^C / {
   count = $$NF
@@ -143,25 +149,36 @@ END {
     files[file] = 1
     total[file, type]++
     grand[type]++
+    kinds[type, part[5]]++
     if (hits[point] > 0) {
       covered[file, type]++
       grand_covered[type]++
+      kinds_covered[type, part[5]]++
     } else {
-      printf "%s:%d:%d  %-6s  %s\n", file, part[2], part[3], type, part[5] > missed
+      printf "%s:%d:%d  %-6s  %s\n", file, part[2], part[3], type == "line" ? "block" : type, part[5] > missed
     }
   }
   if (grand["line"] == 0 || grand["branch"] == 0) {
-    print "no line or branch points of the RTL in the merged data" > "/dev/stderr"
+    print "no block or branch points of the RTL in the merged data" > "/dev/stderr"
     exit 1
   }
 
-  printf "%-28s %18s %18s\n", "file", "lines", "branches"
+  printf "%-28s %18s %18s\n", "file", "blocks", "branches"
   for (file in files)
     printf "%-28s %s %s\n", file, cell(covered[file, "line"], total[file, "line"]),
            cell(covered[file, "branch"], total[file, "branch"]) | "sort"
   close("sort")
   printf "%-28s %s %s\n", "total", cell(grand_covered["line"], grand["line"]),
          cell(grand_covered["branch"], grand["branch"])
+
+  print ""
+  printf "%-28s %-18s %s\n", "counted as", "Verilator point", "covered"
+  for (kind in kinds) {
+    split(kind, part, SUBSEP)
+    printf "%-28s %-18s %s\n", part[1] == "line" ? "block" : "branch", part[1] " " part[2],
+           cell(kinds_covered[kind], kinds[kind]) | "sort"
+  }
+  close("sort")
 
   print ""
   printf "%-36s %-28s %12s\n", "cover point", "checker", "hits"
@@ -181,10 +198,10 @@ END {
   line_rate = 100 * grand_covered["line"] / grand["line"]
   branch_rate = 100 * grand_covered["branch"] / grand["branch"]
   met = line_rate >= target && branch_rate >= target
-  printf "target %d%% lines and branches: %s\n", target, met ? "met" : "missed"
+  printf "target %d%% blocks and branches: %s\n", target, met ? "met" : "missed"
   if (points == 0) print "no cover points in the merged data" >> verdict
   if (unhit > 0) printf "%d cover points never hit\n", unhit >> verdict
-  if (!met) printf "line and branch target of %d%% missed\n", target >> verdict
+  if (!met) printf "block and branch target of %d%% missed\n", target >> verdict
 }
 
 function cell(hit, all) {
@@ -196,12 +213,12 @@ export COV_SUMMARY_AWK
 # ----------------------------------------------------------------------------
 # Merge and report
 # ----------------------------------------------------------------------------
-# The test target calls these steps when COVERAGE=1. COV_PREPARE empties the
-# data folders, COV_ENV gives each binary its own folder in SMB_COVERAGE_DIR,
-# and COV_REPORT merges the data and prints the summary. COV_REPORT does not
-# stop the recipe, because the test summary must still close the log. It
-# writes every reason for failing to $(COV_VERDICT) instead, and the test
-# target fails while that file is not empty.
+# The test targets call these steps when COVERAGE=1. COV_PREPARE empties the
+# data folders, COV_ENV gives every process of the run its own folder in
+# SMB_COVERAGE_DIR, and COV_REPORT merges the data and prints the summary.
+# COV_REPORT does not stop the recipe, because the test summary must still
+# close the log. It writes every reason for failing to $(COV_VERDICT)
+# instead, and the test target fails while that file is not empty.
 #
 # Every binary must write at least one non-empty .dat file per simulation
 # context. A binary that leaves its folder empty fails the run, because its
@@ -209,11 +226,14 @@ export COV_SUMMARY_AWK
 COV_PREPARE = rm -rf $(COV_DATA) $(COV_DIR)/annotated $(COV_VERDICT) && \
               mkdir -p $(COV_DATA) && touch $(COV_VERDICT)
 
-COV_ENV = mkdir -p $(COV_DATA)/$$name && SMB_COVERAGE_DIR=$(abspath $(COV_DATA))/$$name
+COV_ENV = mkdir -p $(COV_DATA)/$$name/$$part && \
+          export SMB_COVERAGE_DIR=$(abspath $(COV_DATA))/$$name/$$part
 
 define COV_REPORT
-for bin in $^; do \
+mkdir -p $(COV_LOGS); \
+for bin in $(TEST_BINS); do \
   name=$${bin##*/}; \
+  mkdir -p $(COV_DATA)/$$name; \
   written=$$(find $(COV_DATA)/$$name -name '*.dat' -size +0 | wc -l); \
   empty=$$(find $(COV_DATA)/$$name -name '*.dat' -empty | wc -l); \
   if [ $$written -eq 0 ]; then echo "$$name wrote no coverage data" >> $(COV_VERDICT); fi; \
