@@ -13,6 +13,7 @@ TOP          := smb_top
 
 TILE_F       := rtl/smb_tile.f
 REDUCED_F    := rtl/smb_reduced.f
+LAYOUT_F     := rtl/smb_layout.f
 SVA_F        := rtl/sva/smb_sva.f
 INCLUDES     := -Irtl/include
 WAIVERS      := syn/verilator_waivers.vlt
@@ -44,12 +45,16 @@ SLANG_LINT     := slang -q -Wextra -Werror $(INCLUDES) --top $(TOP)
 lint:
 	$(VERILATOR_LINT) -f $(TILE_F)
 	$(VERILATOR_LINT) -f $(REDUCED_F)
+	$(VERILATOR_LINT) -f $(LAYOUT_F)
 	$(VERILATOR_LINT) --assert -f $(TILE_F) -f $(SVA_F)
 	$(VERILATOR_LINT) --assert -f $(REDUCED_F) -f $(SVA_F)
+	$(VERILATOR_LINT) --assert -f $(LAYOUT_F) -f $(SVA_F)
 	$(SLANG_LINT) -f $(TILE_F)
 	$(SLANG_LINT) -f $(REDUCED_F)
+	$(SLANG_LINT) -f $(LAYOUT_F)
 	$(SLANG_LINT) -f $(TILE_F) -f $(SVA_F)
 	$(SLANG_LINT) -f $(REDUCED_F) -f $(SVA_F)
+	$(SLANG_LINT) -f $(LAYOUT_F) -f $(SVA_F)
 
 # ----------------------------------------------------------------------------
 # Elaboration
@@ -66,6 +71,7 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(call yosys_elab,tile,$(TILE_F))
 	$(call yosys_elab,reduced,$(REDUCED_F))
+	$(call yosys_elab,layout,$(LAYOUT_F))
 
 # ----------------------------------------------------------------------------
 # Simulation builds
@@ -270,13 +276,16 @@ formal:
 # check runs even after a failure and the test summary closes the log. The
 # longest targets come first, because make starts the prerequisites in this
 # order.
-CI_GATESIM := ci-gatesim-rtl
+CI_GATESIM := ci-gatesim-rtl ci-gatesim-layout-rtl
 
 .PHONY: ci-checks $(CI_GATESIM)
 ci-checks: test-run mutants formal $(CI_GATESIM) lint elab
 
 ci-gatesim-rtl:
 	$(MAKE) --no-print-directory gatesim GATE_SOURCE=rtl
+
+ci-gatesim-layout-rtl:
+	$(MAKE) --no-print-directory gatesim GATE_CONFIG=layout GATE_SOURCE=rtl
 
 # ----------------------------------------------------------------------------
 # Synthesis and unplaced timing (outside CI)
