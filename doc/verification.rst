@@ -184,6 +184,10 @@ diag_log        The lock spans the run and falls after the last fail has left
 ra_slice        Reset in the first cycle, every other input free. The
                 ``shape_a`` and ``shape_b`` tasks take the tile's parameters
                 of shapes A and B.
+ra_slice_table  The table (``ra_table``) alone, with the tile's parameters of shapes A and
+                B. Reset in the first cycle, and a word that inserts two
+                cells names two different I/Os, which the ``ra_slice`` proof
+                shows of the slice's first stage (``a_two_io_apart``).
 scheduler       The configuration is stable while BUSY, and invoke and abort
                 never come in one cycle. The ``budget`` task assumes the single
                 winner proven by ``admit`` and cuts the candidate registers
@@ -217,6 +221,9 @@ at most 32 records            diag_log   ``smb_log_checker``:                   
                                          ``a_count_bound``                      depth 8
 a search that finds a cover   ra_slice   ``smb_ra_checker``:                    k-induction,     pass
 reports a new row or column              ``a_lines_only_when_repaired``         depth 8
+stored row and I/O pair      ra_table   ``smb_ra_checker``:                    k-induction,     pass
+matches equal a compare of               ``a_pairs_match``                      depth 4
+the valid entries
 active weight within budget   scheduler  ``smb_scheduler_checker``:             k-induction,     pass
                                          ``a_active_in_budget``                 depth 3
 one admission every two       scheduler  ``smb_scheduler_checker``:             k-induction,     pass
