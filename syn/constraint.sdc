@@ -26,10 +26,25 @@ set tck_outputs [get_ports {tdo tdo_en}]
 set clk_inputs  [delete_from_list [all_inputs -no_clocks] $tck_inputs]
 set clk_outputs [delete_from_list [all_outputs] $tck_outputs]
 
-set_input_delay  -max [expr {$clk_period * $io_max_fraction}] -clock clk $clk_inputs
-set_input_delay  -min [expr {$clk_period * $io_min_fraction}] -clock clk $clk_inputs
-set_output_delay -max [expr {$clk_period * $io_max_fraction}] -clock clk $clk_outputs
-set_output_delay -min [expr {$clk_period * $io_min_fraction}] -clock clk $clk_outputs
+# The neighbours hang on the same balanced clk tree as this block, so their
+# flops see the clock edge when ours do. The clk port delays are therefore
+# referred to the clock pin of one of our own flops, the second stage of the
+# reset synchronizer. While the clock is ideal that adds nothing. Once it is
+# propagated it adds the insertion delay at each corner, which would
+# otherwise appear as a hold violation of that size on every input.
+set clk_reference [get_pins {*u_reset_sync.sync_reg?1?*/CLK}]
+if {[llength $clk_reference] != 1} {
+  error "no single clock pin of the reset synchronizer to refer the clk port delays to"
+}
+
+set_input_delay  -max [expr {$clk_period * $io_max_fraction}] -clock clk \
+  -reference_pin $clk_reference $clk_inputs
+set_input_delay  -min [expr {$clk_period * $io_min_fraction}] -clock clk \
+  -reference_pin $clk_reference $clk_inputs
+set_output_delay -max [expr {$clk_period * $io_max_fraction}] -clock clk \
+  -reference_pin $clk_reference $clk_outputs
+set_output_delay -min [expr {$clk_period * $io_min_fraction}] -clock clk \
+  -reference_pin $clk_reference $clk_outputs
 
 # TDO is launched on the falling edge of tck and sampled by the next device on
 # the rising edge, so its output delay is referred to the rising edge.
