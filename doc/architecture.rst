@@ -9,8 +9,8 @@ Smithers-MBIST Architecture
 1 Block structure
 =================
 
-The block is a command path, a scheduler, four controllers and one collar per
-memory instance, with three consumers of the fails. APB and TAP requests
+The block is a command path, a scheduler, up to four controllers (four in
+the tile, set by the NUM_CTRL parameter) and one collar per memory instance, with three consumers of the fails. APB and TAP requests
 become register accesses on one command port. The registers configure the
 scheduler and the controllers. The scheduler starts groups of instances on
 the controllers under a power budget, and each controller drives one lane
@@ -100,7 +100,8 @@ Completions add their weight back to the headroom one per cycle.
 4 Controller
 ============
 
-Each controller holds four lanes, one per shape. A lane is a sequencer, an
+Each controller holds one lane per shape that has instances, four in the
+tile. A lane is a sequencer, an
 address generator and a data generator, and it keeps its own program counter,
 element state, background index and LFSR. The lanes execute the same
 program at their own pace. The built-in programs come from a constant table.
@@ -266,3 +267,28 @@ loading and shows the memory inputs to the scan chain. The SRAM and
 register file collars share one isolation module (smb_scan_iso), which
 holds the fake word register and selects the functional read data. The fake
 word register changes only in scan mode outside a run.
+
+13 Layout build
+===============
+
+The layout build (``rtl/smb_layout.f``) is the configuration that the stock
+OpenROAD flow places and routes: one controller, four shape A and four shape
+B collars at reduced geometry, and no register file or ROM. The wrapper
+``smb_layout`` in ``syn/`` places each shape A collar on one
+``fakeram7_256x34`` macro and each shape B collar on two side by side. A main
+access uses macro words 0 to 127, and a spare-row access the words above
+them (128 plus spare row times columns plus column). The macros have no bit
+write mask and no repair inputs, so the collar's mask and repair outputs are
+wrapper ports. They are kept, so that no collar logic is trimmed, but a
+repair on this build does not reach the memory and a functional write always
+writes the whole word.
+
+In the layout build the register arrays behind ``smb_ram_1r1w`` map onto
+the platform's register file macros through an ASAP7 body of the wrapper in
+``syn/asap7``: the 32 x 180 log store onto four ``fakeregfile_32x46`` and
+the 64 x 32 microcode store onto one ``fakeregfile_64x64``. The macro's
+read data is undefined after an edge with its read enable low, so the body
+holds the word of the last enabled read itself, which the microcode fetch
+needs across a freeze. The behavioural body stays the simulation model of
+the other builds.
+
