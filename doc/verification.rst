@@ -344,3 +344,52 @@ The two points that no test reaches are the following.
 * The ``default`` arm of the fuse controller's state case
   (``smb_fuse_ctrl.v``), which only an unused state encoding takes. Its text also
   stands on a covered line, so a text waiver would hide both.
+
+7 Gate-level test and layout
+============================
+
+``make gatesim`` runs an Icarus testbench from X on a netlist or, with
+``GATE_SOURCE=rtl``, on the RTL. It checks that every control output is
+known from the first reset edge on and runs March C+ and ROM groups through
+APB, with results taken from the specification. ``dv/gate/tb_gate.v`` tests
+the reduced build, whose netlist comes from ``make synth
+SMB_CONFIG=reduced``. ``dv/gate/tb_layout.v`` (``GATE_CONFIG=layout``)
+tests the layout build with the project's own models of the ASAP7 fake
+macros, and takes the routed netlist that ``make pnr`` leaves. Both run on
+the RTL in CI.
+
+The layout testbench makes four runs, which are listed in the following
+table. Every run checks each macro's operations at its pins cycle by cycle
+against the program, the exact cycle of every ``mbist_dyn_fail`` pulse,
+STATUS, the group and instance fails, the RA result of every instance and
+every log record.
+
+===  ==============================================  ==========================
+Run  Stimulus                                        Also checked
+===  ==============================================  ==========================
+1    built-in March C+ on all eight instances,       done exactly 2,027 cycles
+     fault-free                                      after the first operation
+2    stuck-at cells in one shape A instance and in   RA repairs both with a
+     the second macro of one shape B instance        spare column
+3    stuck-at cells in a spare row of a shape A and  spare-only fails, no
+     a shape B instance                              repair
+4    a March C- user program with row-fast and       no operation from the
+     address-complement elements, 15 holds of 1 to   second edge after a held
+     20 cycles at element changes and fails, one     cycle, done within the
+     stuck-at cell                                   specification's bound
+===  ==============================================  ==========================
+
+Run 4 reads the microcode store on its register file macro across holds.
+The macro model drives unknown read data after an edge with its read enable
+low, so run 4 fails when the RAM body does not hold the last word. That was
+shown once on a copy of the body without its hold, which is not kept.
+
+``make pnr`` places and routes the layout build with the stock OpenROAD
+flow and fails unless every net is routed, the detailed router reports no
+violation, setup slack at the WC corner and hold slack at the BC corner are
+not negative after route, with parasitics from the routed wires. It does
+not run a DRC or LVS sign-off deck, because the platform has none beyond the
+router's rules and the fake macros have no layout view. The macro Liberty
+views exist for one corner only, so the macros have the same timing at WC
+and BC. The netlist simulation has no delays, so it checks function and
+reset, not timing.
