@@ -35,6 +35,8 @@ C++ Verilator harness.
 | IEEE 1149.1 TAP with IDCODE, BYPASS, MBIST_ACCESS and MBIST_STATUS over a request and acknowledge crossing | built |
 | Scheduler: 16 groups, banked invocation, power budget with registered headroom, abort | built |
 | Four controllers with one lane per shape, built-in March C+ and ROM read, 64-word user microcode | built |
+| Controller count (1 to 4), shapes without instances and the geometry of shapes A and B set by the file list | built |
+| Layout build of one controller with eight collars on ASAP7 SRAM macros, with `make pnr` | built |
 | Address orders column-fast, row-fast and address complement, up and down, per-shape topology tables | built |
 | Backgrounds solid, checkerboard, row and column stripe and LFSR on physical cells, with bit scramble | built |
 | Spare-row pass and spare I/O columns tested, spare-only fails reported apart | built |
@@ -50,12 +52,13 @@ C++ Verilator harness.
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL and include files; `smb_tile.f` is the full tile and `smb_reduced.f` the reduced test build |
+| rtl/ | RTL and include files; `smb_tile.f` is the full tile, `smb_reduced.f` the reduced test build and `smb_layout.f` the layout build |
 | rtl/sva/ | bound SystemVerilog checkers |
 | dv/ | Verilator harness, reference models, top-level tests, unit benches and the mutant table |
 | dv/tests/cases/ | test inputs written for the project (the OpenOCD script) |
 | doc/ | interface specification, architecture, design review and verification plan |
-| syn/ | lint waivers, elaboration script, ASAP7 synthesis set-up |
+| syn/ | lint waivers, elaboration script, ASAP7 synthesis and layout set-up, the layout wrapper `smb_layout.v` and the ASAP7 body of the RAM wrapper (`asap7/`) |
+| dv/gate/ | Icarus testbenches of the reduced and layout builds and the project's models of the macros they use |
 | sw/ | C register header |
 
 ## Use
@@ -70,7 +73,7 @@ cover point, and fails when blocks or branches are under 90% or a cover
 point is never hit. Verilator's line points are statement blocks, not
 source lines (section 5 of the verification plan). The test summary still
 closes the output.
-`make lint` runs Verilator `-Wall` and slang on both builds, `make elab` runs
+`make lint` runs Verilator `-Wall` and slang on the three builds, `make elab` runs
 the Yosys elaboration checks, `make formal` the SymbiYosys proofs and
 `make mutants` the mutant table.
 `bash .ci/run` installs what is missing (OpenOCD and ccache among it) and
@@ -83,7 +86,18 @@ CPU time puts a 2-core machine at about 75 minutes.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
 `FLOW_HOME`, is not part of CI and takes 75 to 90 minutes for the full tile
-and 17 to 21 for the reduced build, most of it in one flat ABC mapping.
+and 17 to 21 for the reduced build, most of it in one flat ABC mapping. Its
+summary gives the cells and area of every unit and module beside the worst
+setup slack into each unit. `make gates` counts the generic Yosys gates of
+one RA slice and one SRAM collar of each shape, with the hierarchy kept, in
+a few minutes.
+
+`make pnr` places and routes the layout build (section below) with the
+stock OpenROAD flow, from the same `syn/config.mk` and `syn/constraint.sdc`
+as `make synth`, and prints a summary of cells, area, utilization, unrouted
+nets, router violations, setup slack at WC and hold slack at BC after route.
+It fails when a section of the summary is missing or a criterion is missed.
+It needs `FLOW_HOME` and is not part of CI.
 
 `make gatesim` runs the reduced netlist that `make synth SMB_CONFIG=reduced`
 left in the same `BUILD` folder in Icarus Verilog, with the ASAP7 cell models
@@ -98,6 +112,14 @@ GATE_SOURCE=rtl` runs the same testbench on `rtl/smb_reduced.f`. Both pass
 with 1,334 cycles and the same figures; the netlist run takes about 3
 minutes. The simulation has no delays, so it checks the netlist's function
 and reset, not its timing.
+
+`make gatesim GATE_CONFIG=layout` does the same for the layout build with
+`dv/gate/tb_layout.v`, on the routed netlist that `make pnr` left in the
+same `BUILD` folder, or on the RTL with `GATE_SOURCE=rtl`. It makes four
+runs: March C+ fault-free, with stuck-at cells in the main array of one
+instance of each shape, and with stuck-at cells in spare rows, and a March C-
+user program across 15 holds. Each macro's operations are checked at its
+pins cycle by cycle, with every fail cycle, log record and RA result.
 
 ## Measured results
 
