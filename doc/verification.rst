@@ -270,13 +270,13 @@ counted are given in the following table with the figures of one
 =============  ===================================================  ======  =======
 Kind           Placed on                                            Points  Covered
 =============  ===================================================  ======  =======
-block          the body of every always block, for loop and            312      312
+block          the body of every always block, for loop and            317      317
                function
 block          every case item, ``default`` included                   132      131
-block          every arm of an ``if`` and ``else if`` chain            140      140
-branch         the taken and the not-taken arm of every other          518      518
+block          every arm of an ``if`` and ``else if`` chain            145      145
+branch         the taken and the not-taken arm of every other          520      520
                ``if``, an absent ``else`` included
-branch         both arms of every conditional operator (``?:``)        198      197
+branch         both arms of every conditional operator (``?:``)        202      201
 cover point    every ``cover property`` of the checkers                 26       26
 =============  ===================================================  ======  =======
 
@@ -328,7 +328,7 @@ File                     Blocks           Branches
 =======================  ===============  ===============
 ``smb_diag_log.v``       16/16            43/44
 ``smb_fuse_ctrl.v``      37/38            54/54
-every file               583/584 (99.8%)  715/716 (99.9%)
+every file               593/594 (99.8%)  721/722 (99.9%)
 =======================  ===============  ===============
 
 Every cover point was hit. The fewest hits were 2 (``c_fuse_boot_timeout``),

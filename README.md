@@ -80,9 +80,11 @@ the Yosys elaboration checks, `make formal` the SymbiYosys proofs and
 runs lint, elab, formal, mutants, the gate-level testbench on the RTL and
 the instrumented test run side by side in one `make -j -k`, so that every
 check runs even after a failure. It then prints the coverage and test
-summaries. With an empty build folder on 8 cores it took 52 minutes and 140
-CPU-minutes, while a layout run and other jobs loaded the same machine. The
-CPU time puts a 2-core machine at about 75 minutes.
+summaries. From a fresh clone on 8 cores, at the commit that merged the
+layout flow, it took 43 minutes while a layout run and two synthesis runs
+loaded the same machine. A run on an otherwise idle machine has not been
+timed. Its CPU time, about 140 CPU-minutes, puts a 2-core machine at about
+80 minutes.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
 `FLOW_HOME`, is not part of CI and takes 75 to 90 minutes for the full tile
@@ -141,9 +143,9 @@ that measured it.
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile with every unit: 624,428 cells, worst setup slack +87.4 ps at WC and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 215,266 cells, +193.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at 8b7fa8b (later commits change only comments in the RTL) | `make synth`, `make synth SMB_CONFIG=reduced` |
-| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, scheduler budget and spacing, TAP crossing | 10 of 10 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
-| Mutants caught | 43 of 44 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table (16 of the 44 drawn this release over the new units) | `make mutants` |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 583 of 584 statement blocks (99.8%), which Verilator reports as line points, 715 of 716 branches (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
+| Mutants caught | 45 of 46 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table | `make mutants` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 593 of 594 statement blocks (99.8%), which Verilator reports as line points, 721 of 722 branches (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
 
 ## Known issues
