@@ -48,7 +48,7 @@ C++ Verilator harness.
 | Redundancy analysis per repairable instance: must-repair during the test, exhaustive final cover | built |
 | Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
 
-## Layout
+## Folders
 
 | Folder | Contents |
 |---|---|
@@ -123,6 +123,95 @@ instance of each shape, and with stuck-at cells in spare rows, and a March C-
 user program across 15 holds. Each macro's operations are checked at its
 pins cycle by cycle, with every fail cycle, log record and RA result.
 
+## Area
+
+`make synth` reports the cells and area of every unit and module of the
+flat netlist. Flops and macros are placed by their names, and every other
+cell is given to the unit of the first named cell that it drives, so logic
+at a unit boundary counts with the unit whose registers it feeds. The full
+tile maps to 593,918 cells and 81,745 um2 at dd04aeb, against 624,428 cells
+before the RA table kept its pair matrices in registers. The units of the
+reduced build at dd04aeb (210,190 cells, 29,550 um2) are given in the
+following table; its instances of shapes A and B have the tile's geometry.
+
+| Unit | Instances | Cells each | Area each (um2) | Cells in all |
+|---|---|---|---|---|
+| `smb_controller` | 4 | 20,872 | 3,013.5 | 83,490 |
+| `smb_diag_log` | 1 | 36,101 | 5,091.6 | 36,101 |
+| `smb_ra_slice` (shape A) | 4 | 8,054 | 999.5 | 32,214 |
+| `smb_ra_slice` (shape B) | 2 | 5,212 | 634.4 | 10,424 |
+| `smb_collar_sram` (shape A) | 4 | 2,226 | 369.1 | 8,905 |
+| `smb_scheduler` | 1 | 8,370 | 1,029.4 | 8,370 |
+| `smb_collar_sram` (shape B) | 2 | 3,628 | 629.8 | 7,256 |
+| `smb_collar_rf` (shape C) | 2 | 3,088 | 532.6 | 6,175 |
+| `smb_csr` | 1 | 5,889 | 789.5 | 5,889 |
+| `smb_top` | 1 | 2,360 | 273.5 | 2,360 |
+| `smb_fuse_ctrl` | 1 | 2,064 | 280.9 | 2,064 |
+| `smb_rom_misr` (shape D) | 2 | 925 | 144.7 | 1,850 |
+| `smb_repair_seg` (shape A) | 4 | 341 | 40.0 | 1,364 |
+| `smb_rom_sig_regs` | 1 | 1,029 | 141.7 | 1,029 |
+| `smb_repair_regs` | 1 | 790 | 92.4 | 790 |
+| `smb_tap_cdc` | 1 | 578 | 99.6 | 578 |
+| `smb_repair_seg` (shape B) | 2 | 258 | 30.1 | 516 |
+| `smb_tap` | 1 | 357 | 57.3 | 357 |
+| `smb_collar_rom` (shape D) | 2 | 133 | 15.4 | 266 |
+| `smb_apb_slave` | 1 | 177 | 29.5 | 177 |
+| `smb_cmd_arbiter` | 1 | 13 | 1.9 | 13 |
+| `smb_reset_sync` | 1 | 2 | 0.7 | 2 |
+
+The controller and the log hold their microcode stores (64 x 32 bits each)
+and the 32 x 180-bit record store in flops, about 15,000 cells per store, so
+the two units are large here and small in the layout build, which maps those
+arrays onto register file macros. A repairable instance of the tile costs
+its collar, its RA slice and its repair segment: about 10,600 cells for
+shape A and 9,100 for shape B, of which the RA slice is 76% and 57%. The
+full tile's own unit table was not written, because its timing step ran out
+of memory beside the layout run.
+
+## Layout build
+
+`make pnr` routes the layout build (`rtl/smb_layout.f`), which is the
+configuration of the requirements' layout: one controller with eight
+collars around ASAP7 SRAM macros. The full tile and the reduced build are
+synthesized and timed unplaced by `make synth` only. The layout build is
+given in the following table.
+
+| Item | Layout build |
+|---|---|
+| Controllers | 1 (`NUM_CTRL=1`), with lanes for shapes A and B only |
+| Collars | 4 of shape A (instances 0 to 3) and 4 of shape B (instances 4 to 7), no register file or ROM |
+| Shape A | 128 words of 32 data bits and 2 spare I/O, 16 rows by 8 columns, 2 spare rows, on one `fakeram7_256x34` |
+| Shape B | 128 words of 64 data bits and 2 spare I/O, 32 rows by 4 columns, 1 spare row, on two `fakeram7_256x34` side by side |
+| Register arrays | log store on four `fakeregfile_32x46`, microcode store on one `fakeregfile_64x64`, through the ASAP7 body of `smb_ram_1r1w` in `syn/asap7/` |
+| Wrapper | `syn/smb_layout.v` (module `smb_layout`) |
+| Die | 170 um by 170 um, core inset 2 um, 17 macros |
+| Clocks | `clk` 1,876 ps (533 MHz), `tck` 10,000 ps (100 MHz), corners WC and BC |
+
+Spare rows are macro words above the logical depth (words 128 and up). The
+fakeram has no bit write mask, no spare-row select and no repair inputs, so
+the collars' `m_mem_*_wmask` and repair outputs are ports of `smb_layout`
+and no collar logic is trimmed. On this build a functional write always
+writes the whole word and a repair does not reach the memory.
+
+The port delays of `clk` are referred to the clock pin of a flop of the
+block's own clock tree (the second stage of the reset synchronizer), so
+that the neighbouring blocks, which sit on the same balanced tree, are
+modelled with the same insertion delay. Without it every input of the
+routed block showed a hold violation of the tree's insertion delay, about
+330 ps at BC, which the flow could not repair.
+
+The layout figures are given in the following table, measured by `make pnr`
+at adc8460 with the constraint fix of 9d15c00, on 8 cores of a machine
+shared with other jobs.
+
+| Stage | Figures |
+|---|---|
+| Synthesis | 73,266 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 14,887 um2 of which 4,949 um2 macros, 18 minutes |
+| Placement | 56% utilization of the core, setup +232 ps at WC before the clock tree, about 40 minutes |
+| Clock tree | 75,241 standard cells after 1,469 hold buffers, setup +198.5 ps at WC, hold at BC met before route |
+| Global route | 0 overflow on every layer, 23.6% of routing resources, 641,948 um of wire, setup +145.9 ps at WC, hold -19.9 ps at BC on 8 endpoints, 48 minutes |
+| Detailed route | running when these figures were written |
+
 ## Measured results
 
 The targets are the requirements' figures. Each result names the make target
@@ -142,22 +231,33 @@ that measured it.
 | Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `sched_budget_contention_seeds`) |
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile with every unit: 624,428 cells, worst setup slack +87.4 ps at WC and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 215,266 cells, +193.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at 8b7fa8b (later commits change only comments in the RTL) | `make synth`, `make synth SMB_CONFIG=reduced` |
+| 533 MHz (1.876 ns) at the slow corner | full tile: 593,918 cells, 81,745 um2, worst setup slack +105.2 ps at WC (APB select to the CSR configuration registers) and worst hold slack +36.2 ps at BC; reduced build: 210,190 cells, +81.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at dd04aeb | `make synth`, `make synth SMB_CONFIG=reduced` |
+| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | not met: after global route 0 overflow and setup +145.9 ps at WC, but hold -19.9 ps at BC on 8 macro input pins; detailed route unfinished (section Layout build) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
 | Mutants caught | 45 of 46 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 593 of 594 statement blocks (99.8%), which Verilator reports as line points, 721 of 722 branches (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
+| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge; the routed netlist not yet run | `make gatesim GATE_CONFIG=layout GATE_SOURCE=rtl` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| There is no `make pnr` target and no layout has been run | layout of one controller with eight collars around ASAP7 SRAM macros needs its own wrapper and hours of routing, and was not built in this release |
-| Slack in the flat full-tile mapping moves by up to about 180 ps on unchanged logic when other RTL changes | with the same log RTL one run gave the log +128.5 ps and the next -50.8 ps, and identical RA slices differ by about 50 ps within one run; the worst path now (+87.4 ps, APB select to the CSR configuration registers) is inside that spread, so layout must time it again |
-| Synthesis with the hierarchy kept (`SYNTH_HIERARCHICAL=1`) is not timed on this RTL | one such full-tile run on the RTL before the RA done fix missed 533 MHz by 12.2 ps in one RA slice; `make synth` maps flat |
+| `make pnr` on the layout build misses hold at BC after global route: -19.9 ps on 8 endpoints, with setup +145.9 ps at WC and no routing overflow; detailed route had not finished when these figures were written | every failing path ends on a macro data or address pin (a shape A and a shape B fakeram, one log register file), whose clock arrives about 140 ps after its launching register's, through a long wire from a clock leaf that the clock tree shares between macros; the flow's hold repair stopped short of it. A clock leaf per macro and a hold margin in the repair are the next step (two attempts made, the first stopped at its clock tree step, see below) |
+| The layout build synthesizes to 73,266 cells, above the 60,000 aimed at so that the route fits the machine in about two hours | the eight RA slices are about 60% of its logic; the flow's area mapping gave more cells, not fewer |
+| The layout figures are of the RTL at adc8460 | the RA table and comparator area changes merged after it (about 10% less logic per slice in `make gates`) were not laid out; they pass the same tests and proofs |
+| The layout run was resumed from its own placement after a constraint fix | its first clock tree step stopped at the hold repair's buffer limit, because the `clk` port delays ignored the clock insertion delay; the fix in `syn/constraint.sdc` has no effect before the clock tree exists, so the placement was kept |
+| On the layout build a repair and a partial functional write do not reach the memory | the platform's fakeram has no repair inputs and no bit write mask, so those collar outputs are ports of `smb_layout`; repair is tested on the reduced and full builds |
+| The layout build is not run by `make test` | it is linted and elaborated, and its Icarus testbench runs on the RTL in CI |
+| The full tile and the reduced build are timed unplaced with ideal clocks | only the layout build is placed and routed |
+| Slack in the flat full-tile mapping moves by up to about 180 ps on unchanged logic when other RTL changes | with the same log RTL one run gave the log +128.5 ps and the next -50.8 ps, and identical RA slices differ by about 50 ps within one run |
+| Synthesis with the hierarchy kept (`SYNTH_HIERARCHICAL=1`) is not timed on this RTL | one such full-tile run on an earlier RTL missed 533 MHz by 12.2 ps in one RA slice; `make synth` maps flat |
+| CI has not been timed on an idle machine | the 43 minutes measured ran beside a layout and two synthesis runs, against the aim of about 30 minutes |
+| `cycle_count_full_depth_a` comes near the harness's 900 s wall-clock limit on a loaded machine | it took 9.5 minutes beside other jobs and needs about 4 of CPU; the limit is wall-clock, so a heavily loaded machine can fail it |
 | Two coverage points are not reached, the OVERFLOW saturation and the fuse controller's unused-state arm | listed with their reasons in section 6 of the verification plan; the target is met without them |
-| Timing is from unplaced synthesis with ideal clocks | wire delays and clock skew come with `make pnr` |
 | The clk-side request synchronizer of the TAP crossing is not reset | a reset value would show a false request level right after a clk domain reset; the reason is written in `smb_tap_cdc.v` |
 | A spare row whose failing I/Os are repaired only by a column that the repair register already uses is not counted as usable | the allocation rule of section 20.3 counts only new columns; the exhaustive solver would use it, so such a map would count as a miss (none arose in the target runs) |
 | A stop raised by the last fails of a group holds the owning controller's next group until RESUME | specified behaviour of section 18.4, listed because it can surprise software that resumes only while a group runs |
 | A user program whose consecutive instruction pairs last under 8 cycles can stall | the lanes share one microcode read port; the bound of the specification covers it |
+| A fuse record field beyond the shape's row or I/O range is cut, not refused, at the boot load | records come from the block's own chain capture, and the check word rejects a corrupted image (design review row 49) |
+| The ID register reads the same on every build | only the full tile is a product build (design review row 50) |
