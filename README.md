@@ -77,7 +77,8 @@ closes the output.
 the Yosys elaboration checks, `make formal` the SymbiYosys proofs and
 `make mutants` the mutant table.
 `bash .ci/run` installs what is missing (OpenOCD and ccache among it) and
-runs lint, elab, formal, mutants, the gate-level testbench on the RTL and
+runs lint, elab, formal, mutants, the gate-level testbenches of the reduced
+and layout builds on the RTL and
 the instrumented test run side by side in one `make -j -k`, so that every
 check runs even after a failure. It then prints the coverage and test
 summaries. From a fresh clone on 8 cores, at the commit that merged the
