@@ -207,11 +207,11 @@ shared with other jobs.
 
 | Stage | Figures |
 |---|---|
-| Synthesis | 73,266 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 14,887 um2 of which 4,949 um2 macros, 18 minutes |
-| Placement | 56% utilization of the core, setup +232 ps at WC before the clock tree, about 40 minutes |
-| Clock tree | 75,241 standard cells after 1,469 hold buffers, setup +198.5 ps at WC, hold at BC met before route |
+| Synthesis | 73,266 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 14,887 um2 of which 4,949 um2 macros, 8 minutes |
+| Floorplan and placement | macros placed at the core edges, 56% utilization of the core, 33 minutes |
+| Clock tree | 75,241 standard cells after 1,469 hold buffers, setup +198.5 ps at WC, hold at BC met before route, 6 minutes |
 | Global route | 0 overflow on every layer, 23.6% of routing resources, 641,948 um of wire, setup +145.9 ps at WC, hold -19.9 ps at BC on 8 endpoints, 48 minutes |
-| Detailed route | running when these figures were written |
+| Detailed route | not finished: the first pass left 23,878 violations after 29 minutes, and the second pass was under way at about 23 GB, the machine's memory, when the run was stopped with the working period |
 
 ## Measured results
 
@@ -233,7 +233,7 @@ that measured it.
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 593,918 cells, 81,745 um2, worst setup slack +105.2 ps at WC (APB select to the CSR configuration registers) and worst hold slack +36.2 ps at BC; reduced build: 210,190 cells, +81.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at dd04aeb | `make synth`, `make synth SMB_CONFIG=reduced` |
-| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | not met: after global route 0 overflow and setup +145.9 ps at WC, but hold -19.9 ps at BC on 8 macro input pins; detailed route unfinished (section Layout build) | `make pnr` |
+| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | not met: after global route 0 overflow and setup +145.9 ps at WC, but hold -19.9 ps at BC on 8 macro input pins; detailed route did not finish (section Layout build) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
 | Mutants caught | 45 of 46 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 593 of 594 statement blocks (99.8%), which Verilator reports as line points, 721 of 722 branches (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
@@ -244,8 +244,8 @@ that measured it.
 
 | Item | Reason |
 |---|---|
-| `make pnr` on the layout build misses hold at BC after global route: -19.9 ps on 8 endpoints, with setup +145.9 ps at WC and no routing overflow; detailed route had not finished when these figures were written | every failing path ends on a macro data or address pin (a shape A and a shape B fakeram, one log register file), whose clock arrives about 140 ps after its launching register's, through a long wire from a clock leaf that the clock tree shares between macros; the flow's hold repair stopped short of it. A clock leaf per macro and a hold margin in the repair are the next step (two attempts made, the first stopped at its clock tree step, see below) |
-| The layout build synthesizes to 73,266 cells, above the 60,000 aimed at so that the route fits the machine in about two hours | the eight RA slices are about 60% of its logic; the flow's area mapping gave more cells, not fewer |
+| `make pnr` on the layout build does not pass: after global route hold is -19.9 ps at BC on 8 endpoints, with setup +145.9 ps at WC and no routing overflow, and detailed route did not finish | every failing path ends on a macro data or address pin (a shape A and a shape B fakeram, one log register file), whose clock arrives about 140 ps after its launching register's, through a long wire from a clock leaf that the clock tree shares between macros; the flow's hold repair stopped short of it. A clock leaf per macro and a hold margin in the repair are the next step (two attempts made, the first stopped at its clock tree step, see below) |
+| The layout build synthesizes to 73,266 cells, above the 60,000 aimed at so that the route fits the machine in about two hours; its detailed route needs about 23 GB and more than an hour | the eight RA slices are about 60% of its logic; the flow's area mapping gave more cells, not fewer |
 | The layout figures are of the RTL at adc8460 | the RA table and comparator area changes merged after it (about 10% less logic per slice in `make gates`) were not laid out; they pass the same tests and proofs |
 | The layout run was resumed from its own placement after a constraint fix | its first clock tree step stopped at the hold repair's buffer limit, because the `clk` port delays ignored the clock insertion delay; the fix in `syn/constraint.sdc` has no effect before the clock tree exists, so the placement was kept |
 | On the layout build a repair and a partial functional write do not reach the memory | the platform's fakeram has no repair inputs and no bit write mask, so those collar outputs are ports of `smb_layout`; repair is tested on the reduced and full builds |
