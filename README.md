@@ -211,7 +211,7 @@ shared with other jobs.
 | Floorplan and placement | macros placed at the core edges, 56% utilization of the core, 33 minutes |
 | Clock tree | 75,241 standard cells after 1,469 hold buffers, setup +198.5 ps at WC, hold at BC met before route, 6 minutes |
 | Global route | 0 overflow on every layer, 23.6% of routing resources, 641,948 um of wire, setup +145.9 ps at WC, hold -19.9 ps at BC on 8 endpoints, 48 minutes |
-| Detailed route | not finished: the first pass left 23,878 violations after 29 minutes, and the second pass was under way at about 23 GB, the machine's memory, when the run was stopped with the working period |
+| Detailed route | not finished: the first pass left 23,878 violations after 29 minutes, and the run was stopped 50 minutes in, during the second pass (18,346 violations at 40% of it), using about 23 GB of the machine's 24 GB |
 
 ## Measured results
 
