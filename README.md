@@ -238,7 +238,7 @@ that measured it.
 | Mutants caught | 45 of 46 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 593 of 594 statement blocks (99.8%), which Verilator reports as line points, 721 of 722 branches (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
-| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge; the routed netlist not yet run | `make gatesim GATE_CONFIG=layout GATE_SOURCE=rtl` |
+| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL and on the synthesized layout netlist of adc8460 (8,668 cycles each); no routed netlist exists yet | `make gatesim GATE_CONFIG=layout` with `GATE_SOURCE=rtl` and with `GATE_NETLIST` naming the synthesized netlist |
 
 ## Known issues
 
