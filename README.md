@@ -131,43 +131,42 @@ flat netlist. Flops and macros are placed by their names, and every other
 cell is given to the unit of the first named cell that it drives, so logic
 at a unit boundary counts with the unit whose registers it feeds. The full
 tile maps to 593,918 cells and 81,745 um2 at dd04aeb, against 624,428 cells
-before the RA table kept its pair matrices in registers. The units of the
-reduced build at dd04aeb (210,190 cells, 29,550 um2) are given in the
-following table; its instances of shapes A and B have the tile's geometry.
+before the RA table kept its pair matrices in registers. Its units are given
+in the following table (`make synth`).
 
 | Unit | Instances | Cells each | Area each (um2) | Cells in all |
 |---|---|---|---|---|
-| `smb_controller` | 4 | 20,872 | 3,013.5 | 83,490 |
-| `smb_diag_log` | 1 | 36,101 | 5,091.6 | 36,101 |
-| `smb_ra_slice` (shape A) | 4 | 8,054 | 999.5 | 32,214 |
-| `smb_ra_slice` (shape B) | 2 | 5,212 | 634.4 | 10,424 |
-| `smb_collar_sram` (shape A) | 4 | 2,226 | 369.1 | 8,905 |
-| `smb_scheduler` | 1 | 8,370 | 1,029.4 | 8,370 |
-| `smb_collar_sram` (shape B) | 2 | 3,628 | 629.8 | 7,256 |
-| `smb_collar_rf` (shape C) | 2 | 3,088 | 532.6 | 6,175 |
-| `smb_csr` | 1 | 5,889 | 789.5 | 5,889 |
-| `smb_top` | 1 | 2,360 | 273.5 | 2,360 |
-| `smb_fuse_ctrl` | 1 | 2,064 | 280.9 | 2,064 |
-| `smb_rom_misr` (shape D) | 2 | 925 | 144.7 | 1,850 |
-| `smb_repair_seg` (shape A) | 4 | 341 | 40.0 | 1,364 |
-| `smb_rom_sig_regs` | 1 | 1,029 | 141.7 | 1,029 |
-| `smb_repair_regs` | 1 | 790 | 92.4 | 790 |
-| `smb_tap_cdc` | 1 | 578 | 99.6 | 578 |
-| `smb_repair_seg` (shape B) | 2 | 258 | 30.1 | 516 |
-| `smb_tap` | 1 | 357 | 57.3 | 357 |
-| `smb_collar_rom` (shape D) | 2 | 133 | 15.4 | 266 |
+| `smb_ra_slice` (shape A) | 24 | 8,084 | 1,001.7 | 194,023 |
+| `smb_controller` | 4 | 21,030 | 3,027.1 | 84,121 |
+| `smb_ra_slice` (shape B) | 16 | 5,189 | 631.3 | 83,028 |
+| `smb_collar_sram` (shape B) | 16 | 3,610 | 629.0 | 57,765 |
+| `smb_collar_sram` (shape A) | 24 | 2,219 | 368.9 | 53,252 |
+| `smb_diag_log` | 1 | 46,817 | 6,382.3 | 46,817 |
+| `smb_collar_rf` (shape C) | 6 | 3,071 | 532.0 | 18,428 |
+| `smb_scheduler` | 1 | 14,044 | 1,611.0 | 14,044 |
+| `smb_top` | 1 | 12,408 | 1,480.4 | 12,408 |
+| `smb_csr` | 1 | 9,515 | 1,262.2 | 9,515 |
+| `smb_repair_seg` (shape A) | 24 | 319 | 39.6 | 7,658 |
+| `smb_repair_seg` (shape B) | 16 | 238 | 28.7 | 3,814 |
+| `smb_repair_regs` | 1 | 2,740 | 306.1 | 2,740 |
+| `smb_fuse_ctrl` | 1 | 2,078 | 282.9 | 2,078 |
+| `smb_rom_misr` (shape D) | 2 | 924 | 144.6 | 1,849 |
+| `smb_rom_sig_regs` | 1 | 991 | 139.9 | 991 |
+| `smb_tap_cdc` | 1 | 577 | 99.7 | 577 |
+| `smb_tap` | 1 | 358 | 57.4 | 358 |
+| `smb_collar_rom` (shape D) | 2 | 129 | 15.1 | 258 |
 | `smb_apb_slave` | 1 | 177 | 29.5 | 177 |
-| `smb_cmd_arbiter` | 1 | 13 | 1.9 | 13 |
+| `smb_cmd_arbiter` | 1 | 15 | 2.2 | 15 |
 | `smb_reset_sync` | 1 | 2 | 0.7 | 2 |
 
-The controller and the log hold their microcode stores (64 x 32 bits each)
-and the 32 x 180-bit record store in flops, about 15,000 cells per store, so
-the two units are large here and small in the layout build, which maps those
-arrays onto register file macros. A repairable instance of the tile costs
-its collar, its RA slice and its repair segment: about 10,600 cells for
-shape A and 9,100 for shape B, of which the RA slice is 76% and 57%. The
-full tile's own unit table was not written, because its timing step ran out
-of memory beside the layout run.
+A repairable instance costs its collar, its RA slice and its repair
+segment: about 10,600 cells for shape A and 9,000 for shape B, of which the
+RA slice is 76% and 57%. The 40 RA slices are 47% of the tile. The
+controllers and the log hold their microcode stores (64 x 32 bits each) and
+the 32 x 180-bit record store in flops, about 15,000 cells per store, so
+those two units are much smaller in the layout build, which maps the arrays
+onto register file macros. The reduced build maps to 210,190 cells and
+29,550 um2 (`make synth SMB_CONFIG=reduced`).
 
 ## Layout build
 
