@@ -142,11 +142,11 @@ No.   Failing case                                 Severity  Fix                
       so a functional partial write on the layout            and BIST writes never use a partial data mask.
       build overwrites the whole word.
 45    A register file macro gives no defined read  Serious   The ASAP7 body of the RAM wrapper holds the     ``make gatesim GATE_CONFIG=layout`` on the
-      data after an edge with its read enable                word of the last enabled read.                  RTL and on the routed netlist
+      data after an edge with its read enable                word of the last enabled read.                  RTL (run 4)
       low, so a microcode fetch held across a
       freeze reads a wrong instruction.
-46    The final GDS merge stops on the register    Serious   ``GDS_ALLOW_EMPTY`` matches every fake macro.   ``make pnr``
-      file macros, which have no layout view.
+46    The final GDS merge stops on the register    Serious   ``GDS_ALLOW_EMPTY`` matches every fake macro.   ``make pnr``, whose final stage has not been
+      file macros, which have no layout view.                                                                reached yet
 47    The platform's macro models do not parse or  Serious   The project writes its own models of the        ``make gatesim GATE_CONFIG=layout``
       ignore the write mask, so no layout netlist            macros it uses.
       can be simulated.
