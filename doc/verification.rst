@@ -221,7 +221,7 @@ at most 32 records            diag_log   ``smb_log_checker``:                   
                                          ``a_count_bound``                      depth 8
 a search that finds a cover   ra_slice   ``smb_ra_checker``:                    k-induction,     pass
 reports a new row or column              ``a_lines_only_when_repaired``         depth 8
-stored row and I/O pair      ra_table   ``smb_ra_checker``:                    k-induction,     pass
+stored row and I/O pair       ra_table   ``smb_ra_checker``:                    k-induction,     pass
 matches equal a compare of               ``a_pairs_match``                      depth 4
 the valid entries
 active weight within budget   scheduler  ``smb_scheduler_checker``:             k-induction,     pass
