@@ -34,7 +34,8 @@ ifeq ($(SMB_CONFIG),layout)
 export DESIGN_NAME          = smb_layout
 export VERILOG_FILES        = $(filter-out %/rtl/smb_ram_1r1w.v,$(SMB_SOURCES)) \
                               $(SMB_ROOT)/syn/asap7/smb_ram_1r1w.v \
-                              $(SMB_ROOT)/syn/smb_layout.v
+                              $(SMB_ROOT)/syn/smb_layout.v \
+                              $(SMB_ROOT)/syn/smb_layout_sram.v
 else
 export DESIGN_NAME          = smb_top
 export VERILOG_FILES        = $(SMB_SOURCES)

@@ -49,7 +49,8 @@ GATE_TB       := dv/gate/tb_layout.v dv/gate/gate_macro_ctl.v dv/gate/gate_fuse.
 GATE_WORDS    := $(shell cat $(GATE_FILE_LIST) 2>/dev/null)
 GATE_OTHER    := $(filter-out %.v +define+% +incdir+% -G%,$(GATE_WORDS))
 GATE_RTL      := $(patsubst rtl/smb_ram_1r1w.v,syn/asap7/smb_ram_1r1w.v, \
-                 $(filter-out syn/smb_layout.v,$(filter %.v,$(GATE_WORDS)))) syn/smb_layout.v
+                 $(filter-out syn/smb_layout.v,$(filter %.v,$(GATE_WORDS)))) syn/smb_layout.v \
+                 syn/smb_layout_sram.v
 GATE_DEFINES  := $(subst +, ,$(patsubst +define+%,%,$(filter +define+%,$(GATE_WORDS))))
 GATE_FLAGS    := $(patsubst +incdir+%,-I%,$(filter +incdir+%,$(GATE_WORDS))) \
                  $(addprefix -D,$(GATE_DEFINES)) \
