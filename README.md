@@ -57,7 +57,7 @@ C++ Verilator harness.
 | dv/ | Verilator harness, reference models, top-level tests, unit benches and the mutant table |
 | dv/tests/cases/ | test inputs written for the project (the OpenOCD script) |
 | doc/ | interface specification, architecture, design review and verification plan |
-| syn/ | lint waivers, elaboration script, ASAP7 synthesis and layout set-up, the layout wrapper `smb_layout.v` and the ASAP7 body of the RAM wrapper (`asap7/`) |
+| syn/ | lint waivers, elaboration script, ASAP7 synthesis and layout set-up, the layout wrapper `smb_layout.v` and `smb_layout_sram.v`, the ASAP7 body of the RAM wrapper (`asap7/`) |
 | dv/gate/ | Icarus testbenches of the reduced and layout builds and the project's models of the macros they use |
 | sw/ | C register header |
 
@@ -183,7 +183,7 @@ given in the following table.
 | Shape A | 128 words of 32 data bits and 2 spare I/O, 16 rows by 8 columns, 2 spare rows, on one `fakeram7_256x34` |
 | Shape B | 128 words of 64 data bits and 2 spare I/O, 32 rows by 4 columns, 1 spare row, on two `fakeram7_256x34` side by side |
 | Register arrays | log store on four `fakeregfile_32x46`, microcode store on one `fakeregfile_64x64`, through the ASAP7 body of `smb_ram_1r1w` in `syn/asap7/` |
-| Wrapper | `syn/smb_layout.v` (module `smb_layout`) |
+| Wrapper | `syn/smb_layout.v` (module `smb_layout`) with `syn/smb_layout_sram.v` for the macros of one collar |
 | Die | 170 um by 170 um, core inset 2 um, 17 macros |
 | Clocks | `clk` 1,876 ps (533 MHz), `tck` 10,000 ps (100 MHz), corners WC and BC |
 
