@@ -9,10 +9,10 @@ Smithers-MBIST Design Review
 1 Result
 ========
 
-The plan was read against the requirements by reviewers who had no part in
-it, working concrete cases through it step by step. Each case below failed
-in the plan, and the fix is now part of the specification. The covering test
-is named as it appears in ``make test``.
+The plan was read against the requirements by working concrete cases
+through it step by step. Each case below failed in the plan, and the fix is
+now part of the specification. A covering test is named as it appears in
+``make test``, and a covering run by its make target.
 
 The review result is given in the following table.
 
@@ -47,11 +47,11 @@ No.   Failing case                                 Severity  Fix                
 10    A zero-count pause had no bound, and a       Serious   Separate WAIT instruction. Timed pause of at    ``retention_pause``,
       short pause after a fetch was not exact.               least one cycle, exact at the pins. Lane        ``retention_pause_fail_edge``,
                                                              prefetch.                                       ``retention_pause_with_hold``
-11    One-cycle RA table update of about 2.6 ns.   Serious   Two-stage RA pipeline with forwarding.          RA unit bench (``ra_back_to_back*`` and the
-                                                                                                             target runs), ``make synth``
+11    One-cycle RA table update of about 2.6 ns.   Serious   Two-stage RA pipeline with forwarding.          RA unit bench (``ra_fails_every_cycle``,
+                                                                                                             ``ra_cascade``, ``ra_target_*``), ``make synth``
 12    RA repairs the physical row while the macro  Serious   RA takes the logical row from the collar        ``repair_twisted_row``
       repairs the logical one.                               pipeline.
-13    The 1,000-seed RA measurement and full-size  Serious   RA target in its own bench, fault cases on the  CI time of ``make test``, README
+13    The 1,000-seed RA measurement and full-size  Serious   RA target in its own bench, fault cases on the  ``ra_target_a``, ``ra_target_b``, time of ``bash .ci/run``
       fault runs exceed the CI time.                         reduced build, full tile for cycle counts.
 14    A 32-bit bitmap stream cannot keep up with   Minor     64-bit stream, backpressure holds issue.        ``stream_column_fault_backpressure``
       one column fault.
@@ -133,12 +133,12 @@ No.   Failing case                                 Severity  Fix                
       reach every tool: the include file won in              synthesis and to Icarus, and an elaboration     GATE_CONFIG=layout`` (port width check),
       Icarus, and synthesis took only sources and            check of the limits in ``smb_top``.             ``make pnr``
       parameters.
-43    The layout macros have no repair inputs, so  Serious   None in the RTL. The layout build exists for    ``repair_*`` on the reduced build; stated in
-      a repair applied on the layout build does              layout and timing, its repair outputs are       the README
+43    The layout macros have no repair inputs, so  Serious   None in the RTL. The layout build exists for    ``repair_*`` on the reduced build
+      a repair applied on the layout build does              layout and timing, its repair outputs are
       not reach the memory and a retest reports              wrapper ports for a macro that has repair, and
-      unrepairable.                                          repair is verified on the reduced and full
+      unrepairable.                                          repair is tested on the reduced and full
                                                              builds.
-44    The layout macros have no bit write mask,    Serious   None in the RTL. The mask is a wrapper port,    stated in the README
+44    The layout macros have no bit write mask,    Serious   None in the RTL. The mask is a wrapper port,    not tested
       so a functional partial write on the layout            and BIST writes never use a partial data mask.
       build overwrites the whole word.
 45    A register file macro gives no defined read  Serious   The ASAP7 body of the RAM wrapper holds the     ``make gatesim GATE_CONFIG=layout`` on the
@@ -150,7 +150,7 @@ No.   Failing case                                 Severity  Fix                
 47    The platform's macro models do not parse or  Serious   The project writes its own models of the        ``make gatesim GATE_CONFIG=layout``
       ignore the write mask, so no layout netlist            macros it uses.
       can be simulated.
-48    With one controller, INVOKE together with    Minor     None. The bits of a controller that is not      interface specification, section 7.2
+48    With one controller, INVOKE together with    Minor     None. The bits of a controller that is not      not tested, interface specification section 7.2
       RESUME of controller 1 is accepted, where a            built name no controller and are ignored, as
       four-controller build refuses it.                      its HOLD bit is.
 49    A fuse record whose row or I/O field         Minor     None. Records come from this block's own chain  ``repair_boot_bad_check_word``
@@ -171,8 +171,8 @@ written. Its budget checks (8 Run-Test/Idle TCK
 cycles for a TAP response, at most 14 log entries reserved by credits, about
 65 of the 96 cycles of the RA final allocation, and the boot load bound for
 the full tile) all held. Rows 38 and 39 were found by the unit's own tests,
-and row 40 by the top-level tests of row 28 and of coverage. Every fix in the table has a
-test of its own.
+and row 40 by the top-level tests of row 28 and of coverage. Every fix in rows 26 to 40
+has a test of its own.
 
 Rows 41 to 50 come from a review of the same kind of the plan for a
 configurable controller count and the layout build, made before that work

@@ -12,7 +12,7 @@ Smithers-MBIST Interface Specification
 Smithers-MBIST tests and repairs the memory instances of one compute tile.
 Software or a tester programs groups of instances, a power weight per
 instance and a budget, and then invokes the test. A scheduler starts each
-group on one of four controllers when the controller is free and the group's
+group on one of up to four controllers (NUM_CTRL, four in the tile) when the controller is free and the group's
 weight fits the remaining budget. A controller runs one March program per
 group, with one lane per memory shape, so every instance sees one operation
 per clock inside an element. Each instance sits behind a collar that merges
@@ -1441,8 +1441,9 @@ Row assignment takes the rows CR plus X in ascending order and the candidate
 spare rows k in ascending order, and examines spare rows only while rows are
 left to assign. A spare row is usable when S(k) is within Y. Otherwise it is
 made usable by adding S(k) to Y when Y then still fits the good columns, and
-skipped when it does not. Columns that the repair register already uses do
-not count towards S(k). Rows go to usable spare rows in order, and the
+skipped when it does not. Only the new columns of Y make a spare row
+usable. An I/O of S(k) that a column of the repair register already replaces
+must still be in Y. Rows go to usable spare rows in order, and the
 assignment succeeds when every row has one. Finally the columns of Y go in
 ascending I/O order to the good spare columns in ascending order.
 

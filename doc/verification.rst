@@ -350,8 +350,9 @@ The two points that no test reaches are the following.
 
 ``make gatesim`` runs an Icarus testbench from X on a netlist or, with
 ``GATE_SOURCE=rtl``, on the RTL. It checks that every control output is
-known from the first reset edge on and runs March C+ and ROM groups through
-APB, with results taken from the specification. ``dv/gate/tb_gate.v`` tests
+known from the first reset edge on and runs March C+ groups through APB,
+and a ROM group on the reduced build, with results taken from the
+specification. ``dv/gate/tb_gate.v`` tests
 the reduced build, whose netlist comes from ``make synth
 SMB_CONFIG=reduced``. ``dv/gate/tb_layout.v`` (``GATE_CONFIG=layout``)
 tests the layout build with the project's own models of the ASAP7 fake
@@ -381,8 +382,10 @@ Run  Stimulus                                        Also checked
 
 Run 4 reads the microcode store on its register file macro across holds.
 The macro model drives unknown read data after an edge with its read enable
-low, so run 4 fails when the RAM body does not hold the last word. That was
-shown once on a copy of the body without its hold, which is not kept.
+low, so run 4 fails when the RAM body does not hold the last word. On a
+scratch copy of ffe9f3e whose body passes the macro's read data straight
+through, ``make gatesim GATE_CONFIG=layout GATE_SOURCE=rtl`` failed with
+7,141 errors, and ``mbist_done`` never rose.
 
 ``make pnr`` places and routes the layout build with the stock OpenROAD
 flow and fails unless every net is routed, the detailed router reports no
