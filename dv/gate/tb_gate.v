@@ -44,6 +44,7 @@ module tb_gate;
   // ==========================================================================
   // Test set-up
   // ==========================================================================
+  localparam BENCH           = "tb_gate";
   localparam CLOCK_HALF      = 1.0;
   localparam SETTLE          = 0.5;
   localparam RESET_CYCLES    = 8;
@@ -438,74 +439,13 @@ module tb_gate;
       .wdata (m_fuse_wdata)
   );
 
-  // ==========================================================================
-  // Clock, cycle count and watchdog
-  // ==========================================================================
-  // Cycle n is the interval after rising edge n. Inputs change and outputs
-  // are sampled at the falling edge.
-  integer cycle;
-  integer errors;
-  integer reports;
-  integer unknown_samples;
-
-  initial begin
-    clk             = 1'b0;
-    cycle           = 0;
-    errors          = 0;
-    reports         = 0;
-    unknown_samples = 0;
-  end
-
-  always #(CLOCK_HALF) clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle = cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_gate: watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  task error;
-    input [8*96-1:0] message;
-    begin
-      errors = errors + 1;
-      if (reports < REPORT_LIMIT) begin
-        $display("ERROR cycle %0d: %0s", cycle, message);
-      end
-      reports = reports + 1;
-    end
-  endtask
-
-  task fatal;
-    input [8*96-1:0] message;
-    begin
-      $display("ERROR cycle %0d: %0s", cycle, message);
-      $display("FAIL tb_gate: %0d errors", errors + 1);
-      $finish;
-    end
-  endtask
+  `include "gate_tb_tasks.vh"
 
   // ==========================================================================
   // Control outputs
   // ==========================================================================
   // Every output that is not a data or address bus. From the first reset edge
   // on each one must be 0 or 1 in every cycle.
-  task check_known;
-    input [8*24-1:0] name;
-    input [63:0] value;
-    begin
-      if (^value === 1'bx) begin
-        errors          = errors + 1;
-        unknown_samples = unknown_samples + 1;
-        if (reports < REPORT_LIMIT) begin
-          $display("ERROR cycle %0d: %0s is 0x%0h", cycle, name, value);
-        end
-        reports = reports + 1;
-      end
-    end
-  endtask
-
   always @(negedge clk) begin
     if (cycle >= FIRST_RESET_CYCLE) begin
       check_known("s_apb_pready", s_apb_pready);
@@ -543,8 +483,6 @@ module tb_gate;
   // ==========================================================================
   // While the domain is in reset the APB, status and repair outputs hold
   // their reset values and no macro sees an operation.
-  integer reset_end_cycle;
-
   wire [63:0] reset_outputs = {
     s_apb_pready,
     mbist_done,
@@ -567,8 +505,6 @@ module tb_gate;
     m_mem_d_ce
   };
 
-  initial reset_end_cycle = WATCHDOG_CYCLES;
-
   always @(negedge clk) begin
     if (cycle >= FIRST_RESET_CYCLE && cycle <= reset_end_cycle && reset_outputs !== 64'd0) begin
       errors = errors + 1;
@@ -583,8 +519,6 @@ module tb_gate;
   // ==========================================================================
   // Run monitor
   // ==========================================================================
-  integer first_op_cycle;
-  integer done_cycle;
   integer dyn_fail_count [0:NI-1];
   reg     done_before;
   reg     monitor_on;
@@ -622,98 +556,6 @@ module tb_gate;
     end
     done_before = mbist_done;
   end
-
-  // ==========================================================================
-  // APB
-  // ==========================================================================
-  // Inputs change at the falling edge and PREADY is taken a quarter cycle
-  // later, ahead of the rising edge that completes the transfer.
-  integer apb_waits;
-
-  task apb_transfer;
-    input write;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] write_data;
-    output [31:0] read_data;
-    output slave_error;
-    begin
-      @(negedge clk);
-      s_apb_psel    = 1'b1;
-      s_apb_penable = 1'b0;
-      s_apb_pwrite  = write;
-      s_apb_paddr   = address;
-      s_apb_pwdata  = write_data;
-      s_apb_pstrb   = 4'hf;
-
-      @(negedge clk);
-      s_apb_penable = 1'b1;
-      apb_waits     = 0;
-      #(SETTLE);
-      while (s_apb_pready !== 1'b1) begin
-        apb_waits = apb_waits + 1;
-        if (apb_waits > APB_WAIT_LIMIT) begin
-          fatal("PREADY did not rise");
-        end
-        @(negedge clk);
-        #(SETTLE);
-      end
-      read_data   = s_apb_prdata;
-      slave_error = s_apb_pslverr;
-
-      @(negedge clk);
-      s_apb_psel    = 1'b0;
-      s_apb_penable = 1'b0;
-      s_apb_pwrite  = 1'b0;
-
-      if (apb_waits != APB_WAITS) begin
-        $display("ERROR cycle %0d: transfer at 0x%04h had %0d wait states", cycle, address,
-                 apb_waits);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_write;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] write_data;
-    reg [31:0] read_data;
-    reg        slave_error;
-    begin
-      apb_transfer(1'b1, address, write_data, read_data, slave_error);
-      if (slave_error !== 1'b0) begin
-        $display("ERROR cycle %0d: write 0x%08h to 0x%04h refused", cycle, write_data, address);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_read;
-    input [`SMB_PADDR_W-1:0] address;
-    output [31:0] read_data;
-    reg slave_error;
-    begin
-      apb_transfer(1'b0, address, 32'd0, read_data, slave_error);
-      if (slave_error !== 1'b0) begin
-        $display("ERROR cycle %0d: read of 0x%04h refused", cycle, address);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_expect;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] expected;
-    input [8*24-1:0] name;
-    reg [31:0] read_data;
-    begin
-      apb_read(address, read_data);
-      if (read_data !== expected) begin
-        $display("ERROR cycle %0d: %0s reads 0x%08h, expected 0x%08h", cycle, name, read_data,
-                 expected);
-        errors = errors + 1;
-      end
-    end
-  endtask
 
   // ==========================================================================
   // ROM signature
@@ -762,7 +604,6 @@ module tb_gate;
   // ==========================================================================
   task run_march;
     input expect_fail;
-    integer wait_cycles;
     integer elapsed;
     integer rom_index;
     reg [63:0] signature;
@@ -771,15 +612,7 @@ module tb_gate;
       monitor_on = 1'b1;
       apb_write(`SMB_REG_CMD, 32'd1 << `SMB_CMD_INVOKE);
 
-      wait_cycles = 0;
-      while (done_cycle < 0) begin
-        wait_cycles = wait_cycles + 1;
-        if (wait_cycles > RUN_MAX) begin
-          fatal("mbist_done did not rise");
-        end
-        @(negedge clk);
-      end
-      @(negedge clk);
+      wait_done(RUN_MAX);
       monitor_on = 1'b0;
 
       // done timing from the first operation at the pins
@@ -800,13 +633,7 @@ module tb_gate;
       end
 
       // pins
-      if (mbist_fail !== expect_fail) begin
-        $display("ERROR: mbist_fail is %b after done, expected %b", mbist_fail, expect_fail);
-        errors = errors + 1;
-      end
-      if (mbist_busy !== 1'b0) begin
-        error("mbist_busy high after done");
-      end
+      check_done_pins(expect_fail);
       for (instance_index = 0; instance_index < NI; instance_index = instance_index + 1) begin
         if (expect_fail && instance_index == FAULT_INSTANCE) begin
           if (dyn_fail_count[instance_index] != stuck_fails(
@@ -826,11 +653,7 @@ module tb_gate;
 
       // status
       apb_expect(`SMB_REG_STATUS, expect_fail ? STATUS_FAIL : STATUS_PASS, "STATUS");
-      apb_expect(`SMB_REG_GROUP_STARTED, (1 << MARCH_GROUP) | (1 << ROM_GROUP), "GROUP_STARTED");
-      apb_expect(`SMB_REG_GROUP_DONE, (1 << MARCH_GROUP) | (1 << ROM_GROUP), "GROUP_DONE");
-      apb_expect(`SMB_REG_GROUP_FAIL, expect_fail ? 1 << MARCH_GROUP : 0, "GROUP_FAIL");
-      apb_expect(`SMB_REG_GROUP_ERROR, 0, "GROUP_ERROR");
-      apb_expect(`SMB_REG_GROUP_ABORTED, 0, "GROUP_ABORTED");
+      check_groups((1 << MARCH_GROUP) | (1 << ROM_GROUP), expect_fail ? 1 << MARCH_GROUP : 0);
       apb_expect(`SMB_REG_INST_FAIL_LO, expect_fail ? 1 << FAULT_INSTANCE : 0, "INST_FAIL_LO");
       apb_expect(`SMB_REG_SPARE_FAIL_LO, 0, "SPARE_FAIL_LO");
 
@@ -862,60 +685,18 @@ module tb_gate;
   // ==========================================================================
   // Test
   // ==========================================================================
-  integer    reset_release_cycle;
-  integer    ready_cycle;
   integer    instance_number;
   reg [63:0] signature;
 
   initial begin
-    // every input known from time 0, both resets asserted
-    rst_n           = 1'b0;
-    trst_n          = 1'b0;
-    tck             = 1'b0;
-    tms             = 1'b1;
-    tdi             = 1'b0;
-    s_apb_psel      = 1'b0;
-    s_apb_penable   = 1'b0;
-    s_apb_pwrite    = 1'b0;
-    s_apb_paddr     = {`SMB_PADDR_W{1'b0}};
-    s_apb_pwdata    = 32'd0;
-    s_apb_pstrb     = 4'd0;
-    s_apb_pprot     = 3'd0;
-    mbist_hold      = {NC{1'b0}};
-    scan_mode       = 1'b0;
-    scan_iso_mode   = 2'd0;
-    m_bitmap_tready = 1'b1;
-    fault_on        = 1'b0;
-    fault_addr      = FAULT_ADDR;
-    fault_bit       = FAULT_BIT;
-    fault_value     = FAULT_VALUE;
+    idle_inputs;
+    fault_on    = 1'b0;
+    fault_addr  = FAULT_ADDR;
+    fault_bit   = FAULT_BIT;
+    fault_value = FAULT_VALUE;
+    announce_source;
 
-`ifdef GATE_RTL
-    $display("tb_gate: RTL");
-`else
-    $display("tb_gate: netlist");
-`endif
-
-    // reset release, the domain leaves reset three edges later
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n               = 1'b1;
-    trst_n              = 1'b1;
-    reset_release_cycle = cycle;
-    reset_end_cycle     = cycle + 2;
-
-    // boot load of a blank fuse array
-    while (repair_ready !== 1'b1) begin
-      if (cycle > reset_release_cycle + 3 + BOOT_MAX) begin
-        fatal("repair_ready did not rise within the boot load bound");
-      end
-      @(negedge clk);
-    end
-    ready_cycle = cycle;
-    $display("boot: repair_ready in cycle %0d, %0d cycles after the domain left reset",
-             ready_cycle, ready_cycle - (reset_release_cycle + 3));
-    if (repair_error !== 1'b0) begin
-      error("repair_error set by a blank fuse array");
-    end
+    reset_and_boot;
 
     apb_expect(`SMB_REG_ID, ID_VALUE, "ID");
     apb_expect(`SMB_REG_STATUS, 1 << `SMB_ST_REPAIR_READY, "STATUS");
@@ -955,19 +736,7 @@ module tb_gate;
     fault_on = 1'b1;
     run_march(1'b1);
 
-    repeat (4) @(negedge clk);
-    $display("%0d cycles simulated, %0d unknown control output samples from cycle %0d on", cycle,
-             unknown_samples, FIRST_RESET_CYCLE);
-    if (errors == 0) begin
-`ifdef GATE_RTL
-      $display("PASS tb_gate (RTL)");
-`else
-      $display("PASS tb_gate (netlist)");
-`endif
-    end else begin
-      $display("FAIL tb_gate: %0d errors", errors);
-    end
-    $finish;
+    finish_test;
   end
 
 endmodule

@@ -55,6 +55,7 @@ module tb_layout;
   // ==========================================================================
   // Test set-up
   // ==========================================================================
+  localparam BENCH           = "tb_layout";
   localparam CLOCK_HALF      = 1.0;
   localparam SETTLE          = 0.5;
   localparam RESET_CYCLES    = 8;
@@ -355,54 +356,9 @@ module tb_layout;
   end
 `endif
 
-  // ==========================================================================
-  // Clock, cycle count and watchdog
-  // ==========================================================================
-  // Cycle n is the interval after rising edge n. Inputs change and outputs
-  // are sampled at the falling edge.
-  integer cycle;
-  integer errors;
-  integer reports;
-  integer unknown_samples;
+  `include "gate_tb_tasks.vh"
 
-  initial begin
-    clk             = 1'b0;
-    cycle           = 0;
-    errors          = 0;
-    reports         = 0;
-    unknown_samples = 0;
-  end
-
-  always #(CLOCK_HALF) clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle = cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_layout: watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  task error;
-    input [8*96-1:0] message;
-    begin
-      errors = errors + 1;
-      if (reports < REPORT_LIMIT) begin
-        $display("ERROR cycle %0d: %0s", cycle, message);
-      end
-      reports = reports + 1;
-    end
-  endtask
-
-  task fatal;
-    input [8*96-1:0] message;
-    begin
-      $display("ERROR cycle %0d: %0s", cycle, message);
-      $display("FAIL tb_layout: %0d errors", errors + 1);
-      $finish;
-    end
-  endtask
-
+  // count or cycle against its expected value
   task expect_value;
     input [8*32-1:0] name;
     input integer seen;
@@ -420,21 +376,6 @@ module tb_layout;
   // ==========================================================================
   // Every output that is not a data or address bus, and the repair outputs.
   // From the first reset edge on each one must be 0 or 1 in every cycle.
-  task check_known;
-    input [8*24-1:0] name;
-    input [63:0] value;
-    begin
-      if (^value === 1'bx) begin
-        errors          = errors + 1;
-        unknown_samples = unknown_samples + 1;
-        if (reports < REPORT_LIMIT) begin
-          $display("ERROR cycle %0d: %0s is 0x%0h", cycle, name, value);
-        end
-        reports = reports + 1;
-      end
-    end
-  endtask
-
   always @(negedge clk) begin
     if (cycle >= FIRST_RESET_CYCLE) begin
       check_known("s_apb_pready", s_apb_pready);
@@ -475,8 +416,6 @@ module tb_layout;
   // ==========================================================================
   // While the domain is in reset the APB, status and repair outputs hold
   // their reset values, zero.
-  integer reset_end_cycle;
-
   wire [255:0] reset_outputs = {
     s_apb_pready,
     mbist_done,
@@ -497,8 +436,6 @@ module tb_layout;
     m_mem_b_rep_col_en,
     m_mem_b_rep_col
   };
-
-  initial reset_end_cycle = WATCHDOG_CYCLES;
 
   always @(negedge clk) begin
     if (cycle >= FIRST_RESET_CYCLE && cycle <= reset_end_cycle && reset_outputs !== 256'd0) begin
@@ -902,8 +839,6 @@ module tb_layout;
   // ==========================================================================
   // Run monitor
   // ==========================================================================
-  integer first_op_cycle;
-  integer done_cycle;
   integer ops_before;
   integer pulse_count    [            0:NI-1];
   integer pulse_cycle    [  0:NI*MAX_FAILS-1];
@@ -1074,129 +1009,6 @@ module tb_layout;
                    lane_ops[lane]);
           errors = errors + 1;
         end
-      end
-    end
-  endtask
-
-  // ==========================================================================
-  // APB
-  // ==========================================================================
-  // Inputs change at the falling edge and PREADY is taken half a cycle
-  // later, ahead of the rising edge that completes the transfer.
-  integer apb_waits;
-  integer apb_setup_cycle;
-
-  task apb_transfer;
-    input write;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] write_data;
-    output [31:0] read_data;
-    output slave_error;
-    begin
-      @(negedge clk);
-      apb_setup_cycle = cycle;
-      s_apb_psel      = 1'b1;
-      s_apb_penable   = 1'b0;
-      s_apb_pwrite    = write;
-      s_apb_paddr     = address;
-      s_apb_pwdata    = write_data;
-      s_apb_pstrb     = 4'hf;
-
-      @(negedge clk);
-      s_apb_penable = 1'b1;
-      apb_waits     = 0;
-      #(SETTLE);
-      while (s_apb_pready !== 1'b1) begin
-        apb_waits = apb_waits + 1;
-        if (apb_waits > APB_WAIT_LIMIT) begin
-          fatal("PREADY did not rise");
-        end
-        @(negedge clk);
-        #(SETTLE);
-      end
-      read_data   = s_apb_prdata;
-      slave_error = s_apb_pslverr;
-
-      @(negedge clk);
-      s_apb_psel    = 1'b0;
-      s_apb_penable = 1'b0;
-      s_apb_pwrite  = 1'b0;
-
-      if (apb_waits != APB_WAITS) begin
-        $display("ERROR cycle %0d: transfer at 0x%04h had %0d wait states", cycle, address,
-                 apb_waits);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_write;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] write_data;
-    reg [31:0] read_data;
-    reg        slave_error;
-    begin
-      apb_transfer(1'b1, address, write_data, read_data, slave_error);
-      if (slave_error !== 1'b0) begin
-        $display("ERROR cycle %0d: write 0x%08h to 0x%04h refused", cycle, write_data, address);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_write_refused;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] write_data;
-    reg [31:0] read_data;
-    reg        slave_error;
-    begin
-      apb_transfer(1'b1, address, write_data, read_data, slave_error);
-      if (slave_error !== 1'b1) begin
-        $display("ERROR cycle %0d: write 0x%08h to 0x%04h accepted, expected PSLVERR", cycle,
-                 write_data, address);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_read_refused;
-    input [`SMB_PADDR_W-1:0] address;
-    reg [31:0] read_data;
-    reg        slave_error;
-    begin
-      apb_transfer(1'b0, address, 32'd0, read_data, slave_error);
-      if (slave_error !== 1'b1 || read_data !== 32'd0) begin
-        $display("ERROR cycle %0d: read of 0x%04h gave 0x%08h with PSLVERR %b, expected zero and 1",
-                 cycle, address, read_data, slave_error);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_read;
-    input [`SMB_PADDR_W-1:0] address;
-    output [31:0] read_data;
-    reg slave_error;
-    begin
-      apb_transfer(1'b0, address, 32'd0, read_data, slave_error);
-      if (slave_error !== 1'b0) begin
-        $display("ERROR cycle %0d: read of 0x%04h refused", cycle, address);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_expect;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] expected;
-    input [8*24-1:0] name;
-    reg [31:0] read_data;
-    begin
-      apb_read(address, read_data);
-      if (read_data !== expected) begin
-        $display("ERROR cycle %0d: %0s reads 0x%08h, expected 0x%08h", cycle, name, read_data,
-                 expected);
-        errors = errors + 1;
       end
     end
   endtask
@@ -1629,21 +1441,6 @@ module tb_layout;
     end
   endtask
 
-  task wait_done;
-    integer wait_cycles;
-    begin
-      wait_cycles = 0;
-      while (done_cycle < 0) begin
-        wait_cycles = wait_cycles + 1;
-        if (wait_cycles > RUN_MAX + window_count * 32) begin
-          fatal("mbist_done did not rise");
-        end
-        @(negedge clk);
-      end
-      @(negedge clk);
-    end
-  endtask
-
   task run_test;
     integer        elapsed;
     integer        slot;
@@ -1680,7 +1477,7 @@ module tb_layout;
             error("mbist_busy low during the run");
           end
           drive_register_holds;
-          wait_done;
+          wait_done(RUN_MAX + window_count * 32);
         end
       join
       monitor_on = 1'b0;
@@ -1713,13 +1510,7 @@ module tb_layout;
       check_pin_counts;
 
       // pins
-      if (mbist_fail !== expect_fail) begin
-        $display("ERROR: mbist_fail is %b after done, expected %b", mbist_fail, expect_fail);
-        errors = errors + 1;
-      end
-      if (mbist_busy !== 1'b0) begin
-        error("mbist_busy high after done");
-      end
+      check_done_pins(expect_fail);
       check_pulses;
 
       // status
@@ -1728,11 +1519,7 @@ module tb_layout;
           STATUS_DONE | (expect_fail << `SMB_ST_FAIL) | (expect_spare_fail << `SMB_ST_SPARE_FAIL),
           "STATUS");
       apb_expect(`SMB_REG_ACTIVE_WEIGHT, 0, "ACTIVE_WEIGHT");
-      apb_expect(`SMB_REG_GROUP_STARTED, 1 << GROUP, "GROUP_STARTED");
-      apb_expect(`SMB_REG_GROUP_DONE, 1 << GROUP, "GROUP_DONE");
-      apb_expect(`SMB_REG_GROUP_FAIL, expect_fail << GROUP, "GROUP_FAIL");
-      apb_expect(`SMB_REG_GROUP_ERROR, 0, "GROUP_ERROR");
-      apb_expect(`SMB_REG_GROUP_ABORTED, 0, "GROUP_ABORTED");
+      check_groups(1 << GROUP, expect_fail << GROUP);
       apb_expect(`SMB_REG_INST_FAIL_LO, inst_fail, "INST_FAIL_LO");
       apb_expect(`SMB_REG_INST_FAIL_HI, 0, "INST_FAIL_HI");
       apb_expect(`SMB_REG_SPARE_FAIL_LO, spare_fail, "SPARE_FAIL_LO");
@@ -1781,28 +1568,10 @@ module tb_layout;
   // ==========================================================================
   // Test
   // ==========================================================================
-  integer reset_release_cycle;
-  integer ready_cycle;
   integer instance_number;
 
   initial begin
-    // every input known from time 0, both resets asserted
-    rst_n             = 1'b0;
-    trst_n            = 1'b0;
-    tck               = 1'b0;
-    tms               = 1'b1;
-    tdi               = 1'b0;
-    s_apb_psel        = 1'b0;
-    s_apb_penable     = 1'b0;
-    s_apb_pwrite      = 1'b0;
-    s_apb_paddr       = {`SMB_PADDR_W{1'b0}};
-    s_apb_pwdata      = 32'd0;
-    s_apb_pstrb       = 4'd0;
-    s_apb_pprot       = 3'd0;
-    mbist_hold        = {NC{1'b0}};
-    scan_mode         = 1'b0;
-    scan_iso_mode     = 2'd0;
-    m_bitmap_tready   = 1'b1;
+    idle_inputs;
     fault_count       = 0;
     fail_count        = 0;
     window_count      = 0;
@@ -1811,11 +1580,7 @@ module tb_layout;
     functional_idle;
     load_march_c_plus;
 
-`ifdef GATE_RTL
-    $display("tb_layout: RTL");
-`else
-    $display("tb_layout: netlist");
-`endif
+    announce_source;
 
     if (NUM_CTRL != LAYOUT_NUM_CTRL || NUM_A != LAYOUT_NUM_A || NUM_B != LAYOUT_NUM_B ||
         NUM_C != 0 || NUM_D != 0) begin
@@ -1827,26 +1592,7 @@ module tb_layout;
       fatal("shape defines differ from the layout build");
     end
 
-    // reset release, the domain leaves reset three edges later
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n               = 1'b1;
-    trst_n              = 1'b1;
-    reset_release_cycle = cycle;
-    reset_end_cycle     = cycle + 2;
-
-    // boot load of a blank fuse array
-    while (repair_ready !== 1'b1) begin
-      if (cycle > reset_release_cycle + 3 + BOOT_MAX) begin
-        fatal("repair_ready did not rise within the boot load bound");
-      end
-      @(negedge clk);
-    end
-    ready_cycle = cycle;
-    $display("boot: repair_ready in cycle %0d, %0d cycles after the domain left reset",
-             ready_cycle, ready_cycle - (reset_release_cycle + 3));
-    if (repair_error !== 1'b0) begin
-      error("repair_error set by a blank fuse array");
-    end
+    reset_and_boot;
 
     identify_macros;
     build_schedules;
@@ -1941,19 +1687,7 @@ module tb_layout;
       errors = errors + 1;
     end
 
-    repeat (4) @(negedge clk);
-    $display("%0d cycles simulated, %0d unknown control output samples from cycle %0d on", cycle,
-             unknown_samples, FIRST_RESET_CYCLE);
-    if (errors == 0) begin
-`ifdef GATE_RTL
-      $display("PASS tb_layout (RTL)");
-`else
-      $display("PASS tb_layout (netlist)");
-`endif
-    end else begin
-      $display("FAIL tb_layout: %0d errors", errors);
-    end
-    $finish;
+    finish_test;
   end
 
 endmodule
