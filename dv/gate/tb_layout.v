@@ -458,6 +458,32 @@ module tb_layout;
   localparam PASS_SPARE = `SMB_PASS_SPARE;
   localparam PASS_MAIN  = `SMB_PASS_MAIN;
 
+  // lane of an instance and the shape values of a lane
+  function integer instance_lane;
+    input integer instance_number;
+    instance_lane = instance_number >= NUM_A ? LANE_B : LANE_A;
+  endfunction
+
+  function integer lane_col_bits;
+    input integer lane;
+    lane_col_bits = lane == LANE_B ? CB_B : CB_A;
+  endfunction
+
+  function integer lane_columns;
+    input integer lane;
+    lane_columns = lane == LANE_B ? COLUMNS_B : COLUMNS_A;
+  endfunction
+
+  function integer lane_main_words;
+    input integer lane;
+    lane_main_words = lane == LANE_B ? MAIN_WORDS_B : MAIN_WORDS_A;
+  endfunction
+
+  function integer lane_topo_flags;
+    input integer lane;
+    lane_topo_flags = lane == LANE_B ? TOPO_FLAGS_B : TOPO_FLAGS_A;
+  endfunction
+
   // op codes {invert, write}
   localparam [1:0] OP_R0 = 2'b00;
   localparam [1:0] OP_W0 = 2'b01;
@@ -633,7 +659,7 @@ module tb_layout;
       lane_ops[lane]          = 0;
       lane_instructions[lane] = 0;
       previous_length         = -1;
-      col_bits                = lane == LANE_B ? CB_B : CB_A;
+      col_bits                = lane_col_bits(lane);
       for (pass = PASS_SPARE; pass <= PASS_MAIN; pass = pass + 1) begin
         if (pass == PASS_SPARE) begin
           row_bits = lane == LANE_B ? 0 : 1;
@@ -797,9 +823,9 @@ module tb_layout;
     integer slot;
     integer entry;
     begin
-      lane    = fault_instance[index] >= NUM_A ? LANE_B : LANE_A;
-      columns = lane == LANE_B ? COLUMNS_B : COLUMNS_A;
-      flags   = lane == LANE_B ? TOPO_FLAGS_B : TOPO_FLAGS_A;
+      lane    = instance_lane(fault_instance[index]);
+      columns = lane_columns(lane);
+      flags   = lane_topo_flags(lane);
       row     = fault_row[index];
       address = row * columns + fault_column[index];
       pass    = fault_spare[index] ? PASS_SPARE : PASS_MAIN;
@@ -950,7 +976,7 @@ module tb_layout;
       end
 
       for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
-        lane          = gate_macro_ctl.macro_owner[macro] >= NUM_A ? LANE_B : LANE_A;
+        lane          = instance_lane(gate_macro_ctl.macro_owner[macro]);
         expected_kind = OP_NONE;
         expected_word = 0;
         if (!gap && slot_count < lane_cost[lane]) begin
@@ -959,7 +985,7 @@ module tb_layout;
           expected_word = schedule_address[entry];
           // spare rows sit above the main array in the macro
           if (schedule_pass[entry] == PASS_SPARE) begin
-            expected_word = expected_word + (lane == LANE_B ? MAIN_WORDS_B : MAIN_WORDS_A);
+            expected_word = expected_word + lane_main_words(lane);
           end
         end
         seen_kind = OP_NONE;
@@ -1002,7 +1028,7 @@ module tb_layout;
     integer lane;
     begin
       for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
-        lane = gate_macro_ctl.macro_owner[macro] >= NUM_A ? LANE_B : LANE_A;
+        lane = instance_lane(gate_macro_ctl.macro_owner[macro]);
         if (gate_macro_ctl.pin_count[macro] != lane_ops[lane]) begin
           $display("ERROR: macro %0d of instance %0d took %0d operations, expected %0d", macro,
                    gate_macro_ctl.macro_owner[macro], gate_macro_ctl.pin_count[macro],
@@ -1052,6 +1078,18 @@ module tb_layout;
     end
   endfunction
 
+  // Both hold drivers wait here at once, so the task is automatic.
+  task automatic wait_for_cycle;
+    input integer target;
+    input [8*96-1:0] late_message;
+    begin
+      if (cycle > target) begin
+        error(late_message);
+      end
+      while (cycle < target) @(negedge clk);
+    end
+  endtask
+
   task drive_pin_holds;
     integer window;
     integer hold_cycle;
@@ -1060,10 +1098,7 @@ module tb_layout;
       for (window = 0; window < window_count; window = window + 1) begin
         if (!window_register[window]) begin
           hold_cycle = window_cycle(window_slot[window]) - 2;
-          if (cycle > hold_cycle) begin
-            error("hold window missed");
-          end
-          while (cycle < hold_cycle) @(negedge clk);
+          wait_for_cycle(hold_cycle, "hold window missed");
           mbist_hold[CTRL] = 1'b1;
           repeat (window_length[window]) @(negedge clk);
           mbist_hold[CTRL] = 1'b0;
@@ -1083,20 +1118,14 @@ module tb_layout;
         if (window_register[window]) begin
           set_edge   = window_cycle(window_slot[window]) - 2;
           clear_edge = set_edge + window_length[window];
-          if (cycle > set_edge - 3) begin
-            error("HOLD window missed");
-          end
-          while (cycle < set_edge - 3) @(negedge clk);
+          wait_for_cycle(set_edge - 3, "HOLD window missed");
           hold_clear_edge = WATCHDOG_CYCLES;
           hold_set_edge   = set_edge;
           apb_write(`SMB_REG_HOLD, 1 << CTRL);
           expect_value("HOLD set edge", apb_setup_cycle + 2, set_edge);
           apb_expect(`SMB_REG_CTRL_BASE + CTRL * `SMB_REG_CTRL_STRIDE + `SMB_CREG_STATUS,
                      CTRL_STATUS_FROZEN, "controller STATUS");
-          if (cycle > clear_edge - 3) begin
-            error("HOLD window too short");
-          end
-          while (cycle < clear_edge - 3) @(negedge clk);
+          wait_for_cycle(clear_edge - 3, "HOLD window too short");
           hold_clear_edge = clear_edge;
           apb_write(`SMB_REG_HOLD, 0);
           expect_value("HOLD clear edge", apb_setup_cycle + 2, clear_edge);
@@ -1113,25 +1142,21 @@ module tb_layout;
   // in macro word capture_word, which may be a spare-row word.
   task select_fault;
     input integer index;
+    integer lane;
     integer captures_before;
     integer macro_word;
     begin
+      lane       = instance_lane(fault_instance[index]);
+      macro_word = fault_row[index] * lane_columns(lane) + fault_column[index];
       if (fault_spare[index]) begin
-        macro_word = (fault_instance[index] < NUM_A ? MAIN_WORDS_A : MAIN_WORDS_B) +
-            fault_row[index] * (fault_instance[index] < NUM_A ? COLUMNS_A : COLUMNS_B) +
-            fault_column[index];
-      end else begin
-        macro_word = fault_row[index] * (fault_instance[index] < NUM_A ? COLUMNS_A : COLUMNS_B) +
-            fault_column[index];
+        macro_word = macro_word + lane_main_words(lane);
       end
       captures_before              = gate_macro_ctl.captures;
       gate_macro_ctl.capture_word  = macro_word;
       gate_macro_ctl.capture_value = fault_value[index];
       gate_macro_ctl.capture       = 1'b1;
 
-      functional_write(fault_instance[index],
-                       macro_word % (fault_instance[index] < NUM_A ? MAIN_WORDS_A : MAIN_WORDS_B),
-                       fault_bit[index]);
+      functional_write(fault_instance[index], macro_word % lane_main_words(lane), fault_bit[index]);
       repeat (3) @(negedge clk);
       gate_macro_ctl.capture = 1'b0;
       if (gate_macro_ctl.captures != captures_before + 1) begin
@@ -1214,10 +1239,13 @@ module tb_layout;
     end
   endtask
 
+  // the faults of the last run and the RA state they left
   task clear_faults;
     begin
       ->gate_macro_ctl.clear_faults;
       fault_count = 0;
+      apb_write(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_CMD, 1 << `SMB_RACMD_CLEAR);
+      apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_REPAIRED_LO, 0, "RA_REPAIRED_LO");
     end
   endtask
 
@@ -1534,17 +1562,15 @@ module tb_layout;
   task set_rows;
     input integer lane;
     input integer rows;
+    reg [31:0] address;
     reg [31:0] value;
     begin
-      if (lane == LANE_B) begin
-        value = rows | (CB_B << `SMB_TOPO_COL_BITS_LO) | (TOPO_FLAGS_B << `SMB_TOPO_TWIST);
-        apb_write(`SMB_REG_TOPO_BASE + `SMB_SHAPE_B * `SMB_REG_TOPO_STRIDE, value);
-        apb_expect(`SMB_REG_TOPO_BASE + `SMB_SHAPE_B * `SMB_REG_TOPO_STRIDE, value, "TOPO[B]");
-      end else begin
-        value = rows | (CB_A << `SMB_TOPO_COL_BITS_LO) | (TOPO_FLAGS_A << `SMB_TOPO_TWIST);
-        apb_write(`SMB_REG_TOPO_BASE + `SMB_SHAPE_A * `SMB_REG_TOPO_STRIDE, value);
-        apb_expect(`SMB_REG_TOPO_BASE + `SMB_SHAPE_A * `SMB_REG_TOPO_STRIDE, value, "TOPO[A]");
-      end
+      address = `SMB_REG_TOPO_BASE +
+          (lane == LANE_B ? `SMB_SHAPE_B : `SMB_SHAPE_A) * `SMB_REG_TOPO_STRIDE;
+      value = rows | (lane_col_bits(lane) << `SMB_TOPO_COL_BITS_LO) |
+          (lane_topo_flags(lane) << `SMB_TOPO_TWIST);
+      apb_write(address, value);
+      apb_expect(address, value, lane == LANE_B ? "TOPO[B]" : "TOPO[A]");
       topo_rows[lane] = rows;
     end
   endtask
@@ -1643,8 +1669,6 @@ module tb_layout;
     // stuck cells in spare rows
     $display("run 3: stuck cells in a spare row of one instance per shape");
     clear_faults;
-    apb_write(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_CMD, 1 << `SMB_RACMD_CLEAR);
-    apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_REPAIRED_LO, 0, "RA_REPAIRED_LO");
     add_fault(SPARE_INST_A, 1, SPARE_ROW_A, SPARE_COL_A, SPARE_BIT_A, SPARE_VALUE_A);
     add_fault(SPARE_INST_B, 1, SPARE_ROW_B, SPARE_COL_B, SPARE_BIT_B, SPARE_VALUE_B);
     run_test;
@@ -1652,8 +1676,6 @@ module tb_layout;
     // user program in the store, fetched across holds
     $display("run 4: user microcode across holds, one stuck cell in the main array");
     clear_faults;
-    apb_write(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_CMD, 1 << `SMB_RACMD_CLEAR);
-    apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_REPAIRED_LO, 0, "RA_REPAIRED_LO");
     add_fault(USER_INST, 0, USER_ROW, USER_COL, USER_BIT, USER_VALUE);
     set_rows(LANE_A, USER_ROWS_A);
     set_rows(LANE_B, USER_ROWS_B);
