@@ -41,59 +41,7 @@ module fakeram7_256x34 (
   // ==========================================================================
   // Stuck-at cell
   // ==========================================================================
-  reg     fault_on;
-  integer fault_word;
-  integer fault_bit;
-  reg     fault_value;
-
-  initial fault_on = 1'b0;
-
-  task stuck_at;
-    input integer word;
-    input integer bit_index;
-    input value;
-    begin
-      fault_on               = 1'b1;
-      fault_word             = word;
-      fault_bit              = bit_index;
-      fault_value            = value;
-      array[word][bit_index] = value;
-      $display("%m: word %0d bit %0d stuck at %0d", word, bit_index, value);
-    end
-  endtask
-
-  task clear_fault;
-    fault_on = 1'b0;
-  endtask
-
-  always @(gate_macro_ctl.clear_faults) clear_fault;
-
-  function [BITS-1:0] with_fault;
-    input [ADDR_W-1:0] word;
-    input [BITS-1:0] value;
-    begin
-      with_fault = value;
-      if (fault_on && word == fault_word) begin
-        with_fault[fault_bit] = fault_value;
-      end
-    end
-  endfunction
-
-  // one-hot write data selects the bit of a capture
-  function integer one_hot_index;
-    input [BITS-1:0] value;
-    integer bit_index;
-    begin
-      one_hot_index = -1;
-      if ((value & (value - 1'b1)) == {BITS{1'b0}} && value != {BITS{1'b0}}) begin
-        for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
-          if (value[bit_index]) begin
-            one_hot_index = bit_index;
-          end
-        end
-      end
-    end
-  endfunction
+  `include "gate_macro_fault.vh"
 
   // ==========================================================================
   // Pin trace
@@ -128,7 +76,6 @@ module fakeram7_256x34 (
   // Access
   // ==========================================================================
   integer word_index;
-  integer captured_bit;
 
   task corrupt;
     begin
@@ -159,13 +106,7 @@ module fakeram7_256x34 (
         end else begin
           array[addr_pin] = with_fault(addr_pin, wd_pin);
         end
-        if (gate_macro_ctl.capture === 1'b1) begin
-          captured_bit = one_hot_index(wd_pin);
-          if (captured_bit >= 0) begin
-            stuck_at(gate_macro_ctl.capture_word, captured_bit, gate_macro_ctl.capture_value);
-            gate_macro_ctl.captures = gate_macro_ctl.captures + 1;
-          end
-        end
+        capture_fault(wd_pin);
       end else if (we_pin === 1'b0) begin
         rd_out <= (^addr_pin === 1'bx) ? {BITS{1'bx}} : with_fault(addr_pin, array[addr_pin]);
       end else begin

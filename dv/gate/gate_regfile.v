@@ -45,59 +45,11 @@ module gate_regfile #(
   // ==========================================================================
   // Stuck-at cell
   // ==========================================================================
-  reg     fault_on;
-  integer fault_word;
-  integer fault_bit;
-  reg     fault_value;
+  `include "gate_macro_fault.vh"
 
-  initial fault_on = 1'b0;
-
-  task stuck_at;
-    input integer word;
-    input integer bit_index;
-    input value;
-    begin
-      fault_on               = 1'b1;
-      fault_word             = word;
-      fault_bit              = bit_index;
-      fault_value            = value;
-      array[word][bit_index] = value;
-      $display("%m: word %0d bit %0d stuck at %0d", word, bit_index, value);
-    end
-  endtask
-
-  task clear_fault;
-    fault_on = 1'b0;
-  endtask
-
-  always @(gate_macro_ctl.clear_faults) clear_fault;
-
-  function [BITS-1:0] with_fault;
-    input [ADDR_W-1:0] word;
-    input [BITS-1:0] value;
-    begin
-      with_fault = value;
-      if (fault_on && word == fault_word) begin
-        with_fault[fault_bit] = fault_value;
-      end
-    end
-  endfunction
-
-  function integer one_hot_index;
-    input [BITS-1:0] value;
-    integer bit_index;
-    begin
-      one_hot_index = -1;
-      if ((value & (value - 1'b1)) == {BITS{1'b0}} && value != {BITS{1'b0}}) begin
-        for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
-          if (value[bit_index]) begin
-            one_hot_index = bit_index;
-          end
-        end
-      end
-    end
-  endfunction
-
+  // ==========================================================================
+  // Enable check
+  // ==========================================================================
   task check_pin;
     input enable;
     input [8*8-1:0] name;
@@ -130,7 +82,6 @@ module gate_regfile #(
   // The array takes the write after the read port has been served in the
   // same time step, so a read of the word being written returns the old one.
   integer word_index;
-  integer captured_bit;
 
   always @(posedge wclk) begin
     check_pin(wen_pin, "wen_in");
@@ -142,13 +93,7 @@ module gate_regfile #(
       array[waddr_pin] <= with_fault(
           waddr_pin, (array[waddr_pin] & ~wmask_pin) | (wdata_pin & wmask_pin)
       );
-      if (gate_macro_ctl.capture === 1'b1) begin
-        captured_bit = one_hot_index(wdata_pin & wmask_pin);
-        if (captured_bit >= 0) begin
-          stuck_at(gate_macro_ctl.capture_word, captured_bit, gate_macro_ctl.capture_value);
-          gate_macro_ctl.captures = gate_macro_ctl.captures + 1;
-        end
-      end
+      capture_fault(wdata_pin & wmask_pin);
     end else if (wen_pin !== 1'b0) begin
       array[waddr_pin] <= array[waddr_pin] | {BITS{1'bx}};
     end
