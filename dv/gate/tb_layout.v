@@ -458,30 +458,17 @@ module tb_layout;
   localparam PASS_SPARE = `SMB_PASS_SPARE;
   localparam PASS_MAIN  = `SMB_PASS_MAIN;
 
-  // lane of an instance and the shape values of a lane
   function integer instance_lane;
     input integer instance_number;
     instance_lane = instance_number >= NUM_A ? LANE_B : LANE_A;
   endfunction
 
-  function integer lane_col_bits;
+  // the shape A or shape B value of a lane
+  function integer lane_value;
     input integer lane;
-    lane_col_bits = lane == LANE_B ? CB_B : CB_A;
-  endfunction
-
-  function integer lane_columns;
-    input integer lane;
-    lane_columns = lane == LANE_B ? COLUMNS_B : COLUMNS_A;
-  endfunction
-
-  function integer lane_main_words;
-    input integer lane;
-    lane_main_words = lane == LANE_B ? MAIN_WORDS_B : MAIN_WORDS_A;
-  endfunction
-
-  function integer lane_topo_flags;
-    input integer lane;
-    lane_topo_flags = lane == LANE_B ? TOPO_FLAGS_B : TOPO_FLAGS_A;
+    input integer value_a;
+    input integer value_b;
+    lane_value = lane == LANE_B ? value_b : value_a;
   endfunction
 
   // op codes {invert, write}
@@ -659,7 +646,7 @@ module tb_layout;
       lane_ops[lane]          = 0;
       lane_instructions[lane] = 0;
       previous_length         = -1;
-      col_bits                = lane_col_bits(lane);
+      col_bits                = lane_value(lane, CB_A, CB_B);
       for (pass = PASS_SPARE; pass <= PASS_MAIN; pass = pass + 1) begin
         if (pass == PASS_SPARE) begin
           row_bits = lane == LANE_B ? 0 : 1;
@@ -824,8 +811,8 @@ module tb_layout;
     integer entry;
     begin
       lane    = instance_lane(fault_instance[index]);
-      columns = lane_columns(lane);
-      flags   = lane_topo_flags(lane);
+      columns = lane_value(lane, COLUMNS_A, COLUMNS_B);
+      flags   = lane_value(lane, TOPO_FLAGS_A, TOPO_FLAGS_B);
       row     = fault_row[index];
       address = row * columns + fault_column[index];
       pass    = fault_spare[index] ? PASS_SPARE : PASS_MAIN;
@@ -985,7 +972,7 @@ module tb_layout;
           expected_word = schedule_address[entry];
           // spare rows sit above the main array in the macro
           if (schedule_pass[entry] == PASS_SPARE) begin
-            expected_word = expected_word + lane_main_words(lane);
+            expected_word = expected_word + lane_value(lane, MAIN_WORDS_A, MAIN_WORDS_B);
           end
         end
         seen_kind = OP_NONE;
@@ -1143,20 +1130,22 @@ module tb_layout;
   task select_fault;
     input integer index;
     integer lane;
+    integer main_words;
     integer captures_before;
     integer macro_word;
     begin
       lane       = instance_lane(fault_instance[index]);
-      macro_word = fault_row[index] * lane_columns(lane) + fault_column[index];
+      main_words = lane_value(lane, MAIN_WORDS_A, MAIN_WORDS_B);
+      macro_word = fault_row[index] * lane_value(lane, COLUMNS_A, COLUMNS_B) + fault_column[index];
       if (fault_spare[index]) begin
-        macro_word = macro_word + lane_main_words(lane);
+        macro_word = macro_word + main_words;
       end
       captures_before              = gate_macro_ctl.captures;
       gate_macro_ctl.capture_word  = macro_word;
       gate_macro_ctl.capture_value = fault_value[index];
       gate_macro_ctl.capture       = 1'b1;
 
-      functional_write(fault_instance[index], macro_word % lane_main_words(lane), fault_bit[index]);
+      functional_write(fault_instance[index], macro_word % main_words, fault_bit[index]);
       repeat (3) @(negedge clk);
       gate_macro_ctl.capture = 1'b0;
       if (gate_macro_ctl.captures != captures_before + 1) begin
@@ -1567,8 +1556,8 @@ module tb_layout;
     begin
       address = `SMB_REG_TOPO_BASE +
           (lane == LANE_B ? `SMB_SHAPE_B : `SMB_SHAPE_A) * `SMB_REG_TOPO_STRIDE;
-      value = rows | (lane_col_bits(lane) << `SMB_TOPO_COL_BITS_LO) |
-          (lane_topo_flags(lane) << `SMB_TOPO_TWIST);
+      value = rows | (lane_value(lane, CB_A, CB_B) << `SMB_TOPO_COL_BITS_LO) |
+          (lane_value(lane, TOPO_FLAGS_A, TOPO_FLAGS_B) << `SMB_TOPO_TWIST);
       apb_write(address, value);
       apb_expect(address, value, lane == LANE_B ? "TOPO[B]" : "TOPO[A]");
       topo_rows[lane] = rows;
