@@ -23,6 +23,7 @@ GATE_BENCH    := tb_gate
 GATE_ROOTS    := -s tb_gate
 GATE_TB       := dv/gate/tb_gate.v dv/gate/gate_sram.v dv/gate/gate_rf.v dv/gate/gate_rom.v \
                  dv/gate/gate_fuse.v
+GATE_HEADERS  := dv/gate/gate_tb_tasks.vh dv/gate/gate_rom_data.vh
 GATE_RTL      := $(filter %.v,$(shell cat $(REDUCED_F)))
 GATE_FLAGS    := $(INCLUDES)
 GATE_TOP      := smb_top
@@ -46,6 +47,7 @@ GATE_ROOTS    := -s tb_layout -s gate_macro_ctl
 GATE_TB       := dv/gate/tb_layout.v dv/gate/gate_macro_ctl.v dv/gate/gate_fuse.v \
                  dv/gate/fakeram7_256x34.v dv/gate/fakeregfile_32x46.v \
                  dv/gate/fakeregfile_64x64.v dv/gate/gate_regfile.v
+GATE_HEADERS  := dv/gate/gate_tb_tasks.vh dv/gate/gate_macro_fault.vh
 GATE_WORDS    := $(shell cat $(GATE_FILE_LIST) 2>/dev/null)
 GATE_OTHER    := $(filter-out %.v +define+% +incdir+% -G%,$(GATE_WORDS))
 GATE_RTL      := $(patsubst rtl/smb_ram_1r1w.v,syn/asap7/smb_ram_1r1w.v, \
@@ -67,6 +69,8 @@ endif
 # ----------------------------------------------------------------------------
 # Gate-level test
 # ----------------------------------------------------------------------------
+# GATE_HEADERS are the testbench includes, which are found through -Idv/gate.
+#
 # The netlist is the one that make synth SMB_CONFIG=reduced or make pnr leaves
 # in the same build folder. It is not built here because synthesis and layout
 # take far longer than the test. The cell models print "sorry" notes for
@@ -102,6 +106,9 @@ ifneq ($(GATE_SOURCE),rtl)
 	  test -f $$cells || { echo "no cell models $$cells" >&2; exit 1; }; \
 	done
 endif
+	@for header in $(GATE_HEADERS); do \
+	  test -f $$header || { echo "no include $$header" >&2; exit 1; }; \
+	done
 	@mkdir -p $(GATE_DIR)
 	@clock_forces=""; \
 	if [ "$(GATE_CONFIG)" = layout ] && [ "$(GATE_SOURCE)" = netlist ]; then \
