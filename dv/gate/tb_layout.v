@@ -55,6 +55,7 @@ module tb_layout;
   // ==========================================================================
   // Test set-up
   // ==========================================================================
+  localparam BENCH           = "tb_layout";
   localparam CLOCK_HALF      = 1.0;
   localparam SETTLE          = 0.5;
   localparam RESET_CYCLES    = 8;
@@ -355,54 +356,9 @@ module tb_layout;
   end
 `endif
 
-  // ==========================================================================
-  // Clock, cycle count and watchdog
-  // ==========================================================================
-  // Cycle n is the interval after rising edge n. Inputs change and outputs
-  // are sampled at the falling edge.
-  integer cycle;
-  integer errors;
-  integer reports;
-  integer unknown_samples;
+  `include "gate_tb_tasks.vh"
 
-  initial begin
-    clk             = 1'b0;
-    cycle           = 0;
-    errors          = 0;
-    reports         = 0;
-    unknown_samples = 0;
-  end
-
-  always #(CLOCK_HALF) clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle = cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_layout: watchdog at cycle %0d", cycle);
-      $finish;
-    end
-  end
-
-  task error;
-    input [8*96-1:0] message;
-    begin
-      errors = errors + 1;
-      if (reports < REPORT_LIMIT) begin
-        $display("ERROR cycle %0d: %0s", cycle, message);
-      end
-      reports = reports + 1;
-    end
-  endtask
-
-  task fatal;
-    input [8*96-1:0] message;
-    begin
-      $display("ERROR cycle %0d: %0s", cycle, message);
-      $display("FAIL tb_layout: %0d errors", errors + 1);
-      $finish;
-    end
-  endtask
-
+  // count or cycle against its expected value
   task expect_value;
     input [8*32-1:0] name;
     input integer seen;
@@ -420,21 +376,6 @@ module tb_layout;
   // ==========================================================================
   // Every output that is not a data or address bus, and the repair outputs.
   // From the first reset edge on each one must be 0 or 1 in every cycle.
-  task check_known;
-    input [8*24-1:0] name;
-    input [63:0] value;
-    begin
-      if (^value === 1'bx) begin
-        errors          = errors + 1;
-        unknown_samples = unknown_samples + 1;
-        if (reports < REPORT_LIMIT) begin
-          $display("ERROR cycle %0d: %0s is 0x%0h", cycle, name, value);
-        end
-        reports = reports + 1;
-      end
-    end
-  endtask
-
   always @(negedge clk) begin
     if (cycle >= FIRST_RESET_CYCLE) begin
       check_known("s_apb_pready", s_apb_pready);
@@ -475,8 +416,6 @@ module tb_layout;
   // ==========================================================================
   // While the domain is in reset the APB, status and repair outputs hold
   // their reset values, zero.
-  integer reset_end_cycle;
-
   wire [255:0] reset_outputs = {
     s_apb_pready,
     mbist_done,
@@ -498,8 +437,6 @@ module tb_layout;
     m_mem_b_rep_col
   };
 
-  initial reset_end_cycle = WATCHDOG_CYCLES;
-
   always @(negedge clk) begin
     if (cycle >= FIRST_RESET_CYCLE && cycle <= reset_end_cycle && reset_outputs !== 256'd0) begin
       errors = errors + 1;
@@ -520,6 +457,19 @@ module tb_layout;
   localparam LANES      = 2;
   localparam PASS_SPARE = `SMB_PASS_SPARE;
   localparam PASS_MAIN  = `SMB_PASS_MAIN;
+
+  function integer instance_lane;
+    input integer instance_number;
+    instance_lane = instance_number >= NUM_A ? LANE_B : LANE_A;
+  endfunction
+
+  // the shape A or shape B value of a lane
+  function integer lane_value;
+    input integer lane;
+    input integer value_a;
+    input integer value_b;
+    lane_value = lane == LANE_B ? value_b : value_a;
+  endfunction
 
   // op codes {invert, write}
   localparam [1:0] OP_R0 = 2'b00;
@@ -696,7 +646,7 @@ module tb_layout;
       lane_ops[lane]          = 0;
       lane_instructions[lane] = 0;
       previous_length         = -1;
-      col_bits                = lane == LANE_B ? CB_B : CB_A;
+      col_bits                = lane_value(lane, CB_A, CB_B);
       for (pass = PASS_SPARE; pass <= PASS_MAIN; pass = pass + 1) begin
         if (pass == PASS_SPARE) begin
           row_bits = lane == LANE_B ? 0 : 1;
@@ -860,9 +810,9 @@ module tb_layout;
     integer slot;
     integer entry;
     begin
-      lane    = fault_instance[index] >= NUM_A ? LANE_B : LANE_A;
-      columns = lane == LANE_B ? COLUMNS_B : COLUMNS_A;
-      flags   = lane == LANE_B ? TOPO_FLAGS_B : TOPO_FLAGS_A;
+      lane    = instance_lane(fault_instance[index]);
+      columns = lane_value(lane, COLUMNS_A, COLUMNS_B);
+      flags   = lane_value(lane, TOPO_FLAGS_A, TOPO_FLAGS_B);
       row     = fault_row[index];
       address = row * columns + fault_column[index];
       pass    = fault_spare[index] ? PASS_SPARE : PASS_MAIN;
@@ -902,8 +852,6 @@ module tb_layout;
   // ==========================================================================
   // Run monitor
   // ==========================================================================
-  integer first_op_cycle;
-  integer done_cycle;
   integer ops_before;
   integer pulse_count    [            0:NI-1];
   integer pulse_cycle    [  0:NI*MAX_FAILS-1];
@@ -1015,7 +963,7 @@ module tb_layout;
       end
 
       for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
-        lane          = gate_macro_ctl.macro_owner[macro] >= NUM_A ? LANE_B : LANE_A;
+        lane          = instance_lane(gate_macro_ctl.macro_owner[macro]);
         expected_kind = OP_NONE;
         expected_word = 0;
         if (!gap && slot_count < lane_cost[lane]) begin
@@ -1024,7 +972,7 @@ module tb_layout;
           expected_word = schedule_address[entry];
           // spare rows sit above the main array in the macro
           if (schedule_pass[entry] == PASS_SPARE) begin
-            expected_word = expected_word + (lane == LANE_B ? MAIN_WORDS_B : MAIN_WORDS_A);
+            expected_word = expected_word + lane_value(lane, MAIN_WORDS_A, MAIN_WORDS_B);
           end
         end
         seen_kind = OP_NONE;
@@ -1067,136 +1015,13 @@ module tb_layout;
     integer lane;
     begin
       for (macro = 0; macro < gate_macro_ctl.macros; macro = macro + 1) begin
-        lane = gate_macro_ctl.macro_owner[macro] >= NUM_A ? LANE_B : LANE_A;
+        lane = instance_lane(gate_macro_ctl.macro_owner[macro]);
         if (gate_macro_ctl.pin_count[macro] != lane_ops[lane]) begin
           $display("ERROR: macro %0d of instance %0d took %0d operations, expected %0d", macro,
                    gate_macro_ctl.macro_owner[macro], gate_macro_ctl.pin_count[macro],
                    lane_ops[lane]);
           errors = errors + 1;
         end
-      end
-    end
-  endtask
-
-  // ==========================================================================
-  // APB
-  // ==========================================================================
-  // Inputs change at the falling edge and PREADY is taken half a cycle
-  // later, ahead of the rising edge that completes the transfer.
-  integer apb_waits;
-  integer apb_setup_cycle;
-
-  task apb_transfer;
-    input write;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] write_data;
-    output [31:0] read_data;
-    output slave_error;
-    begin
-      @(negedge clk);
-      apb_setup_cycle = cycle;
-      s_apb_psel      = 1'b1;
-      s_apb_penable   = 1'b0;
-      s_apb_pwrite    = write;
-      s_apb_paddr     = address;
-      s_apb_pwdata    = write_data;
-      s_apb_pstrb     = 4'hf;
-
-      @(negedge clk);
-      s_apb_penable = 1'b1;
-      apb_waits     = 0;
-      #(SETTLE);
-      while (s_apb_pready !== 1'b1) begin
-        apb_waits = apb_waits + 1;
-        if (apb_waits > APB_WAIT_LIMIT) begin
-          fatal("PREADY did not rise");
-        end
-        @(negedge clk);
-        #(SETTLE);
-      end
-      read_data   = s_apb_prdata;
-      slave_error = s_apb_pslverr;
-
-      @(negedge clk);
-      s_apb_psel    = 1'b0;
-      s_apb_penable = 1'b0;
-      s_apb_pwrite  = 1'b0;
-
-      if (apb_waits != APB_WAITS) begin
-        $display("ERROR cycle %0d: transfer at 0x%04h had %0d wait states", cycle, address,
-                 apb_waits);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_write;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] write_data;
-    reg [31:0] read_data;
-    reg        slave_error;
-    begin
-      apb_transfer(1'b1, address, write_data, read_data, slave_error);
-      if (slave_error !== 1'b0) begin
-        $display("ERROR cycle %0d: write 0x%08h to 0x%04h refused", cycle, write_data, address);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_write_refused;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] write_data;
-    reg [31:0] read_data;
-    reg        slave_error;
-    begin
-      apb_transfer(1'b1, address, write_data, read_data, slave_error);
-      if (slave_error !== 1'b1) begin
-        $display("ERROR cycle %0d: write 0x%08h to 0x%04h accepted, expected PSLVERR", cycle,
-                 write_data, address);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_read_refused;
-    input [`SMB_PADDR_W-1:0] address;
-    reg [31:0] read_data;
-    reg        slave_error;
-    begin
-      apb_transfer(1'b0, address, 32'd0, read_data, slave_error);
-      if (slave_error !== 1'b1 || read_data !== 32'd0) begin
-        $display("ERROR cycle %0d: read of 0x%04h gave 0x%08h with PSLVERR %b, expected zero and 1",
-                 cycle, address, read_data, slave_error);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_read;
-    input [`SMB_PADDR_W-1:0] address;
-    output [31:0] read_data;
-    reg slave_error;
-    begin
-      apb_transfer(1'b0, address, 32'd0, read_data, slave_error);
-      if (slave_error !== 1'b0) begin
-        $display("ERROR cycle %0d: read of 0x%04h refused", cycle, address);
-        errors = errors + 1;
-      end
-    end
-  endtask
-
-  task apb_expect;
-    input [`SMB_PADDR_W-1:0] address;
-    input [31:0] expected;
-    input [8*24-1:0] name;
-    reg [31:0] read_data;
-    begin
-      apb_read(address, read_data);
-      if (read_data !== expected) begin
-        $display("ERROR cycle %0d: %0s reads 0x%08h, expected 0x%08h", cycle, name, read_data,
-                 expected);
-        errors = errors + 1;
       end
     end
   endtask
@@ -1240,6 +1065,18 @@ module tb_layout;
     end
   endfunction
 
+  // Both hold drivers wait here at once, so the task is automatic.
+  task automatic wait_for_cycle;
+    input integer target;
+    input [8*96-1:0] late_message;
+    begin
+      if (cycle > target) begin
+        error(late_message);
+      end
+      while (cycle < target) @(negedge clk);
+    end
+  endtask
+
   task drive_pin_holds;
     integer window;
     integer hold_cycle;
@@ -1248,10 +1085,7 @@ module tb_layout;
       for (window = 0; window < window_count; window = window + 1) begin
         if (!window_register[window]) begin
           hold_cycle = window_cycle(window_slot[window]) - 2;
-          if (cycle > hold_cycle) begin
-            error("hold window missed");
-          end
-          while (cycle < hold_cycle) @(negedge clk);
+          wait_for_cycle(hold_cycle, "hold window missed");
           mbist_hold[CTRL] = 1'b1;
           repeat (window_length[window]) @(negedge clk);
           mbist_hold[CTRL] = 1'b0;
@@ -1271,20 +1105,14 @@ module tb_layout;
         if (window_register[window]) begin
           set_edge   = window_cycle(window_slot[window]) - 2;
           clear_edge = set_edge + window_length[window];
-          if (cycle > set_edge - 3) begin
-            error("HOLD window missed");
-          end
-          while (cycle < set_edge - 3) @(negedge clk);
+          wait_for_cycle(set_edge - 3, "HOLD window missed");
           hold_clear_edge = WATCHDOG_CYCLES;
           hold_set_edge   = set_edge;
           apb_write(`SMB_REG_HOLD, 1 << CTRL);
           expect_value("HOLD set edge", apb_setup_cycle + 2, set_edge);
           apb_expect(`SMB_REG_CTRL_BASE + CTRL * `SMB_REG_CTRL_STRIDE + `SMB_CREG_STATUS,
                      CTRL_STATUS_FROZEN, "controller STATUS");
-          if (cycle > clear_edge - 3) begin
-            error("HOLD window too short");
-          end
-          while (cycle < clear_edge - 3) @(negedge clk);
+          wait_for_cycle(clear_edge - 3, "HOLD window too short");
           hold_clear_edge = clear_edge;
           apb_write(`SMB_REG_HOLD, 0);
           expect_value("HOLD clear edge", apb_setup_cycle + 2, clear_edge);
@@ -1301,25 +1129,23 @@ module tb_layout;
   // in macro word capture_word, which may be a spare-row word.
   task select_fault;
     input integer index;
+    integer lane;
+    integer main_words;
     integer captures_before;
     integer macro_word;
     begin
+      lane       = instance_lane(fault_instance[index]);
+      main_words = lane_value(lane, MAIN_WORDS_A, MAIN_WORDS_B);
+      macro_word = fault_row[index] * lane_value(lane, COLUMNS_A, COLUMNS_B) + fault_column[index];
       if (fault_spare[index]) begin
-        macro_word = (fault_instance[index] < NUM_A ? MAIN_WORDS_A : MAIN_WORDS_B) +
-            fault_row[index] * (fault_instance[index] < NUM_A ? COLUMNS_A : COLUMNS_B) +
-            fault_column[index];
-      end else begin
-        macro_word = fault_row[index] * (fault_instance[index] < NUM_A ? COLUMNS_A : COLUMNS_B) +
-            fault_column[index];
+        macro_word = macro_word + main_words;
       end
       captures_before              = gate_macro_ctl.captures;
       gate_macro_ctl.capture_word  = macro_word;
       gate_macro_ctl.capture_value = fault_value[index];
       gate_macro_ctl.capture       = 1'b1;
 
-      functional_write(fault_instance[index],
-                       macro_word % (fault_instance[index] < NUM_A ? MAIN_WORDS_A : MAIN_WORDS_B),
-                       fault_bit[index]);
+      functional_write(fault_instance[index], macro_word % main_words, fault_bit[index]);
       repeat (3) @(negedge clk);
       gate_macro_ctl.capture = 1'b0;
       if (gate_macro_ctl.captures != captures_before + 1) begin
@@ -1402,10 +1228,13 @@ module tb_layout;
     end
   endtask
 
+  // the faults of the last run and the RA state they left
   task clear_faults;
     begin
       ->gate_macro_ctl.clear_faults;
       fault_count = 0;
+      apb_write(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_CMD, 1 << `SMB_RACMD_CLEAR);
+      apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_REPAIRED_LO, 0, "RA_REPAIRED_LO");
     end
   endtask
 
@@ -1629,21 +1458,6 @@ module tb_layout;
     end
   endtask
 
-  task wait_done;
-    integer wait_cycles;
-    begin
-      wait_cycles = 0;
-      while (done_cycle < 0) begin
-        wait_cycles = wait_cycles + 1;
-        if (wait_cycles > RUN_MAX + window_count * 32) begin
-          fatal("mbist_done did not rise");
-        end
-        @(negedge clk);
-      end
-      @(negedge clk);
-    end
-  endtask
-
   task run_test;
     integer        elapsed;
     integer        slot;
@@ -1680,7 +1494,7 @@ module tb_layout;
             error("mbist_busy low during the run");
           end
           drive_register_holds;
-          wait_done;
+          wait_done(RUN_MAX + window_count * 32);
         end
       join
       monitor_on = 1'b0;
@@ -1713,13 +1527,7 @@ module tb_layout;
       check_pin_counts;
 
       // pins
-      if (mbist_fail !== expect_fail) begin
-        $display("ERROR: mbist_fail is %b after done, expected %b", mbist_fail, expect_fail);
-        errors = errors + 1;
-      end
-      if (mbist_busy !== 1'b0) begin
-        error("mbist_busy high after done");
-      end
+      check_done_pins(expect_fail);
       check_pulses;
 
       // status
@@ -1728,11 +1536,7 @@ module tb_layout;
           STATUS_DONE | (expect_fail << `SMB_ST_FAIL) | (expect_spare_fail << `SMB_ST_SPARE_FAIL),
           "STATUS");
       apb_expect(`SMB_REG_ACTIVE_WEIGHT, 0, "ACTIVE_WEIGHT");
-      apb_expect(`SMB_REG_GROUP_STARTED, 1 << GROUP, "GROUP_STARTED");
-      apb_expect(`SMB_REG_GROUP_DONE, 1 << GROUP, "GROUP_DONE");
-      apb_expect(`SMB_REG_GROUP_FAIL, expect_fail << GROUP, "GROUP_FAIL");
-      apb_expect(`SMB_REG_GROUP_ERROR, 0, "GROUP_ERROR");
-      apb_expect(`SMB_REG_GROUP_ABORTED, 0, "GROUP_ABORTED");
+      check_groups(1 << GROUP, expect_fail << GROUP);
       apb_expect(`SMB_REG_INST_FAIL_LO, inst_fail, "INST_FAIL_LO");
       apb_expect(`SMB_REG_INST_FAIL_HI, 0, "INST_FAIL_HI");
       apb_expect(`SMB_REG_SPARE_FAIL_LO, spare_fail, "SPARE_FAIL_LO");
@@ -1747,17 +1551,15 @@ module tb_layout;
   task set_rows;
     input integer lane;
     input integer rows;
+    reg [31:0] address;
     reg [31:0] value;
     begin
-      if (lane == LANE_B) begin
-        value = rows | (CB_B << `SMB_TOPO_COL_BITS_LO) | (TOPO_FLAGS_B << `SMB_TOPO_TWIST);
-        apb_write(`SMB_REG_TOPO_BASE + `SMB_SHAPE_B * `SMB_REG_TOPO_STRIDE, value);
-        apb_expect(`SMB_REG_TOPO_BASE + `SMB_SHAPE_B * `SMB_REG_TOPO_STRIDE, value, "TOPO[B]");
-      end else begin
-        value = rows | (CB_A << `SMB_TOPO_COL_BITS_LO) | (TOPO_FLAGS_A << `SMB_TOPO_TWIST);
-        apb_write(`SMB_REG_TOPO_BASE + `SMB_SHAPE_A * `SMB_REG_TOPO_STRIDE, value);
-        apb_expect(`SMB_REG_TOPO_BASE + `SMB_SHAPE_A * `SMB_REG_TOPO_STRIDE, value, "TOPO[A]");
-      end
+      address = `SMB_REG_TOPO_BASE +
+          (lane == LANE_B ? `SMB_SHAPE_B : `SMB_SHAPE_A) * `SMB_REG_TOPO_STRIDE;
+      value = rows | (lane_value(lane, CB_A, CB_B) << `SMB_TOPO_COL_BITS_LO) |
+          (lane_value(lane, TOPO_FLAGS_A, TOPO_FLAGS_B) << `SMB_TOPO_TWIST);
+      apb_write(address, value);
+      apb_expect(address, value, lane == LANE_B ? "TOPO[B]" : "TOPO[A]");
       topo_rows[lane] = rows;
     end
   endtask
@@ -1781,28 +1583,10 @@ module tb_layout;
   // ==========================================================================
   // Test
   // ==========================================================================
-  integer reset_release_cycle;
-  integer ready_cycle;
   integer instance_number;
 
   initial begin
-    // every input known from time 0, both resets asserted
-    rst_n             = 1'b0;
-    trst_n            = 1'b0;
-    tck               = 1'b0;
-    tms               = 1'b1;
-    tdi               = 1'b0;
-    s_apb_psel        = 1'b0;
-    s_apb_penable     = 1'b0;
-    s_apb_pwrite      = 1'b0;
-    s_apb_paddr       = {`SMB_PADDR_W{1'b0}};
-    s_apb_pwdata      = 32'd0;
-    s_apb_pstrb       = 4'd0;
-    s_apb_pprot       = 3'd0;
-    mbist_hold        = {NC{1'b0}};
-    scan_mode         = 1'b0;
-    scan_iso_mode     = 2'd0;
-    m_bitmap_tready   = 1'b1;
+    idle_inputs;
     fault_count       = 0;
     fail_count        = 0;
     window_count      = 0;
@@ -1811,11 +1595,7 @@ module tb_layout;
     functional_idle;
     load_march_c_plus;
 
-`ifdef GATE_RTL
-    $display("tb_layout: RTL");
-`else
-    $display("tb_layout: netlist");
-`endif
+    announce_source;
 
     if (NUM_CTRL != LAYOUT_NUM_CTRL || NUM_A != LAYOUT_NUM_A || NUM_B != LAYOUT_NUM_B ||
         NUM_C != 0 || NUM_D != 0) begin
@@ -1827,26 +1607,7 @@ module tb_layout;
       fatal("shape defines differ from the layout build");
     end
 
-    // reset release, the domain leaves reset three edges later
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n               = 1'b1;
-    trst_n              = 1'b1;
-    reset_release_cycle = cycle;
-    reset_end_cycle     = cycle + 2;
-
-    // boot load of a blank fuse array
-    while (repair_ready !== 1'b1) begin
-      if (cycle > reset_release_cycle + 3 + BOOT_MAX) begin
-        fatal("repair_ready did not rise within the boot load bound");
-      end
-      @(negedge clk);
-    end
-    ready_cycle = cycle;
-    $display("boot: repair_ready in cycle %0d, %0d cycles after the domain left reset",
-             ready_cycle, ready_cycle - (reset_release_cycle + 3));
-    if (repair_error !== 1'b0) begin
-      error("repair_error set by a blank fuse array");
-    end
+    reset_and_boot;
 
     identify_macros;
     build_schedules;
@@ -1897,8 +1658,6 @@ module tb_layout;
     // stuck cells in spare rows
     $display("run 3: stuck cells in a spare row of one instance per shape");
     clear_faults;
-    apb_write(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_CMD, 1 << `SMB_RACMD_CLEAR);
-    apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_REPAIRED_LO, 0, "RA_REPAIRED_LO");
     add_fault(SPARE_INST_A, 1, SPARE_ROW_A, SPARE_COL_A, SPARE_BIT_A, SPARE_VALUE_A);
     add_fault(SPARE_INST_B, 1, SPARE_ROW_B, SPARE_COL_B, SPARE_BIT_B, SPARE_VALUE_B);
     run_test;
@@ -1906,8 +1665,6 @@ module tb_layout;
     // user program in the store, fetched across holds
     $display("run 4: user microcode across holds, one stuck cell in the main array");
     clear_faults;
-    apb_write(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_CMD, 1 << `SMB_RACMD_CLEAR);
-    apb_expect(`SMB_REG_REPAIR_BASE + `SMB_RREG_RA_REPAIRED_LO, 0, "RA_REPAIRED_LO");
     add_fault(USER_INST, 0, USER_ROW, USER_COL, USER_BIT, USER_VALUE);
     set_rows(LANE_A, USER_ROWS_A);
     set_rows(LANE_B, USER_ROWS_B);
@@ -1941,19 +1698,7 @@ module tb_layout;
       errors = errors + 1;
     end
 
-    repeat (4) @(negedge clk);
-    $display("%0d cycles simulated, %0d unknown control output samples from cycle %0d on", cycle,
-             unknown_samples, FIRST_RESET_CYCLE);
-    if (errors == 0) begin
-`ifdef GATE_RTL
-      $display("PASS tb_layout (RTL)");
-`else
-      $display("PASS tb_layout (netlist)");
-`endif
-    end else begin
-      $display("FAIL tb_layout: %0d errors", errors);
-    end
-    $finish;
+    finish_test;
   end
 
 endmodule
