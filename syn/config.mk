@@ -111,15 +111,16 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
 # ----------------------------------------------------------------------------
 # Clock tree and hold
 # ----------------------------------------------------------------------------
-# With the default macro clustering, several macros shared one clock leaf and
-# the clock reached the farthest through about 190 ps of wire, which the hold
-# repair after the clock tree, working on placement parasitics, did not see in
-# full: after global route 8 macro input pins missed hold at BC by up to 20 ps.
-# Each macro gets a leaf of its own, and hold is repaired to a margin of 15 ps
-# (the library unit is the picosecond) to cover the estimate's error. The
-# other arguments are the flow's defaults.
+# With the default macro clustering, up to four macros shared one clock leaf
+# and the clock reached the farthest through about 190 ps of wire, which the
+# hold repair after the clock tree, working on placement parasitics, did not
+# see in full: after global route 8 macro input pins missed hold at BC by up
+# to 20 ps. Macros are clustered in pairs instead (a size of 1 stops the clock
+# tree step with a segmentation fault in this OpenROAD), and hold is repaired
+# to a margin of 15 ps (the library unit is the picosecond) to cover the
+# estimate's error. The other arguments are the flow's defaults.
 export CTS_ARGS          = -sink_clustering_enable -repair_clock_nets \
-                           -macro_clustering_size 1
+                           -macro_clustering_size 2
 export HOLD_SLACK_MARGIN = 15
 
 endif
