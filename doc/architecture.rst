@@ -234,8 +234,8 @@ each kind commit in one cycle. ``smb_ra_final`` tries the empty row set,
 each single row and each pair of rows, one candidate per cycle, taking each
 distinct row from the first table slot that holds it, and a short pipeline
 keeps the best candidate under the order of the specification. The longest
-final allocation seen in the unit bench is 58 cycles for shape A and 11 for
-shape B.
+final allocations in ``ra_target_a`` and ``ra_target_b`` (``make test`` at
+ffe9f3e) are 58 cycles for shape A and 12 for shape B.
 
 11 Repair chain and fuse controller
 ===================================
@@ -271,8 +271,8 @@ word register changes only in scan mode outside a run.
 13 Layout build
 ===============
 
-The layout build (``rtl/smb_layout.f``) is the configuration that the stock
-OpenROAD flow places and routes: one controller, four shape A and four shape
+The layout build (``rtl/smb_layout.f``) is the configuration that ``make
+pnr`` places and routes with the stock OpenROAD flow: one controller, four shape A and four shape
 B collars at reduced geometry, and no register file or ROM. The wrapper
 ``smb_layout`` in ``syn/`` places each shape A collar on one
 ``fakeram7_256x34`` macro and each shape B collar on two side by side. A main

@@ -133,6 +133,16 @@ Tests                                             Cases
                                                   tile images, APPLY and PROGRAM after an
                                                   aborted group, a programming read-back lost
                                                   once and never returned
+``fuse_boot_*``                                   boot load of records past the last instance,
+                                                  not repairable, with reserved bits set, out
+                                                  of order or in a second word, and a header
+                                                  time-out
+``ra_abort_reads_incomplete``                     RA result of a slice whose group was aborted
+``march_cp_smoke_shape_a``                        one built-in March C+ group end to end
+``fuse_image_*``, ``fuse_model_*``,               self-checks of the fuse image encoder, the
+``memmodel_*``, ``model_*``                       fuse array agent, the macro fault models and
+                                                  the March interpreter against hand-worked
+                                                  cases
 ================================================  ============================================
 
 The bound checkers run in every test. They cover the APB protocol and the
@@ -243,9 +253,9 @@ overflow increments. It must lie between the fails of the last two cycles and
 those of the last four, so it is zero once no fail has arrived for four
 cycles. A lost fail leaves it too high and a duplicated one too low.
 
-The budget proof takes about three minutes and the others under half a minute each.
-The tasks run in parallel, so the target takes about as long as the budget
-proof.
+In the CI run of ffe9f3e on two cores (``bash .ci/run``) the budget proof
+took 251 s and every other task 145 s or less. The tasks run in parallel,
+so the target takes about as long as the budget proof.
 
 5 Coverage
 ==========
@@ -264,8 +274,8 @@ Verilator places its line points on statement blocks, not on source lines.
 One point stands for every statement of its block, and a line that holds only
 a declaration, a continuous assignment, a ``begin`` or an ``end`` carries no
 block point. The report therefore calls them blocks. The kinds of point
-counted are given in the following table with the figures of one
-``make test COVERAGE=1`` run.
+counted are given in the following table with the figures of
+``make test COVERAGE=1`` in the CI run of ffe9f3e on two cores.
 
 =============  ===================================================  ======  =======
 Kind           Placed on                                            Points  Covered
@@ -331,7 +341,7 @@ File                     Blocks           Branches
 every file               593/594 (99.8%)  721/722 (99.9%)
 =======================  ===============  ===============
 
-Every cover point was hit. The fewest hits were 2 (``c_fuse_boot_timeout``),
+Every cover point was hit in that run. The fewest hits were 2 (``c_fuse_boot_timeout``),
 6 (``c_fuse_program_retry``) and 9 (``c_abort_in_run``).
 
 6 Not covered
