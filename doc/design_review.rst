@@ -145,8 +145,8 @@ No.   Failing case                                 Severity  Fix                
       data after an edge with its read enable                word of the last enabled read.                  RTL (run 4)
       low, so a microcode fetch held across a
       freeze reads a wrong instruction.
-46    The final GDS merge stops on the register    Serious   ``GDS_ALLOW_EMPTY`` matches every fake macro.   ``make pnr``, whose final stage has not been
-      file macros, which have no layout view.                                                                reached yet
+46    The final GDS merge stops on the register    Serious   ``GDS_ALLOW_EMPTY`` matches every fake macro.   ``make pnr`` (its final merge writes the GDS)
+      file macros, which have no layout view.
 47    The platform's macro models do not parse or  Serious   The project writes its own models of the        ``make gatesim GATE_CONFIG=layout``
       ignore the write mask, so no layout netlist            macros it uses.
       can be simulated.

@@ -367,7 +367,9 @@ the reduced build, whose netlist comes from ``make synth
 SMB_CONFIG=reduced``. ``dv/gate/tb_layout.v`` (``GATE_CONFIG=layout``)
 tests the layout build with the project's own models of the ASAP7 fake
 macros, and takes the routed netlist that ``make pnr`` leaves. Both run on
-the RTL in CI.
+the RTL in CI. The routed netlist of the layout in section 6 of the README
+passes all four runs of the layout testbench in 8,668 cycles, as do the
+RTL and the synthesized netlist of ffe9f3e.
 
 The layout testbench makes four runs, which are listed in the following
 table. Every run checks each macro's operations at its pins cycle by cycle

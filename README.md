@@ -6,7 +6,7 @@ register file and ROM instances with four concurrent March controllers at
 533 MHz under a programmable power budget, analyses two-dimensional
 redundancy on the fly, logs fails for diagnosis, checks the ROMs by
 signature and repairs through fuses. It is controlled through an APB4 slave
-and an IEEE 1149.1 TAP. It is written in Verilog-2005 and verified with a
+and an IEEE 1149.1 TAP. It is written in Verilog-2005 and tested with a
 C++ Verilator harness.
 
 ```
@@ -27,7 +27,33 @@ C++ Verilator harness.
         mbist_done, mbist_fail, mbist_dyn_fail, repair_ready
 ```
 
-## Features
+## 1 Release 1.0
+
+Release 1.0 contains every feature of section 2. Its checks are given in
+the following table with the commit at which each was run. Commits after
+them change only documents, the gate-level testbenches, which were run
+again after the change, and the layout's clock tree settings, which its
+route used.
+
+| Check | Result | Commit | Measured by |
+|---|---|---|---|
+| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 1,005 s on 8 cores | 67c3c89 | `bash .ci/run` |
+| The same on two cores | pass in 94 minutes, 393 tests passed and 0 failed | ffe9f3e | `taskset -c 6,7 bash .ci/run` |
+| Layout of one controller with eight collars | every net routed, 0 router violations, setup +229.2 ps at WC, hold +19.9 ps at BC | ffe9f3e and 4566013 (section 6) | `make pnr` |
+| Synthesized and routed layout netlists from X in Icarus | pass: four runs each, 8,668 cycles, every control output known from cycle 3 on | synthesized netlist at ffe9f3e, routed netlist of the layout above with the testbench of 57fa0d9 | `make gatesim GATE_CONFIG=layout` |
+| Full tile at 533 MHz | 593,918 cells, setup +105.2 ps at WC, hold +36.2 ps at BC, no failing endpoint | dd04aeb | `make synth` |
+| Reduced build at 533 MHz and its netlist from X in Icarus | 210,190 cells, setup +81.6 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 57fa0d9 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
+| Seed sweep of the top-level tests whose stimulus depends on the seed | 928 runs of 26 tests of `tb_reduced` and 6 of `tb_full` at seeds 2 to 30, all passed | ffe9f3e | `tb_reduced --test NAME --seed N`, `tb_full --test NAME --seed N` |
+
+The RTL, constraints and synthesis settings of the full tile and the
+reduced build are unchanged since dd04aeb, and the reduced build gave the
+same figures at both commits. The known issues of section 8
+are limits of the design or measured misses. None of them is data
+corruption or a hang.
+
+## 2 Features
+
+The features of the release are given in the following table.
 
 | Feature | Release state |
 |---|---|
@@ -36,7 +62,7 @@ C++ Verilator harness.
 | Scheduler: 16 groups, banked invocation, power budget with registered headroom, abort | built |
 | Four controllers with one lane per shape, built-in March C+ and ROM read, 64-word user microcode | built |
 | Controller count (1 to 4), shapes without instances and the geometry of shapes A and B set by the file list | built |
-| Layout build of one controller with eight collars on ASAP7 SRAM macros, with `make pnr` | built |
+| Layout build of one controller with eight collars on ASAP7 SRAM macros, with `make pnr` | built, routed with no violation |
 | Address orders column-fast, row-fast and address complement, up and down, per-shape topology tables | built |
 | Backgrounds solid, checkerboard, row and column stripe and LFSR on physical cells, with bit scramble | built |
 | Spare-row pass and spare I/O columns tested, spare-only fails reported apart | built |
@@ -48,7 +74,9 @@ C++ Verilator harness.
 | Redundancy analysis per repairable instance: must-repair during the test, exhaustive final cover | built |
 | Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
 
-## Folders
+## 3 Folders
+
+The folders of the repository are given in the following table.
 
 | Folder | Contents |
 |---|---|
@@ -61,7 +89,7 @@ C++ Verilator harness.
 | dv/gate/ | Icarus testbenches of the reduced and layout builds and the project's models of the macros they use |
 | sw/ | C register header |
 
-## Use
+## 4 Use
 
 `make test` builds and runs every test and ends with a line `N passed, M failed`.
 `tb_reduced`, `tb_full`, `tb_controller` and `tb_ra` run one process per
@@ -81,11 +109,9 @@ runs lint, elab, formal, mutants, the gate-level testbenches of the reduced
 and layout builds on the RTL and
 the instrumented test run side by side in one `make -j -k`, so that every
 check runs even after a failure. It then prints the coverage and test
-summaries. From a fresh clone on 8 cores, at the commit that merged the
-layout flow, it took 43 minutes while a layout run and two synthesis runs
-loaded the same machine. A run on an otherwise idle machine has not been
-timed. Its CPU time, about 140 CPU-minutes, puts a 2-core machine at about
-80 minutes.
+summaries. It took 1,005 s (17 minutes) on 8 cores in the CI run of
+67c3c89, and 94 minutes at ffe9f3e when bound to two cores with `taskset`
+while a layout run used the other six.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
 `FLOW_HOME`, is not part of CI and takes 75 to 90 minutes for the full tile
@@ -95,12 +121,13 @@ setup slack into each unit. `make gates` counts the generic Yosys gates of
 one RA slice and one SRAM collar of each shape, with the hierarchy kept, in
 a few minutes.
 
-`make pnr` places and routes the layout build (section below) with the
+`make pnr` places and routes the layout build (section 6) with the
 stock OpenROAD flow, from the same `syn/config.mk` and `syn/constraint.sdc`
 as `make synth`, and prints a summary of cells, area, utilization, unrouted
 nets, router violations, setup slack at WC and hold slack at BC after route.
 It fails when a section of the summary is missing or a criterion is missed.
-It needs `FLOW_HOME` and is not part of CI.
+It needs `FLOW_HOME` and is not part of CI. It takes about three hours on
+8 cores, and its detailed route peaks at about 23 GB of memory.
 
 `make gatesim` runs the reduced netlist that `make synth SMB_CONFIG=reduced`
 left in the same `BUILD` folder in Icarus Verilog, with the ASAP7 cell models
@@ -124,15 +151,17 @@ instance of each shape, and with stuck-at cells in spare rows, and a March C-
 user program across 15 holds. Each macro's operations are checked at its
 pins cycle by cycle, with every fail cycle, log record and RA result.
 
-## Area
+## 5 Area
 
 `make synth` reports the cells and area of every unit and module of the
 flat netlist. Flops and macros are placed by their names, and every other
 cell is given to the unit of the first named cell that it drives, so logic
 at a unit boundary counts with the unit whose registers it feeds. The full
 tile maps to 593,918 cells and 81,745 um2 at dd04aeb, against 624,428 cells
-before the RA table kept its pair matrices in registers. Its units are given
-in the following table (`make synth`).
+at 8b7fa8b, before the RA table kept its pair matrices in registers. The
+RTL, the constraints and the synthesis settings of the full tile and the
+reduced build are the same at the release commit. The full tile's units are
+given in the following table (`make synth`).
 
 | Unit | Instances | Cells each | Area each (um2) | Cells in all |
 |---|---|---|---|---|
@@ -166,9 +195,9 @@ controllers and the log hold their microcode stores (64 x 32 bits each) and
 the 32 x 180-bit record store in flops, about 15,000 cells per store, so
 those two units are much smaller in the layout build, which maps the arrays
 onto register file macros. The reduced build maps to 210,190 cells and
-29,550 um2 (`make synth SMB_CONFIG=reduced`).
+29,550 um2 at dd04aeb and at 57fa0d9 (`make synth SMB_CONFIG=reduced`).
 
-## Layout build
+## 6 Layout build
 
 `make pnr` routes the layout build (`rtl/smb_layout.f`), which is the
 configuration of the requirements' layout: one controller with eight
@@ -196,33 +225,49 @@ writes the whole word and a repair does not reach the memory.
 The port delays of `clk` are referred to the clock pin of a flop of the
 block's own clock tree (the second stage of the reset synchronizer), so
 that the neighbouring blocks, which sit on the same balanced tree, are
-modelled with the same insertion delay. Without it every input of the
-routed block showed a hold violation of the tree's insertion delay, about
-330 ps at BC, which the flow could not repair.
+modelled with the same insertion delay. Without it every input showed a
+hold violation of the tree's insertion delay (about 330 ps at BC) after the
+clock tree step, which the flow could not repair.
 
-The layout figures are given in the following table, measured by `make pnr`
-at adc8460 with the constraint fix of 9d15c00, on 8 cores of a machine
-shared with other jobs.
+The clock tree clusters the macros' clock pins in pairs and hold is repaired
+to a margin of 15 ps (`syn/config.mk`). With the flow's default clustering
+of up to four macros per leaf, the clock reached the farthest macro through
+about 190 ps of wire, and after global route 8 macro input pins missed hold
+at BC by up to 19.9 ps (`make pnr` at adc8460). A cluster of one macro stops
+the clock tree step of this OpenROAD with a segmentation fault.
+
+The layout figures are given in the following table. They were measured
+on 8 cores by `make pnr`, whose synthesis, floorplan and placement ran at
+ffe9f3e and every later stage with the clock tree settings of 4566013.
+The two differ only in those settings, which placement does not read, and
+the layout inputs are the same at the release commit. A 16 GB swap file
+was added during the detailed route as a guard, and 24 pages were written
+to it.
 
 | Stage | Figures |
 |---|---|
-| Synthesis | 73,266 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 14,887 um2 of which 4,949 um2 macros, 8 minutes |
-| Floorplan and placement | macros placed at the core edges, 56% utilization of the core, 33 minutes |
-| Clock tree | 75,241 standard cells after 1,469 hold buffers, setup +198.5 ps at WC, hold at BC met before route, 6 minutes |
-| Global route | 0 overflow on every layer, 23.6% of routing resources, 641,948 um of wire, setup +145.9 ps at WC, hold -19.9 ps at BC on 8 endpoints, 48 minutes |
-| Detailed route | not finished: the first pass left 23,878 violations after 29 minutes, and the run was stopped 50 minutes in, during the second pass (18,346 violations at 40% of it), using about 23 GB of the machine's 24 GB |
+| Synthesis | 70,731 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 14,610 um2, 7 minutes |
+| Floorplan and placement | macros at the core edges, 53% of the core after placement, 25 minutes |
+| Clock tree | 881 hold buffers to the 15 ps margin, setup +255.7 ps, 8 minutes |
+| Global route | 0 overflow on every layer, 21.3% of routing resources, 585,069 um of wire, 45 more hold buffers, no hold violation, 26 minutes |
+| Detailed route | 23,312 violations after the first iteration and 0 after the seventh, 471,799 um of wire, 23.3 GB peak memory, 102 minutes |
+| Final | 70,405 cells (70,388 standard cells and 17 macros), 15,087.8 um2 (5,143.4 um2 of macros), 54.8% of the 27,509.9 um2 core, 0 unrouted nets, 0 router violations, setup +229.2 ps at WC (`s_apb_psel` to the CSR budget register), hold +19.9 ps at BC (log read pointer to a log register file), no slew, capacitance or fanout violation |
 
-## Measured results
+## 7 Measured results
 
 The targets are the requirements' figures. Each result names the make target
-that measured it.
+that measured it. The `make test`, `make formal`, `make mutants` and coverage
+results are of ffe9f3e, from its CI run on two cores, and the log figures
+from the named tests run alone with `--verbose` on the same build. The RTL
+is the same at the release commit. The results are given in the following
+table.
 
 | Target | Result | Measured by |
 |---|---|---|
 | One operation per clock inside an element, read-write-read on one address in consecutive cycles | met on every shape | `make test` (`cycle_count_*`, `cycle_read_write_read_pins`) |
 | Built-in March C+ exactly 14 operations per word | met on every shape, alone and in mixed groups | `make test` (`cycle_count_*`) |
 | No more than 4 cycles between elements | 0 idle cycles between elements, 1 across a background loop, 2 from the spare to the main pass | `make test` (`cycle_count_*`) |
-| Group cycle count equal to the specification's formula | exact for every built-in run whose RA slices hold no fail cell, e.g. shape A at full depth: lane cost 114,916 cycles; with RA work done rises within the 96 extra cycles the specification allows (55 at most in the repair tests) | `make test` (`cycle_count_full_depth_a`, `tb_controller`, checker `a_builtin_exact`) |
+| Group cycle count equal to the specification's formula | exact for every built-in run whose RA slices hold no fail cell, e.g. shape A at full depth: lane cost 114,916 cycles; with RA work done rises within the 96 extra cycles the specification allows | `make test` (`cycle_count_full_depth_a`, `tb_controller`, checker `a_builtin_exact`) |
 | Retention pause of exactly the programmed count | exact for 1, 2 and 100 cycles on every shape | `make test` (`retention_pause`) |
 | External hold stops memory operations within 2 cycles | no operation from the second edge after the hold is sampled | `make test` (`hold_*`, checker `a_hold_pins_idle`) |
 | Redundancy analysis finds a valid repair for at least 98% of repairable random maps, 1,000 seeds per shape | shape A 574 of 574 repairable maps (100.0%), shape B 423 of 423 (100.0%), no miss, no map declared repaired that the exhaustive solver finds unrepairable | `make test` (`tb_ra`: `ra_target_a`, `ra_target_b`) |
@@ -231,33 +276,32 @@ that measured it.
 | Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `sched_budget_contention_seeds`) |
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile: 593,918 cells, 81,745 um2, worst setup slack +105.2 ps at WC (APB select to the CSR configuration registers) and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 210,190 cells, +81.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at dd04aeb | `make synth`, `make synth SMB_CONFIG=reduced` |
-| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | not met: after global route 0 overflow and setup +145.9 ps at WC, but hold -19.9 ps at BC on 8 macro input pins; detailed route did not finish (section Layout build) | `make pnr` |
-| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing) | `make formal` |
+| 533 MHz (1.876 ns) at the slow corner | full tile: 593,918 cells, 81,745 um2, worst setup slack +105.2 ps at WC (APB select to the CSR configuration registers) and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 210,190 cells, +81.6 ps at WC, +36.2 ps at BC, no failing endpoint (also at 57fa0d9); both unplaced with ideal clocks, measured at dd04aeb | `make synth`, `make synth SMB_CONFIG=reduced` |
+| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met: 0 unrouted nets, 0 router violations, setup +229.2 ps at WC, hold +19.9 ps at BC with the parasitics of the routed wires, 70,405 cells (section 6) | `make pnr` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 251 s | `make formal` |
 | Mutants caught | 45 of 46 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 593 of 594 statement blocks (99.8%), which Verilator reports as line points, 721 of 722 branches (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
-| The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
-| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL and on the synthesized layout netlist of adc8460 (8,668 cycles each); no routed netlist exists yet | `make gatesim GATE_CONFIG=layout` with `GATE_SOURCE=rtl` and with `GATE_NETLIST` naming the synthesized netlist |
+| The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of 57fa0d9: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
+| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL, on the synthesized layout netlist of ffe9f3e and on the routed netlist that `make pnr` left (8,668 cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` and with `GATE_NETLIST` naming the synthesized netlist |
 
-## Known issues
+## 8 Known issues
+
+The known limits of the design and of its checks are given in the following
+table.
 
 | Item | Reason |
 |---|---|
-| `make pnr` on the layout build does not pass: after global route hold is -19.9 ps at BC on 8 endpoints, with setup +145.9 ps at WC and no routing overflow, and detailed route did not finish | every failing path ends on a macro data or address pin (a shape A and a shape B fakeram, one log register file), whose clock arrives about 140 ps after its launching register's, through a long wire from a clock leaf that the clock tree shares between macros; the flow's hold repair stopped short of it. A clock leaf per macro and a hold margin in the repair are the next step (two attempts made, the first stopped at its clock tree step, see below) |
-| The layout build synthesizes to 73,266 cells, above the 60,000 aimed at so that the route fits the machine in about two hours; its detailed route needs about 23 GB and more than an hour | the eight RA slices are about 60% of its logic; the flow's area mapping gave more cells, not fewer |
-| The layout figures are of the RTL at adc8460 | the RA table and comparator area changes merged after it (about 10% less logic per slice in `make gates`) were not laid out; they pass the same tests and proofs |
-| The layout run was resumed from its own placement after a constraint fix | its first clock tree step stopped at the hold repair's buffer limit, because the `clk` port delays ignored the clock insertion delay; the fix in `syn/constraint.sdc` has no effect before the clock tree exists, so the placement was kept |
-| On the layout build a repair and a partial functional write do not reach the memory | the platform's fakeram has no repair inputs and no bit write mask, so those collar outputs are ports of `smb_layout`; repair is tested on the reduced and full builds |
-| The layout build is not run by `make test` | it is linted and elaborated, and its Icarus testbench runs on the RTL in CI |
-| The full tile and the reduced build are timed unplaced with ideal clocks | only the layout build is placed and routed |
-| Slack in the flat full-tile mapping moves by up to about 180 ps on unchanged logic when other RTL changes | with the same log RTL one run gave the log +128.5 ps and the next -50.8 ps, and identical RA slices differ by about 50 ps within one run |
-| Synthesis with the hierarchy kept (`SYNTH_HIERARCHICAL=1`) is not timed on this RTL | one such full-tile run on an earlier RTL missed 533 MHz by 12.2 ps in one RA slice; `make synth` maps flat |
-| CI has not been timed on an idle machine | the 43 minutes measured ran beside a layout and two synthesis runs, against the aim of about 30 minutes |
-| `cycle_count_full_depth_a` comes near the harness's 900 s wall-clock limit on a loaded machine | it took 9.5 minutes beside other jobs and needs about 4 of CPU; the limit is wall-clock, so a heavily loaded machine can fail it |
-| Two coverage points are not reached, the OVERFLOW saturation and the fuse controller's unused-state arm | listed with their reasons in section 6 of the verification plan; the target is met without them |
-| The clk-side request synchronizer of the TAP crossing is not reset | a reset value would show a false request level right after a clk domain reset; the reason is written in `smb_tap_cdc.v` |
-| A spare row whose failing I/Os are repaired only by a column that the repair register already uses is not counted as usable | the allocation rule of section 20.3 counts only new columns; the exhaustive solver would use it, so such a map would count as a miss (none arose in the target runs) |
-| A stop raised by the last fails of a group holds the owning controller's next group until RESUME | specified behaviour of section 18.4, listed because it can surprise software that resumes only while a group runs |
-| A user program whose consecutive instruction pairs last under 8 cycles can stall | the lanes share one microcode read port; the bound of the specification covers it |
-| A fuse record field beyond the shape's row or I/O range is cut, not refused, at the boot load | records come from the block's own chain capture, and the check word rejects a corrupted image (design review row 49) |
-| The ID register reads the same on every build | only the full tile is a product build (design review row 50) |
+| On the layout build a repair and a partial functional write do not reach the memory | The platform's fakeram has no repair inputs and no bit write mask, so those collar outputs are ports of `smb_layout`. Repair is tested on the reduced and full builds. |
+| The layout build is not run by `make test` | The Verilator harness drives the macro pins of `smb_top` and has no model of the fakeram and fakeregfile macros. `make lint` and `make elab` check `smb_top` with the layout file list, and CI runs `dv/gate/tb_layout.v` on the RTL of `smb_layout`. |
+| The full tile and the reduced build are timed unplaced with ideal clocks (`make synth`) | Only the layout build of one controller with eight collars is placed and routed, as the requirements allow for blocks past 40,000 cells. |
+| Setup slack of the flat full-tile mapping moves by up to about 180 ps on unchanged logic | ABC maps the whole tile at once, so a change elsewhere in the RTL moves it. In two full-tile `make synth` runs with the same log RTL the log had +128.5 ps and -50.8 ps, and identical RA slices differ by about 50 ps within one run. |
+| `make synth` maps the design flat | With the hierarchy kept (`SYNTH_HIERARCHICAL=1`) the RA slices lose optimization across their submodules. One full-tile run of that kind, on an earlier RTL, missed 533 MHz by 12.2 ps in one RA slice. |
+| `cycle_count_full_depth_a` is the test closest to the harness's wall-clock limit of 900 s per test | It needs about 4 CPU-minutes, so a heavily loaded machine can time it out. It passed in the CI runs of 67c3c89 on 8 cores and of ffe9f3e on two. |
+| Two coverage points are never reached, the saturation of OVERFLOW and the unused-state arm of the fuse controller | Section 6 of the verification plan gives the reasons. The coverage target is met without them. |
+| The clk-side request synchronizer of the TAP crossing has no reset | A reset value would show a false request level right after a clk domain reset. The reason is also written in `rtl/smb_tap_cdc.v`. |
+| A spare row whose failing I/Os are replaced only by columns that the repair register already uses is not counted as usable | The allocation rule of section 20.3 of the interface specification counts only new columns. The exhaustive solver would use such a row, so such a map would count as a miss. None arose in `ra_target_a` or `ra_target_b`. |
+| After a log stop raised by the last fails of a group, the owning controller starts its next group only after RESUME | This is specified in section 18.4 of the interface specification. Software must write RESUME after every stop, including one reported after the group's lanes have ended. |
+| A user program in which two consecutive instructions last under 8 cycles together has no exact cycle count | The lanes share one microcode read port, so a lane can wait up to 8 cycles per instruction for its next word. The group still ends within the bound of section 10.4 of the interface specification. |
+| The boot load does not range-check the row and I/O fields of a fuse record | Records come only from the block's own chain capture, whose fields are always in range, and the check word rejects a corrupted image (design review row 49). |
+| The ID register reads the same on every build | Only the full tile is a product build (design review row 50). |
+| `tb_controller` and `tb_ra` do not take the runner's `--seed` | They use fixed generator seeds and, in `tb_ra`, seeds by map index. `tb_ra --target-seeds` widens its fault maps. |
