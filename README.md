@@ -37,7 +37,7 @@ route used.
 
 | Check | Result | Commit | Measured by |
 |---|---|---|---|
-| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 1,005 s on 8 cores | 67c3c89 | `bash .ci/run` |
+| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 1,213 s on 8 cores, 393 tests passed and 0 failed | 892500c | `bash .ci/run` |
 | The same on two cores | pass in 94 minutes, 393 tests passed and 0 failed | ffe9f3e | `taskset -c 6,7 bash .ci/run` |
 | Layout of one controller with eight collars | every net routed, 0 router violations, setup +229.2 ps at WC, hold +19.9 ps at BC | ffe9f3e and 4566013 (section 6) | `make pnr` |
 | Synthesized and routed layout netlists from X in Icarus | pass: four runs each, 8,668 cycles, every control output known from cycle 3 on | synthesized netlist at ffe9f3e, routed netlist of the layout above with the testbench of 57fa0d9 | `make gatesim GATE_CONFIG=layout` |
@@ -109,8 +109,8 @@ runs lint, elab, formal, mutants, the gate-level testbenches of the reduced
 and layout builds on the RTL and
 the instrumented test run side by side in one `make -j -k`, so that every
 check runs even after a failure. It then prints the coverage and test
-summaries. It took 1,005 s (17 minutes) on 8 cores in the CI run of
-67c3c89, and 94 minutes at ffe9f3e when bound to two cores with `taskset`
+summaries. From a fresh clone it took 1,213 s (20 minutes) on 8 cores at
+892500c, and 94 minutes at ffe9f3e when bound to two cores with `taskset`
 while a layout run used the other six.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
@@ -296,7 +296,7 @@ table.
 | The full tile and the reduced build are timed unplaced with ideal clocks (`make synth`) | Only the layout build of one controller with eight collars is placed and routed, as the requirements allow for blocks past 40,000 cells. |
 | Setup slack of the flat full-tile mapping moves by up to about 180 ps on unchanged logic | ABC maps the whole tile at once, so a change elsewhere in the RTL moves it. In two full-tile `make synth` runs with the same log RTL the log had +128.5 ps and -50.8 ps, and identical RA slices differ by about 50 ps within one run. |
 | `make synth` maps the design flat | With the hierarchy kept (`SYNTH_HIERARCHICAL=1`) the RA slices lose optimization across their submodules. One full-tile run of that kind, on an earlier RTL, missed 533 MHz by 12.2 ps in one RA slice. |
-| `cycle_count_full_depth_a` is the test closest to the harness's wall-clock limit of 900 s per test | It needs about 4 CPU-minutes, so a heavily loaded machine can time it out. It passed in the CI runs of 67c3c89 on 8 cores and of ffe9f3e on two. |
+| `cycle_count_full_depth_a` is the test closest to the harness's wall-clock limit of 900 s per test | It needs about 4 CPU-minutes, so a heavily loaded machine can time it out. It passed in the CI runs of 892500c on 8 cores and of ffe9f3e on two. |
 | Two coverage points are never reached, the saturation of OVERFLOW and the unused-state arm of the fuse controller | Section 6 of the verification plan gives the reasons. The coverage target is met without them. |
 | The clk-side request synchronizer of the TAP crossing has no reset | A reset value would show a false request level right after a clk domain reset. The reason is also written in `rtl/smb_tap_cdc.v`. |
 | A spare row whose failing I/Os are replaced only by columns that the repair register already uses is not counted as usable | The allocation rule of section 20.3 of the interface specification counts only new columns. The exhaustive solver would use such a row, so such a map would count as a miss. None arose in `ra_target_a` or `ra_target_b`. |
