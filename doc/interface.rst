@@ -303,7 +303,8 @@ spare column k directly.
 
 The register file writes on its write port and reads on its read port with
 the same timing. A read and a write of one address in the same cycle return
-the old data. The ROM reads like the SRAM and ignores writes.
+the old data. A read and a write of different words in the same cycle act
+independently in a fault-free macro. The ROM reads like the SRAM and ignores writes.
 
 6 Command path
 ==============
@@ -475,8 +476,9 @@ PAUSED and CTRL_BUSY bits of controllers that are not built read zero.
 
 GROUP_CFG[g] holds CTRL (1:0), the controller that runs the group, and PROG
 (5:4), the program: 0 built-in March C+, 1 built-in ROM read, 2 the
-controller's user microcode. PROG value 3 is refused, and so is a CTRL value
-that names a controller the configuration does not build (NUM_CTRL or more).
+controller's user microcode, 3 built-in two-port program (section 8.2). A
+CTRL value that names a controller the configuration does not build
+(NUM_CTRL or more) is refused.
 
 INST_CFG[i] holds EN (0), GROUP (7:4) and WEIGHT (15:8). An instance with EN
 clear is in no group. BUDGET and ACTIVE_WEIGHT are in the same units as
@@ -619,6 +621,10 @@ Bits      Field     Meaning
                     complement, 3 as column-fast
 25        DIR       element: 0 up, 1 down
 24:22     NOPS      element: operations per word minus one
+21        CONC      element: every write carries a concurrent read
+                    (section 8.3)
+20        CPOL      element: the concurrent read expects the inverse
+                    background
 15:0      OPS       element: op k at 2k+1:2k, bit 2k write, bit 2k+1 invert
 23:0      CYCLES    pause: cycle count, zero is used as one
 ========  ========  =======================================================
@@ -656,6 +662,67 @@ Word  Instruction                                 Ops
 Here 0 is the background and 1 its inverse, and every element is
 column-fast. The built-in ROM read program is up (r0) followed by END, and
 runs one pass whatever BG_COUNT says because it has no LOOP.
+
+The built-in two-port program (PROG 3) is given in the following table. A
+write marked ``||rn`` carries a concurrent read that expects the background
+(``rn0``) or its inverse (``rn1``). The program applies exactly 18
+operations per word. It has no LOOP and always uses the solid background
+with background index 0, whatever BG_COUNT and BG_LIST hold, because a
+checkerboard or a stripe gives the neighbour the value just written and
+hides its disturbance. The LFSR is not used.
+
+====  ==========================================  ======  ============
+Word  Instruction                                 Ops     Encoding
+====  ==========================================  ======  ============
+0     up column-fast (w0)                         1       0x0000_0001
+1     up column-fast (r0, w1||rn0)                2       0x0060_000C
+2     up column-fast (r1, w0||rn1)                2       0x0070_0006
+3     down column-fast (r0, w1||rn0)              2       0x0260_000C
+4     down column-fast (r1, w0||rn1)              2       0x0270_0006
+5     up row-fast (r0, w1||rn0)                   2       0x0460_000C
+6     up row-fast (r1, w0||rn1)                   2       0x0470_0006
+7     down row-fast (r0, w1||rn0)                 2       0x0660_000C
+8     down row-fast (r1, w0||rn1)                 2       0x0670_0006
+9     down column-fast (r0)                       1       0x0200_0000
+10    END                                                 0x8000_0000
+====  ==========================================  ======  ============
+
+Elements 1 to 4 pair each written word with its word-line neighbour and
+elements 5 to 8 with its bit-line neighbour, in both directions and with
+both written values, so a write of either value disturbs a neighbour that
+holds the other.
+
+8.3 Concurrent reads
+--------------------
+
+An element with CONC set is a concurrent element. On the register file lane
+(shape C), every write of a concurrent element at step k of the element's
+order, for k below N-1, carries a concurrent read of the word at step k+1
+(the next word) on the read port in the same cycle. The next word's address
+follows section 9.2 for step k+1. Its expected word is the background of
+the next word (its own physical row and column parity and scramble, and the
+LFSR word of the write) with invert bit CPOL, so CPOL gives the value that
+the next word holds before the element reaches it. At step N-1 there is no
+next word and the write goes alone. Reads of a concurrent element are plain
+reads.
+
+A write with its concurrent read is one operation slot, so a concurrent
+element still costs (NOPS + 1) x N cycles and no idle cycle is added. The
+concurrent read is never to the word being written, because step k+1 is a
+different word of the same pass.
+
+In column-fast order the next word is the word-line neighbour of the
+written word (same row, next column position), except at the end of a row.
+In row-fast order it is the bit-line neighbour (same column, next logical
+row). Up order reads the higher neighbour and down order the lower one.
+With TWIST set, logical rows 2j+1 and 2j+2 are not physically adjacent, so
+a row-fast concurrent read then reaches a cell two physical rows away. TWIST
+resets to zero on shape C, and the neighbour rule above holds only with
+TWIST clear.
+
+Lanes A and B ignore CONC and CPOL and execute every write alone. The ROM
+lane ignores writes as before. A group that mixes shapes therefore keeps the
+cycle count of section 10.3 on every lane.
 
 9 Addresses and data
 ====================
@@ -791,6 +858,10 @@ s + Cmax - 1 + 8, where Cmax is the largest C among the group's lanes
 For the built-in March C+ with B backgrounds a pass over N words costs
 B x (14N + 1) + 1. Shape A at full depth costs 16 words of spare pass and
 8192 words of main pass, so C = B x 225 + 1 + B x 114689 + 1.
+
+For the built-in two-port program a pass over N words costs 18N + 1,
+whatever BG_COUNT holds. At full depth, shape A costs 289 + 147457 =
+147746 cycles, shape B 73 + 36865 = 36938, shape C 9217 and shape D 73729.
 
 The count is exact for the built-in programs. A user program is exact when
 every two consecutive executed instructions together last at least 8 cycles
@@ -928,8 +999,13 @@ While its group runs, each collar takes the lane bus of its controller and
 shape. A write drives every data bit and every spare I/O bit whose spare
 column is not enabled in the repair register. A read drives the expected word
 on ``wdata``. The register file collar drives the write port for writes and
-the read port for reads, never both in one cycle. The ROM collar drives
-chip enable and address for reads and nothing for writes.
+the read port for reads. A write with a concurrent read (section 8.3)
+drives both ports in the same cycle, the write port with the write and the
+read port with the next word's address. The collar keeps the expected word
+of every test read in a register of its own that follows the read port, so
+a concurrent read is compared with its own expected word and never with the
+write data. The ROM collar drives chip enable and address for reads and
+nothing for writes.
 
 13.3 Compare and fails
 ----------------------
@@ -994,6 +1070,21 @@ lane_lfsr_sel   1           LFSR background
 lane_x_even     1           data code for even bits
 lane_x_odd      1           data code for odd bits
 lane_lfsr       32          LFSR word
+==============  ==========  =================================================
+
+The register file lane (shape C) adds the concurrent read of section 8.3,
+with the signals in the following table. They share ``lane_lfsr_sel`` and
+``lane_lfsr`` with the write. ``lane_rd_en`` is high only with
+``lane_valid`` and ``lane_we``, so at most one read reaches the comparator
+in a cycle.
+
+==============  ==========  =================================================
+Signal          Bits        Meaning
+==============  ==========  =================================================
+lane_rd_en      1           concurrent read with this write
+lane_rd_addr    9           word address of the concurrent read
+lane_rd_x_even  1           expected data code of the read for even bits
+lane_rd_x_odd   1           expected data code of the read for odd bits
 ==============  ==========  =================================================
 
 Each lane also drives a tag (valid, pass, background index, instruction
@@ -1270,6 +1361,10 @@ macro data width of the shape, the spare I/O bits of shapes A and B included
 at bits DATA_W and DATA_W+1, and zero above the width. The tag fields (pass,
 background, instruction, operation and address) are those of the read's
 operation. A ROM signature record has the fixed tag of section 19.
+For a concurrent read the address is that of the word read, and the
+instruction and operation indices are those of the write it is paired
+with. A write never fails on its own, so an operation index that names a
+write in the element marks the record of a concurrent read.
 
 A record is in the log within 3 cycles of its ``mbist_dyn_fail`` pulse. The
 log holds 32 records in order of arrival and is written at most once per
@@ -1298,8 +1393,9 @@ log can take the fail of every such read in flight. Each cycle the log
 compares its free entries with the number of the instance's reads that have
 been issued and not yet logged or passed, and holds the owning controller
 (a log hold, which acts like ``mbist_hold``, section 11.1) while the free
-entries do not cover them and the reads that can still pass the freeze. So a
-diagnosis fail is never counted, and a full log holds issue until software
+entries do not cover them and the reads that can still pass the freeze. A
+slot counts as one read when it carries a plain or a concurrent read, and a
+slot never carries both. So a diagnosis fail is never counted, and a full log holds issue until software
 pops entries, after which issue continues with exactly the next operation.
 A log hold counts as frozen cycles for the cycle count and the bound.
 
