@@ -25,6 +25,10 @@ module smb_collar_rf #(
     input  wire [                 NUM_CTRL-1:0] s_lane_x_even,
     input  wire [                 NUM_CTRL-1:0] s_lane_x_odd,
     input  wire [     NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    input  wire [                 NUM_CTRL-1:0] s_lane_rd_en,
+    input  wire [          NUM_CTRL*ADDR_W-1:0] s_lane_rd_addr,
+    input  wire [                 NUM_CTRL-1:0] s_lane_rd_x_even,
+    input  wire [                 NUM_CTRL-1:0] s_lane_rd_x_odd,
     // functional port
     input  wire                                 s_func_wen,
     input  wire [                   ADDR_W-1:0] s_func_waddr,
@@ -83,6 +87,24 @@ module smb_collar_rf #(
       .lane_data      (lane_data)
   );
 
+  // concurrent read, sharing the write's LFSR word
+  localparam SLOT_W = (NUM_CTRL > 1) ? $clog2(NUM_CTRL) : 1;
+
+  wire [SLOT_W-1:0] slot = ctrl_sel[SLOT_W-1:0];
+  wire              lane_rd_en = s_lane_rd_en[slot];
+  wire [ADDR_W-1:0] lane_rd_addr = s_lane_rd_addr[slot*ADDR_W+:ADDR_W];
+  wire [DATA_W-1:0] lane_rd_data;
+
+  smb_data_expand #(
+      .WIDTH(DATA_W)
+  ) u_rd_expand (
+      .lfsr_sel(s_lane_lfsr_sel[slot]),
+      .x_even  (s_lane_rd_x_even[slot]),
+      .x_odd   (s_lane_rd_x_odd[slot]),
+      .lfsr    (s_lane_lfsr[slot*`SMB_LFSR_W+:`SMB_LFSR_W]),
+      .data    (lane_rd_data)
+  );
+
   // ==========================================================================
   // Macro input register
   // ==========================================================================
@@ -93,6 +115,7 @@ module smb_collar_rf #(
   reg [DATA_W-1:0] mem_wmask_reg;
   reg [DATA_W-1:0] mem_wdata_reg;
   reg [ADDR_W-1:0] mem_raddr_reg;
+  reg [DATA_W-1:0] mem_rexp_reg;
 
   reg              mem_wen_next;
   reg              mem_ren_next;
@@ -101,21 +124,25 @@ module smb_collar_rf #(
   reg [DATA_W-1:0] mem_wmask_next;
   reg [DATA_W-1:0] mem_wdata_next;
   reg [ADDR_W-1:0] mem_raddr_next;
+  reg [DATA_W-1:0] mem_rexp_next;
 
-  // A test op uses one port only. For a test read the expected word rides on
-  // the idle write port's data. In scan mode the register loads every
-  // functional request for the scan chain to observe.
+  // A plain test read drives its expected word on the idle write port's data,
+  // and a write with a concurrent read drives both ports. The expected word
+  // of every test read follows the read port in its own register. In scan
+  // mode the register loads every functional request for the scan chain to
+  // observe.
   wire func_enable = repair_ready | scan_mode;
 
   always @(*) begin
     if (test_sel) begin
       mem_wen_next     = lane_valid & lane_we;
-      mem_ren_next     = lane_valid & ~lane_we;
-      mem_test_rd_next = lane_valid & ~lane_we;
+      mem_ren_next     = lane_valid & (~lane_we | lane_rd_en);
+      mem_test_rd_next = lane_valid & (~lane_we | lane_rd_en);
       mem_waddr_next   = lane_addr;
       mem_wmask_next   = {DATA_W{1'b1}};
       mem_wdata_next   = lane_data;
-      mem_raddr_next   = lane_addr;
+      mem_raddr_next   = lane_we ? lane_rd_addr : lane_addr;
+      mem_rexp_next    = lane_we ? lane_rd_data : lane_data;
     end else begin
       mem_wen_next     = func_enable & s_func_wen;
       mem_ren_next     = func_enable & s_func_ren;
@@ -124,6 +151,7 @@ module smb_collar_rf #(
       mem_wmask_next   = s_func_wmask;
       mem_wdata_next   = s_func_wdata;
       mem_raddr_next   = s_func_raddr;
+      mem_rexp_next    = lane_we ? lane_rd_data : lane_data;
     end
   end
 
@@ -144,6 +172,7 @@ module smb_collar_rf #(
     mem_wmask_reg <= mem_wmask_next;
     mem_wdata_reg <= mem_wdata_next;
     mem_raddr_reg <= mem_raddr_next;
+    mem_rexp_reg  <= mem_rexp_next;
   end
 
   // The enables are gated after the register because scan shifting loads
@@ -193,7 +222,7 @@ module smb_collar_rf #(
   always @(posedge clk) begin
     if (mem_test_rd_reg) begin
       rd_addr_reg     <= mem_raddr_reg;
-      rd_expected_reg <= mem_wdata_reg;
+      rd_expected_reg <= mem_rexp_reg;
     end
   end
 

@@ -77,6 +77,10 @@ module smb_controller #(
     output wire                                             m_lane_c_x_even,
     output wire                                             m_lane_c_x_odd,
     output wire [                          `SMB_LFSR_W-1:0] m_lane_c_lfsr,
+    output wire                                             m_lane_c_rd_en,
+    output wire [                        `SMB_C_ADDR_W-1:0] m_lane_c_rd_addr,
+    output wire                                             m_lane_c_rd_x_even,
+    output wire                                             m_lane_c_rd_x_odd,
     // lane bus, shape D
     output wire                                             m_lane_d_valid,
     output wire                                             m_lane_d_we,
@@ -220,6 +224,14 @@ module smb_controller #(
 
   generate
     if (LANES[`SMB_SHAPE_A]) begin : g_lane_a
+      // one read port, so no concurrent read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                     rd_en;
+      wire [`SMB_A_ADDR_W-1:0] rd_addr;
+      wire                     rd_x_even;
+      wire                     rd_x_odd;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       smb_ctrl_lane #(
           .ADDR_W        (`SMB_A_ADDR_W),
           .COL_BITS      (`SMB_A_COL_BITS),
@@ -227,41 +239,45 @@ module smb_controller #(
           .SPARE_ROW_BITS(1),
           .BG_LIST_W     (BG_LIST_W)
       ) u_lane_a (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .init           (start_accept),
-          .lane_en        (start_lane_en[`SMB_SHAPE_A]),
-          .abort          (abort),
-          .freeze         (freeze_reg),
-          .go             (go),
-          .release_go     (release_pending_reg),
-          .prog           (prog_reg),
-          .bg_count       (cfg_bg_count),
-          .bg_list        (cfg_bg_list),
-          .lfsr_seed      (cfg_lfsr_seed),
-          .topo           (cfg_topo[`SMB_SHAPE_A*TOPO_W+:TOPO_W]),
-          .fetch_req      (fetch_req[`SMB_SHAPE_A]),
-          .fetch_addr     (fetch_addr[`SMB_SHAPE_A*PW+:PW]),
-          .fetch_grant    (fetch_grant[`SMB_SHAPE_A]),
-          .fetch_rdata    (ram_rd_data),
-          .m_lane_valid   (m_lane_a_valid),
-          .m_lane_we      (m_lane_a_we),
-          .m_lane_spare   (m_lane_a_spare),
-          .m_lane_addr    (m_lane_a_addr),
-          .m_lane_lfsr_sel(m_lane_a_lfsr_sel),
-          .m_lane_x_even  (m_lane_a_x_even),
-          .m_lane_x_odd   (m_lane_a_x_odd),
-          .m_lane_lfsr    (m_lane_a_lfsr),
-          .m_tag_valid    (m_tag_a_valid),
-          .m_tag_pass     (m_tag_a_pass),
-          .m_tag_bg       (m_tag_a_bg),
-          .m_tag_instr    (m_tag_a_instr),
-          .m_tag_op       (m_tag_a_op),
-          .m_tag_addr     (m_tag_a_addr),
-          .waiting        (lane_waiting[`SMB_SHAPE_A]),
-          .finished       (lane_finished[`SMB_SHAPE_A]),
-          .pin_end        (lane_pin_end[`SMB_SHAPE_A]),
-          .drained        (lane_drained[`SMB_SHAPE_A])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .init            (start_accept),
+          .lane_en         (start_lane_en[`SMB_SHAPE_A]),
+          .abort           (abort),
+          .freeze          (freeze_reg),
+          .go              (go),
+          .release_go      (release_pending_reg),
+          .prog            (prog_reg),
+          .bg_count        (cfg_bg_count),
+          .bg_list         (cfg_bg_list),
+          .lfsr_seed       (cfg_lfsr_seed),
+          .topo            (cfg_topo[`SMB_SHAPE_A*TOPO_W+:TOPO_W]),
+          .fetch_req       (fetch_req[`SMB_SHAPE_A]),
+          .fetch_addr      (fetch_addr[`SMB_SHAPE_A*PW+:PW]),
+          .fetch_grant     (fetch_grant[`SMB_SHAPE_A]),
+          .fetch_rdata     (ram_rd_data),
+          .m_lane_valid    (m_lane_a_valid),
+          .m_lane_we       (m_lane_a_we),
+          .m_lane_spare    (m_lane_a_spare),
+          .m_lane_addr     (m_lane_a_addr),
+          .m_lane_lfsr_sel (m_lane_a_lfsr_sel),
+          .m_lane_x_even   (m_lane_a_x_even),
+          .m_lane_x_odd    (m_lane_a_x_odd),
+          .m_lane_lfsr     (m_lane_a_lfsr),
+          .m_lane_rd_en    (rd_en),
+          .m_lane_rd_addr  (rd_addr),
+          .m_lane_rd_x_even(rd_x_even),
+          .m_lane_rd_x_odd (rd_x_odd),
+          .m_tag_valid     (m_tag_a_valid),
+          .m_tag_pass      (m_tag_a_pass),
+          .m_tag_bg        (m_tag_a_bg),
+          .m_tag_instr     (m_tag_a_instr),
+          .m_tag_op        (m_tag_a_op),
+          .m_tag_addr      (m_tag_a_addr),
+          .waiting         (lane_waiting[`SMB_SHAPE_A]),
+          .finished        (lane_finished[`SMB_SHAPE_A]),
+          .pin_end         (lane_pin_end[`SMB_SHAPE_A]),
+          .drained         (lane_drained[`SMB_SHAPE_A])
       );
     end else begin : g_no_lane_a
       assign m_lane_a_valid                  = 1'b0;
@@ -289,6 +305,14 @@ module smb_controller #(
 
   generate
     if (LANES[`SMB_SHAPE_B]) begin : g_lane_b
+      // one read port, so no concurrent read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                     rd_en;
+      wire [`SMB_B_ADDR_W-1:0] rd_addr;
+      wire                     rd_x_even;
+      wire                     rd_x_odd;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       smb_ctrl_lane #(
           .ADDR_W        (`SMB_B_ADDR_W),
           .COL_BITS      (`SMB_B_COL_BITS),
@@ -296,41 +320,45 @@ module smb_controller #(
           .SPARE_ROW_BITS(0),
           .BG_LIST_W     (BG_LIST_W)
       ) u_lane_b (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .init           (start_accept),
-          .lane_en        (start_lane_en[`SMB_SHAPE_B]),
-          .abort          (abort),
-          .freeze         (freeze_reg),
-          .go             (go),
-          .release_go     (release_pending_reg),
-          .prog           (prog_reg),
-          .bg_count       (cfg_bg_count),
-          .bg_list        (cfg_bg_list),
-          .lfsr_seed      (cfg_lfsr_seed),
-          .topo           (cfg_topo[`SMB_SHAPE_B*TOPO_W+:TOPO_W]),
-          .fetch_req      (fetch_req[`SMB_SHAPE_B]),
-          .fetch_addr     (fetch_addr[`SMB_SHAPE_B*PW+:PW]),
-          .fetch_grant    (fetch_grant[`SMB_SHAPE_B]),
-          .fetch_rdata    (ram_rd_data),
-          .m_lane_valid   (m_lane_b_valid),
-          .m_lane_we      (m_lane_b_we),
-          .m_lane_spare   (m_lane_b_spare),
-          .m_lane_addr    (m_lane_b_addr),
-          .m_lane_lfsr_sel(m_lane_b_lfsr_sel),
-          .m_lane_x_even  (m_lane_b_x_even),
-          .m_lane_x_odd   (m_lane_b_x_odd),
-          .m_lane_lfsr    (m_lane_b_lfsr),
-          .m_tag_valid    (m_tag_b_valid),
-          .m_tag_pass     (m_tag_b_pass),
-          .m_tag_bg       (m_tag_b_bg),
-          .m_tag_instr    (m_tag_b_instr),
-          .m_tag_op       (m_tag_b_op),
-          .m_tag_addr     (m_tag_b_addr),
-          .waiting        (lane_waiting[`SMB_SHAPE_B]),
-          .finished       (lane_finished[`SMB_SHAPE_B]),
-          .pin_end        (lane_pin_end[`SMB_SHAPE_B]),
-          .drained        (lane_drained[`SMB_SHAPE_B])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .init            (start_accept),
+          .lane_en         (start_lane_en[`SMB_SHAPE_B]),
+          .abort           (abort),
+          .freeze          (freeze_reg),
+          .go              (go),
+          .release_go      (release_pending_reg),
+          .prog            (prog_reg),
+          .bg_count        (cfg_bg_count),
+          .bg_list         (cfg_bg_list),
+          .lfsr_seed       (cfg_lfsr_seed),
+          .topo            (cfg_topo[`SMB_SHAPE_B*TOPO_W+:TOPO_W]),
+          .fetch_req       (fetch_req[`SMB_SHAPE_B]),
+          .fetch_addr      (fetch_addr[`SMB_SHAPE_B*PW+:PW]),
+          .fetch_grant     (fetch_grant[`SMB_SHAPE_B]),
+          .fetch_rdata     (ram_rd_data),
+          .m_lane_valid    (m_lane_b_valid),
+          .m_lane_we       (m_lane_b_we),
+          .m_lane_spare    (m_lane_b_spare),
+          .m_lane_addr     (m_lane_b_addr),
+          .m_lane_lfsr_sel (m_lane_b_lfsr_sel),
+          .m_lane_x_even   (m_lane_b_x_even),
+          .m_lane_x_odd    (m_lane_b_x_odd),
+          .m_lane_lfsr     (m_lane_b_lfsr),
+          .m_lane_rd_en    (rd_en),
+          .m_lane_rd_addr  (rd_addr),
+          .m_lane_rd_x_even(rd_x_even),
+          .m_lane_rd_x_odd (rd_x_odd),
+          .m_tag_valid     (m_tag_b_valid),
+          .m_tag_pass      (m_tag_b_pass),
+          .m_tag_bg        (m_tag_b_bg),
+          .m_tag_instr     (m_tag_b_instr),
+          .m_tag_op        (m_tag_b_op),
+          .m_tag_addr      (m_tag_b_addr),
+          .waiting         (lane_waiting[`SMB_SHAPE_B]),
+          .finished        (lane_finished[`SMB_SHAPE_B]),
+          .pin_end         (lane_pin_end[`SMB_SHAPE_B]),
+          .drained         (lane_drained[`SMB_SHAPE_B])
       );
     end else begin : g_no_lane_b
       assign m_lane_b_valid                  = 1'b0;
@@ -363,43 +391,48 @@ module smb_controller #(
           .COL_BITS      (`SMB_C_COL_BITS),
           .HAS_SPARE     (0),
           .SPARE_ROW_BITS(0),
-          .BG_LIST_W     (BG_LIST_W)
+          .BG_LIST_W     (BG_LIST_W),
+          .TWO_PORT      (1)
       ) u_lane_c (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .init           (start_accept),
-          .lane_en        (start_lane_en[`SMB_SHAPE_C]),
-          .abort          (abort),
-          .freeze         (freeze_reg),
-          .go             (go),
-          .release_go     (release_pending_reg),
-          .prog           (prog_reg),
-          .bg_count       (cfg_bg_count),
-          .bg_list        (cfg_bg_list),
-          .lfsr_seed      (cfg_lfsr_seed),
-          .topo           (cfg_topo[`SMB_SHAPE_C*TOPO_W+:TOPO_W]),
-          .fetch_req      (fetch_req[`SMB_SHAPE_C]),
-          .fetch_addr     (fetch_addr[`SMB_SHAPE_C*PW+:PW]),
-          .fetch_grant    (fetch_grant[`SMB_SHAPE_C]),
-          .fetch_rdata    (ram_rd_data),
-          .m_lane_valid   (m_lane_c_valid),
-          .m_lane_we      (m_lane_c_we),
-          .m_lane_spare   (m_lane_c_spare),
-          .m_lane_addr    (m_lane_c_addr),
-          .m_lane_lfsr_sel(m_lane_c_lfsr_sel),
-          .m_lane_x_even  (m_lane_c_x_even),
-          .m_lane_x_odd   (m_lane_c_x_odd),
-          .m_lane_lfsr    (m_lane_c_lfsr),
-          .m_tag_valid    (m_tag_c_valid),
-          .m_tag_pass     (m_tag_c_pass),
-          .m_tag_bg       (m_tag_c_bg),
-          .m_tag_instr    (m_tag_c_instr),
-          .m_tag_op       (m_tag_c_op),
-          .m_tag_addr     (m_tag_c_addr),
-          .waiting        (lane_waiting[`SMB_SHAPE_C]),
-          .finished       (lane_finished[`SMB_SHAPE_C]),
-          .pin_end        (lane_pin_end[`SMB_SHAPE_C]),
-          .drained        (lane_drained[`SMB_SHAPE_C])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .init            (start_accept),
+          .lane_en         (start_lane_en[`SMB_SHAPE_C]),
+          .abort           (abort),
+          .freeze          (freeze_reg),
+          .go              (go),
+          .release_go      (release_pending_reg),
+          .prog            (prog_reg),
+          .bg_count        (cfg_bg_count),
+          .bg_list         (cfg_bg_list),
+          .lfsr_seed       (cfg_lfsr_seed),
+          .topo            (cfg_topo[`SMB_SHAPE_C*TOPO_W+:TOPO_W]),
+          .fetch_req       (fetch_req[`SMB_SHAPE_C]),
+          .fetch_addr      (fetch_addr[`SMB_SHAPE_C*PW+:PW]),
+          .fetch_grant     (fetch_grant[`SMB_SHAPE_C]),
+          .fetch_rdata     (ram_rd_data),
+          .m_lane_valid    (m_lane_c_valid),
+          .m_lane_we       (m_lane_c_we),
+          .m_lane_spare    (m_lane_c_spare),
+          .m_lane_addr     (m_lane_c_addr),
+          .m_lane_lfsr_sel (m_lane_c_lfsr_sel),
+          .m_lane_x_even   (m_lane_c_x_even),
+          .m_lane_x_odd    (m_lane_c_x_odd),
+          .m_lane_lfsr     (m_lane_c_lfsr),
+          .m_lane_rd_en    (m_lane_c_rd_en),
+          .m_lane_rd_addr  (m_lane_c_rd_addr),
+          .m_lane_rd_x_even(m_lane_c_rd_x_even),
+          .m_lane_rd_x_odd (m_lane_c_rd_x_odd),
+          .m_tag_valid     (m_tag_c_valid),
+          .m_tag_pass      (m_tag_c_pass),
+          .m_tag_bg        (m_tag_c_bg),
+          .m_tag_instr     (m_tag_c_instr),
+          .m_tag_op        (m_tag_c_op),
+          .m_tag_addr      (m_tag_c_addr),
+          .waiting         (lane_waiting[`SMB_SHAPE_C]),
+          .finished        (lane_finished[`SMB_SHAPE_C]),
+          .pin_end         (lane_pin_end[`SMB_SHAPE_C]),
+          .drained         (lane_drained[`SMB_SHAPE_C])
       );
     end else begin : g_no_lane_c
       assign m_lane_c_valid                  = 1'b0;
@@ -410,6 +443,10 @@ module smb_controller #(
       assign m_lane_c_x_even                 = 1'b0;
       assign m_lane_c_x_odd                  = 1'b0;
       assign m_lane_c_lfsr                   = {`SMB_LFSR_W{1'b0}};
+      assign m_lane_c_rd_en                  = 1'b0;
+      assign m_lane_c_rd_addr                = {`SMB_C_ADDR_W{1'b0}};
+      assign m_lane_c_rd_x_even              = 1'b0;
+      assign m_lane_c_rd_x_odd               = 1'b0;
       assign m_tag_c_valid                   = 1'b0;
       assign m_tag_c_pass                    = 1'b0;
       assign m_tag_c_bg                      = {`SMB_BG_IDX_W{1'b0}};
@@ -427,6 +464,14 @@ module smb_controller #(
 
   generate
     if (LANES[`SMB_SHAPE_D]) begin : g_lane_d
+      // one read port, so no concurrent read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                     rd_en;
+      wire [`SMB_D_ADDR_W-1:0] rd_addr;
+      wire                     rd_x_even;
+      wire                     rd_x_odd;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       smb_ctrl_lane #(
           .ADDR_W        (`SMB_D_ADDR_W),
           .COL_BITS      (`SMB_D_COL_BITS),
@@ -434,41 +479,45 @@ module smb_controller #(
           .SPARE_ROW_BITS(0),
           .BG_LIST_W     (BG_LIST_W)
       ) u_lane_d (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .init           (start_accept),
-          .lane_en        (start_lane_en[`SMB_SHAPE_D]),
-          .abort          (abort),
-          .freeze         (freeze_reg),
-          .go             (go),
-          .release_go     (release_pending_reg),
-          .prog           (prog_reg),
-          .bg_count       (cfg_bg_count),
-          .bg_list        (cfg_bg_list),
-          .lfsr_seed      (cfg_lfsr_seed),
-          .topo           (cfg_topo[`SMB_SHAPE_D*TOPO_W+:TOPO_W]),
-          .fetch_req      (fetch_req[`SMB_SHAPE_D]),
-          .fetch_addr     (fetch_addr[`SMB_SHAPE_D*PW+:PW]),
-          .fetch_grant    (fetch_grant[`SMB_SHAPE_D]),
-          .fetch_rdata    (ram_rd_data),
-          .m_lane_valid   (m_lane_d_valid),
-          .m_lane_we      (m_lane_d_we),
-          .m_lane_spare   (m_lane_d_spare),
-          .m_lane_addr    (m_lane_d_addr),
-          .m_lane_lfsr_sel(m_lane_d_lfsr_sel),
-          .m_lane_x_even  (m_lane_d_x_even),
-          .m_lane_x_odd   (m_lane_d_x_odd),
-          .m_lane_lfsr    (m_lane_d_lfsr),
-          .m_tag_valid    (m_tag_d_valid),
-          .m_tag_pass     (m_tag_d_pass),
-          .m_tag_bg       (m_tag_d_bg),
-          .m_tag_instr    (m_tag_d_instr),
-          .m_tag_op       (m_tag_d_op),
-          .m_tag_addr     (m_tag_d_addr),
-          .waiting        (lane_waiting[`SMB_SHAPE_D]),
-          .finished       (lane_finished[`SMB_SHAPE_D]),
-          .pin_end        (lane_pin_end[`SMB_SHAPE_D]),
-          .drained        (lane_drained[`SMB_SHAPE_D])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .init            (start_accept),
+          .lane_en         (start_lane_en[`SMB_SHAPE_D]),
+          .abort           (abort),
+          .freeze          (freeze_reg),
+          .go              (go),
+          .release_go      (release_pending_reg),
+          .prog            (prog_reg),
+          .bg_count        (cfg_bg_count),
+          .bg_list         (cfg_bg_list),
+          .lfsr_seed       (cfg_lfsr_seed),
+          .topo            (cfg_topo[`SMB_SHAPE_D*TOPO_W+:TOPO_W]),
+          .fetch_req       (fetch_req[`SMB_SHAPE_D]),
+          .fetch_addr      (fetch_addr[`SMB_SHAPE_D*PW+:PW]),
+          .fetch_grant     (fetch_grant[`SMB_SHAPE_D]),
+          .fetch_rdata     (ram_rd_data),
+          .m_lane_valid    (m_lane_d_valid),
+          .m_lane_we       (m_lane_d_we),
+          .m_lane_spare    (m_lane_d_spare),
+          .m_lane_addr     (m_lane_d_addr),
+          .m_lane_lfsr_sel (m_lane_d_lfsr_sel),
+          .m_lane_x_even   (m_lane_d_x_even),
+          .m_lane_x_odd    (m_lane_d_x_odd),
+          .m_lane_lfsr     (m_lane_d_lfsr),
+          .m_lane_rd_en    (rd_en),
+          .m_lane_rd_addr  (rd_addr),
+          .m_lane_rd_x_even(rd_x_even),
+          .m_lane_rd_x_odd (rd_x_odd),
+          .m_tag_valid     (m_tag_d_valid),
+          .m_tag_pass      (m_tag_d_pass),
+          .m_tag_bg        (m_tag_d_bg),
+          .m_tag_instr     (m_tag_d_instr),
+          .m_tag_op        (m_tag_d_op),
+          .m_tag_addr      (m_tag_d_addr),
+          .waiting         (lane_waiting[`SMB_SHAPE_D]),
+          .finished        (lane_finished[`SMB_SHAPE_D]),
+          .pin_end         (lane_pin_end[`SMB_SHAPE_D]),
+          .drained         (lane_drained[`SMB_SHAPE_D])
       );
     end else begin : g_no_lane_d
       assign m_lane_d_valid                  = 1'b0;

@@ -174,7 +174,6 @@ module smb_csr #(
   // ==========================================================================
   // Field values
   // ==========================================================================
-  localparam [`SMB_PROG_W-1:0]    PROG_RESERVED  = 2'd3;
   localparam [BG_COUNT_W-1:0]     BG_COUNT_RESET = 4'd1;
   localparam [BG_COUNT_W-1:0]     BG_COUNT_MAX   = `SMB_MAX_BG;
   localparam [`SMB_BG_KIND_W-1:0] BG_KIND_MAX    = `SMB_BG_LFSR;
@@ -296,9 +295,6 @@ module smb_csr #(
 
   wire [BG_COUNT_W-1:0] bg_count_new = wdata[BG_COUNT_W-1:0];
 
-  wire bad_prog = hit_gcfg & strb[0] &
-                  (wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] == PROG_RESERVED);
-
   wire bad_group_ctrl = hit_gcfg & strb[0] &
                         ~CTRL_BUILT[wdata[`SMB_GCFG_CTRL_HI:`SMB_GCFG_CTRL_LO]];
 
@@ -342,7 +338,7 @@ module smb_csr #(
 
   wire accepted = s_cmd_valid & s_cmd_ready;
 
-  wire write_err = ~mapped | read_only | (lockable & lock_now) | bad_prog | bad_group_ctrl |
+  wire write_err = ~mapped | read_only | (lockable & lock_now) | bad_group_ctrl |
                    bad_bg_count | bad_bg_list | bad_topo | bad_cmd | blk_refused;
   wire read_err = ~mapped | (hit_ucode & lock_now) | blk_refused;
   wire req_err  = s_cmd_write ? write_err : read_err;

@@ -9,7 +9,8 @@ module smb_ctrl_lane #(
     parameter COL_BITS       = 3,
     parameter HAS_SPARE      = 1,
     parameter SPARE_ROW_BITS = 1,
-    parameter BG_LIST_W      = 32
+    parameter BG_LIST_W      = 32,
+    parameter TWO_PORT       = 0
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -43,6 +44,10 @@ module smb_ctrl_lane #(
     output wire                       m_lane_x_even,
     output wire                       m_lane_x_odd,
     output wire [    `SMB_LFSR_W-1:0] m_lane_lfsr,
+    output wire                       m_lane_rd_en,
+    output wire [         ADDR_W-1:0] m_lane_rd_addr,
+    output wire                       m_lane_rd_x_even,
+    output wire                       m_lane_rd_x_odd,
     // tag at the dynamic fail cycle
     output wire                       m_tag_valid,
     output wire                       m_tag_pass,
@@ -94,6 +99,9 @@ module smb_ctrl_lane #(
   wire                      op_invert;
   wire [ `SMB_OP_IDX_W-1:0] op_index;
   wire [        ADDR_W-1:0] op_word;
+  wire [        ADDR_W-1:0] op_word_ahead;
+  wire                      op_conc;
+  wire                      op_cpol;
   wire [  `SMB_ORDER_W-1:0] op_order;
   wire                      op_dir;
   wire                      op_pass;
@@ -128,6 +136,9 @@ module smb_ctrl_lane #(
       .op_invert      (op_invert),
       .op_index       (op_index),
       .op_word        (op_word),
+      .op_word_ahead  (op_word_ahead),
+      .op_conc        (op_conc),
+      .op_cpol        (op_cpol),
       .op_order       (op_order),
       .op_dir         (op_dir),
       .op_pass        (op_pass),
@@ -156,47 +167,61 @@ module smb_ctrl_lane #(
   wire                      stage2_loop_step;
   wire                      stage2_pass_end;
   wire                      stage2_main_end;
+  wire                      stage2_rd_en;
+  wire [        ADDR_W-1:0] stage2_rd_addr;
+  wire                      stage2_rd_prow_odd;
+  wire                      stage2_rd_col_odd;
+  wire                      stage2_rd_invert;
 
   smb_addr_lane #(
       .ADDR_W        (ADDR_W),
       .COL_BITS      (COL_BITS),
       .SPARE_ROW_BITS(SPARE_ROW_BITS),
-      .ROW_BITS_W    (ROW_BITS_W)
+      .ROW_BITS_W    (ROW_BITS_W),
+      .TWO_PORT      (TWO_PORT)
   ) u_addr_lane (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .abort           (abort),
-      .init            (init),
-      .stall           (freeze),
-      .row_bits        (row_bits_reg),
-      .twist           (twist_reg),
-      .word_last_main  (word_last_main_reg),
-      .op_valid        (op_valid),
-      .op_we           (op_we),
-      .op_invert       (op_invert),
-      .op_index        (op_index),
-      .op_word         (op_word),
-      .op_order        (op_order),
-      .op_dir          (op_dir),
-      .op_pass         (op_pass),
-      .op_bg           (op_bg),
-      .op_instr        (op_instr),
-      .loop_step       (loop_step),
-      .pass_end        (pass_end),
-      .main_end        (main_end),
-      .stage2_valid    (stage2_valid),
-      .stage2_we       (stage2_we),
-      .stage2_invert   (stage2_invert),
-      .stage2_index    (stage2_index),
-      .stage2_addr     (stage2_addr),
-      .stage2_prow_odd (stage2_prow_odd),
-      .stage2_col_odd  (stage2_col_odd),
-      .stage2_pass     (stage2_pass),
-      .stage2_bg       (stage2_bg),
-      .stage2_instr    (stage2_instr),
-      .stage2_loop_step(stage2_loop_step),
-      .stage2_pass_end (stage2_pass_end),
-      .stage2_main_end (stage2_main_end)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort             (abort),
+      .init              (init),
+      .stall             (freeze),
+      .row_bits          (row_bits_reg),
+      .twist             (twist_reg),
+      .word_last_main    (word_last_main_reg),
+      .op_valid          (op_valid),
+      .op_we             (op_we),
+      .op_invert         (op_invert),
+      .op_index          (op_index),
+      .op_word           (op_word),
+      .op_word_ahead     (op_word_ahead),
+      .op_conc           (op_conc),
+      .op_cpol           (op_cpol),
+      .op_order          (op_order),
+      .op_dir            (op_dir),
+      .op_pass           (op_pass),
+      .op_bg             (op_bg),
+      .op_instr          (op_instr),
+      .loop_step         (loop_step),
+      .pass_end          (pass_end),
+      .main_end          (main_end),
+      .stage2_valid      (stage2_valid),
+      .stage2_we         (stage2_we),
+      .stage2_invert     (stage2_invert),
+      .stage2_index      (stage2_index),
+      .stage2_addr       (stage2_addr),
+      .stage2_prow_odd   (stage2_prow_odd),
+      .stage2_col_odd    (stage2_col_odd),
+      .stage2_rd_en      (stage2_rd_en),
+      .stage2_rd_addr    (stage2_rd_addr),
+      .stage2_rd_prow_odd(stage2_rd_prow_odd),
+      .stage2_rd_col_odd (stage2_rd_col_odd),
+      .stage2_rd_invert  (stage2_rd_invert),
+      .stage2_pass       (stage2_pass),
+      .stage2_bg         (stage2_bg),
+      .stage2_instr      (stage2_instr),
+      .stage2_loop_step  (stage2_loop_step),
+      .stage2_pass_end   (stage2_pass_end),
+      .stage2_main_end   (stage2_main_end)
   );
 
   // --------------------------------------------------------------------------
@@ -208,50 +233,67 @@ module smb_ctrl_lane #(
   wire [`SMB_UC_ADDR_W-1:0] issue_instr;
   wire [ `SMB_OP_IDX_W-1:0] issue_index;
   wire                      issue_main_end;
+  wire                      issue_rd_en;
+  wire [        ADDR_W-1:0] issue_rd_addr;
+
+  wire                      solid_only = (prog == `SMB_PROG_TWO_PORT);
 
   smb_data_gen #(
       .ADDR_W   (ADDR_W),
-      .BG_LIST_W(BG_LIST_W)
+      .BG_LIST_W(BG_LIST_W),
+      .TWO_PORT (TWO_PORT)
   ) u_data_gen (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .abort           (abort),
-      .init            (init),
-      .stall           (freeze),
-      .seed            (lfsr_seed),
-      .bg_list         (bg_list),
-      .mirror          (mirror_reg),
-      .scr_row         (scr_row_reg),
-      .scr_col         (scr_col_reg),
-      .stage2_valid    (stage2_valid),
-      .stage2_we       (stage2_we),
-      .stage2_invert   (stage2_invert),
-      .stage2_index    (stage2_index),
-      .stage2_addr     (stage2_addr),
-      .stage2_prow_odd (stage2_prow_odd),
-      .stage2_col_odd  (stage2_col_odd),
-      .stage2_pass     (stage2_pass),
-      .stage2_bg       (stage2_bg),
-      .stage2_instr    (stage2_instr),
-      .stage2_loop_step(stage2_loop_step),
-      .stage2_pass_end (stage2_pass_end),
-      .stage2_main_end (stage2_main_end),
-      .issue_valid     (issue_valid),
-      .issue_we        (m_lane_we),
-      .issue_spare     (m_lane_spare),
-      .issue_addr      (m_lane_addr),
-      .issue_lfsr_sel  (m_lane_lfsr_sel),
-      .issue_x_even    (m_lane_x_even),
-      .issue_x_odd     (m_lane_x_odd),
-      .issue_lfsr      (m_lane_lfsr),
-      .issue_pass      (issue_pass),
-      .issue_bg        (issue_bg),
-      .issue_instr     (issue_instr),
-      .issue_index     (issue_index),
-      .issue_main_end  (issue_main_end)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort             (abort),
+      .init              (init),
+      .stall             (freeze),
+      .seed              (lfsr_seed),
+      .bg_list           (bg_list),
+      .mirror            (mirror_reg),
+      .scr_row           (scr_row_reg),
+      .scr_col           (scr_col_reg),
+      .solid_only        (solid_only),
+      .stage2_valid      (stage2_valid),
+      .stage2_we         (stage2_we),
+      .stage2_invert     (stage2_invert),
+      .stage2_index      (stage2_index),
+      .stage2_addr       (stage2_addr),
+      .stage2_prow_odd   (stage2_prow_odd),
+      .stage2_col_odd    (stage2_col_odd),
+      .stage2_pass       (stage2_pass),
+      .stage2_bg         (stage2_bg),
+      .stage2_instr      (stage2_instr),
+      .stage2_loop_step  (stage2_loop_step),
+      .stage2_pass_end   (stage2_pass_end),
+      .stage2_main_end   (stage2_main_end),
+      .stage2_rd_en      (stage2_rd_en),
+      .stage2_rd_addr    (stage2_rd_addr),
+      .stage2_rd_prow_odd(stage2_rd_prow_odd),
+      .stage2_rd_col_odd (stage2_rd_col_odd),
+      .stage2_rd_invert  (stage2_rd_invert),
+      .issue_valid       (issue_valid),
+      .issue_we          (m_lane_we),
+      .issue_spare       (m_lane_spare),
+      .issue_addr        (m_lane_addr),
+      .issue_lfsr_sel    (m_lane_lfsr_sel),
+      .issue_x_even      (m_lane_x_even),
+      .issue_x_odd       (m_lane_x_odd),
+      .issue_lfsr        (m_lane_lfsr),
+      .issue_pass        (issue_pass),
+      .issue_bg          (issue_bg),
+      .issue_instr       (issue_instr),
+      .issue_index       (issue_index),
+      .issue_main_end    (issue_main_end),
+      .issue_rd_en       (issue_rd_en),
+      .issue_rd_addr     (issue_rd_addr),
+      .issue_rd_x_even   (m_lane_rd_x_even),
+      .issue_rd_x_odd    (m_lane_rd_x_odd)
   );
 
-  assign m_lane_valid = issue_valid & ~freeze;
+  assign m_lane_valid   = issue_valid & ~freeze;
+  assign m_lane_rd_en   = issue_rd_en & m_lane_valid;
+  assign m_lane_rd_addr = issue_rd_addr;
 
   // --------------------------------------------------------------------------
   // Tag line
@@ -267,7 +309,9 @@ module smb_ctrl_lane #(
   reg [TAG_W-1:0] tag_data_reg[0:TAG_STAGES-1];
   reg pin_end_reg;
 
-  wire [TAG_W-1:0] issue_tag = {issue_pass, issue_bg, issue_instr, issue_index, m_lane_addr};
+  // a concurrent read is logged at the address it read
+  wire [ADDR_W-1:0] tag_addr = issue_rd_en ? issue_rd_addr : m_lane_addr;
+  wire [TAG_W-1:0] issue_tag = {issue_pass, issue_bg, issue_instr, issue_index, tag_addr};
 
   integer stage;
 

@@ -5,7 +5,8 @@
 
 module smb_data_gen #(
     parameter ADDR_W    = 13,
-    parameter BG_LIST_W = 32
+    parameter BG_LIST_W = 32,
+    parameter TWO_PORT  = 0
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -18,6 +19,7 @@ module smb_data_gen #(
     input  wire                      mirror,
     input  wire                      scr_row,
     input  wire                      scr_col,
+    input  wire                      solid_only,
     // address stage
     input  wire                      stage2_valid,
     input  wire                      stage2_we,
@@ -32,6 +34,11 @@ module smb_data_gen #(
     input  wire                      stage2_loop_step,
     input  wire                      stage2_pass_end,
     input  wire                      stage2_main_end,
+    input  wire                      stage2_rd_en,
+    input  wire [        ADDR_W-1:0] stage2_rd_addr,
+    input  wire                      stage2_rd_prow_odd,
+    input  wire                      stage2_rd_col_odd,
+    input  wire                      stage2_rd_invert,
     // issue register
     output wire                      issue_valid,
     output wire                      issue_we,
@@ -45,7 +52,11 @@ module smb_data_gen #(
     output wire [ `SMB_BG_IDX_W-1:0] issue_bg,
     output wire [`SMB_UC_ADDR_W-1:0] issue_instr,
     output wire [ `SMB_OP_IDX_W-1:0] issue_index,
-    output wire                      issue_main_end
+    output wire                      issue_main_end,
+    output wire                      issue_rd_en,
+    output wire [        ADDR_W-1:0] issue_rd_addr,
+    output wire                      issue_rd_x_even,
+    output wire                      issue_rd_x_odd
 );
 
   // --------------------------------------------------------------------------
@@ -75,55 +86,49 @@ module smb_data_gen #(
   // --------------------------------------------------------------------------
   localparam BG_ENTRY_W = BG_LIST_W / `SMB_MAX_BG;
 
-  wire [`SMB_BG_KIND_W-1:0] kind = bg_list[stage2_bg*BG_ENTRY_W+:`SMB_BG_KIND_W];
+  // The two-port program always runs the solid background, because any other
+  // pattern gives the neighbour the value just written.
+  wire [`SMB_BG_KIND_W-1:0] list_kind = bg_list[stage2_bg*BG_ENTRY_W+:`SMB_BG_KIND_W];
+  wire [`SMB_BG_KIND_W-1:0] kind = solid_only ? `SMB_BG_SOLID : list_kind;
 
-  wire                      pr = stage2_prow_odd;
-  wire                      pc_even = stage2_col_odd;
-  wire                      pc_odd = stage2_col_odd ^ mirror;
+  // pin value of one bit: physical background, then the cell scramble
+  function data_code;
+    input [`SMB_BG_KIND_W-1:0] bg_kind;
+    input pr;
+    input pc;
+    input row_scr;
+    input col_scr;
+    reg phys;
+    begin
+      case (bg_kind)
+        `SMB_BG_CHECKER:    phys = pr ^ pc;
+        `SMB_BG_ROW_STRIPE: phys = pr;
+        `SMB_BG_COL_STRIPE: phys = pc;
+        default:            phys = 1'b0;
+      endcase
+      data_code = phys ^ (row_scr & pr) ^ (col_scr & pc);
+    end
+  endfunction
 
-  reg                       phys_even;
-  reg                       phys_odd;
-
-  always @* begin
-    case (kind)
-      `SMB_BG_CHECKER: begin
-        phys_even = pr ^ pc_even;
-        phys_odd  = pr ^ pc_odd;
-      end
-      `SMB_BG_ROW_STRIPE: begin
-        phys_even = pr;
-        phys_odd  = pr;
-      end
-      `SMB_BG_COL_STRIPE: begin
-        phys_even = pc_even;
-        phys_odd  = pc_odd;
-      end
-      default: begin
-        phys_even = 1'b0;
-        phys_odd  = 1'b0;
-      end
-    endcase
-  end
-
-  wire                      scramble_even = (scr_row & pr) ^ (scr_col & pc_even);
-  wire                      scramble_odd = (scr_row & pr) ^ (scr_col & pc_odd);
+  wire code_even = data_code(kind, stage2_prow_odd, stage2_col_odd, scr_row, scr_col);
+  wire code_odd = data_code(kind, stage2_prow_odd, stage2_col_odd ^ mirror, scr_row, scr_col);
 
   // --------------------------------------------------------------------------
   // Issue register
   // --------------------------------------------------------------------------
-  reg                       issue_valid_reg;
-  reg                       issue_we_reg;
-  reg                       issue_spare_reg;
-  reg  [        ADDR_W-1:0] issue_addr_reg;
-  reg                       issue_lfsr_sel_reg;
-  reg                       issue_x_even_reg;
-  reg                       issue_x_odd_reg;
-  reg  [            LW-1:0] issue_lfsr_reg;
-  reg                       issue_pass_reg;
-  reg  [ `SMB_BG_IDX_W-1:0] issue_bg_reg;
-  reg  [`SMB_UC_ADDR_W-1:0] issue_instr_reg;
-  reg  [ `SMB_OP_IDX_W-1:0] issue_index_reg;
-  reg                       issue_main_end_reg;
+  reg issue_valid_reg;
+  reg issue_we_reg;
+  reg issue_spare_reg;
+  reg [ADDR_W-1:0] issue_addr_reg;
+  reg issue_lfsr_sel_reg;
+  reg issue_x_even_reg;
+  reg issue_x_odd_reg;
+  reg [LW-1:0] issue_lfsr_reg;
+  reg issue_pass_reg;
+  reg [`SMB_BG_IDX_W-1:0] issue_bg_reg;
+  reg [`SMB_UC_ADDR_W-1:0] issue_instr_reg;
+  reg [`SMB_OP_IDX_W-1:0] issue_index_reg;
+  reg issue_main_end_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -144,8 +149,8 @@ module smb_data_gen #(
       issue_spare_reg    <= (stage2_pass == `SMB_PASS_SPARE);
       issue_addr_reg     <= stage2_addr;
       issue_lfsr_sel_reg <= (kind == `SMB_BG_LFSR);
-      issue_x_even_reg   <= phys_even ^ scramble_even ^ stage2_invert;
-      issue_x_odd_reg    <= phys_odd ^ scramble_odd ^ stage2_invert;
+      issue_x_even_reg   <= code_even ^ stage2_invert;
+      issue_x_odd_reg    <= code_odd ^ stage2_invert;
       issue_lfsr_reg     <= lfsr_reg;
       issue_pass_reg     <= stage2_pass;
       issue_bg_reg       <= stage2_bg;
@@ -167,5 +172,57 @@ module smb_data_gen #(
   assign issue_instr    = issue_instr_reg;
   assign issue_index    = issue_index_reg;
   assign issue_main_end = issue_main_end_reg;
+
+  // --------------------------------------------------------------------------
+  // Concurrent read
+  // --------------------------------------------------------------------------
+  // The read's expected code comes from the next word's own parity, with the
+  // LFSR word of the write.
+  generate
+    if (TWO_PORT) begin : g_two_port
+      reg issue_rd_en_reg;
+      reg [ADDR_W-1:0] issue_rd_addr_reg;
+      reg issue_rd_x_even_reg;
+      reg issue_rd_x_odd_reg;
+
+      wire rd_code_even = data_code(kind, stage2_rd_prow_odd, stage2_rd_col_odd, scr_row, scr_col);
+      wire rd_code_odd = data_code(
+          kind, stage2_rd_prow_odd, stage2_rd_col_odd ^ mirror, scr_row, scr_col
+      );
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          issue_rd_en_reg <= 1'b0;
+        end else if (abort | init) begin
+          issue_rd_en_reg <= 1'b0;
+        end else if (~stall) begin
+          issue_rd_en_reg <= stage2_rd_en;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (~stall) begin
+          issue_rd_addr_reg   <= stage2_rd_addr;
+          issue_rd_x_even_reg <= rd_code_even ^ stage2_rd_invert;
+          issue_rd_x_odd_reg  <= rd_code_odd ^ stage2_rd_invert;
+        end
+      end
+
+      assign issue_rd_en     = issue_rd_en_reg;
+      assign issue_rd_addr   = issue_rd_addr_reg;
+      assign issue_rd_x_even = issue_rd_x_even_reg;
+      assign issue_rd_x_odd  = issue_rd_x_odd_reg;
+    end else begin : g_one_port
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_rd = stage2_rd_en | (|stage2_rd_addr) | stage2_rd_prow_odd | stage2_rd_col_odd |
+                       stage2_rd_invert;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign issue_rd_en     = 1'b0;
+      assign issue_rd_addr   = {ADDR_W{1'b0}};
+      assign issue_rd_x_even = 1'b0;
+      assign issue_rd_x_odd  = 1'b0;
+    end
+  endgenerate
 
 endmodule

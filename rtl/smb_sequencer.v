@@ -31,6 +31,9 @@ module smb_sequencer #(
     output wire                      op_invert,
     output wire [ `SMB_OP_IDX_W-1:0] op_index,
     output wire [        ADDR_W-1:0] op_word,
+    output wire [        ADDR_W-1:0] op_word_ahead,
+    output wire                      op_conc,
+    output wire                      op_cpol,
     output wire [  `SMB_ORDER_W-1:0] op_order,
     output wire                      op_dir,
     output wire                      op_pass,
@@ -277,6 +280,7 @@ module smb_sequencer #(
   reg [OW-1:0] op_index_reg;
   reg last_op_reg;
   reg [ADDR_W-1:0] word_reg;
+  reg [ADDR_W-1:0] word_ahead_reg;
   reg last_word_reg;
   reg [PAUSE_W-1:0] pause_count_reg;
   reg pause_last_reg;
@@ -291,6 +295,8 @@ module smb_sequencer #(
   wire [OPS_W-1:0] cur_ops = cur_reg[E_WORD_LO+`SMB_UC_OPS_LO+:OPS_W];
   wire [`SMB_ORDER_W-1:0] cur_order = cur_reg[E_WORD_LO+`SMB_UC_ORDER_LO+:`SMB_ORDER_W];
   wire cur_dir = cur_reg[E_WORD_LO+`SMB_UC_DIR];
+  wire cur_conc = cur_reg[E_WORD_LO+`SMB_UC_CONC];
+  wire cur_cpol = cur_reg[E_WORD_LO+`SMB_UC_CPOL];
 
   wire finish = cur_valid_reg & ((cur_elem & last_op_reg & last_word_reg) | cur_loop | cur_end |
                                  (cur_pause & pause_last_reg) | (cur_wait & release_go));
@@ -301,7 +307,9 @@ module smb_sequencer #(
   wire [PAUSE_W-1:0] queue0_pause = queue0_reg[E_WORD_LO+`SMB_UC_PAUSE_LO+:PAUSE_W];
 
   wire [ADDR_W-1:0] word_last = (cur_pass == `SMB_PASS_MAIN) ? word_last_main : word_last_spare;
-  wire [ADDR_W-1:0] word_next = word_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
+  localparam [ADDR_W-1:0] WORD_ONE = 1;
+
+  wire [ADDR_W-1:0] word_next = word_reg + WORD_ONE;
   wire [OW-1:0] op_index_next = op_index_reg + OP_ONE;
 
   always @(posedge clk) begin
@@ -345,6 +353,7 @@ module smb_sequencer #(
       op_index_reg    <= {OW{1'b0}};
       last_op_reg     <= 1'b0;
       word_reg        <= {ADDR_W{1'b0}};
+      word_ahead_reg  <= WORD_ONE;
       last_word_reg   <= 1'b0;
       pause_count_reg <= {PAUSE_W{1'b0}};
       pause_last_reg  <= 1'b0;
@@ -352,16 +361,18 @@ module smb_sequencer #(
       op_index_reg    <= {OW{1'b0}};
       last_op_reg     <= (queue0_nops == {NOPS_W{1'b0}});
       word_reg        <= {ADDR_W{1'b0}};
+      word_ahead_reg  <= WORD_ONE;
       last_word_reg   <= 1'b0;
       pause_count_reg <= queue0_pause;
       pause_last_reg  <= (queue0_pause[PAUSE_W-1:1] == {(PAUSE_W - 1) {1'b0}});
     end else if (enable & cur_valid_reg) begin
       if (cur_elem) begin
         if (last_op_reg) begin
-          op_index_reg  <= {OW{1'b0}};
-          last_op_reg   <= (cur_nops == {NOPS_W{1'b0}});
-          word_reg      <= word_next;
-          last_word_reg <= (word_next == word_last);
+          op_index_reg   <= {OW{1'b0}};
+          last_op_reg    <= (cur_nops == {NOPS_W{1'b0}});
+          word_reg       <= word_next;
+          word_ahead_reg <= word_ahead_reg + WORD_ONE;
+          last_word_reg  <= (word_next == word_last);
         end else begin
           op_index_reg <= op_index_next;
           last_op_reg  <= (op_index_next == cur_nops);
@@ -417,20 +428,27 @@ module smb_sequencer #(
   // --------------------------------------------------------------------------
   wire [1:0] op_code = cur_ops[{op_index_reg, 1'b0}+:2];
 
-  assign op_valid  = active_reg & cur_valid_reg & cur_elem;
-  assign op_we     = op_code[`SMB_OP_WRITE_BIT];
-  assign op_invert = op_code[`SMB_OP_INVERT_BIT];
-  assign op_index  = op_index_reg;
-  assign op_word   = word_reg;
-  assign op_order  = cur_order;
-  assign op_dir    = cur_dir;
-  assign op_pass   = cur_pass;
-  assign op_bg     = cur_reg[E_BG_LO+:BW];
-  assign op_instr  = cur_reg[E_PC_LO+:PW];
-  assign loop_step = active_reg & cur_valid_reg & cur_loop & cur_reg[E_TAKEN];
-  assign pass_end  = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_SPARE);
-  assign main_end  = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_MAIN);
-  assign waiting   = active_reg & cur_valid_reg & cur_wait;
-  assign finished  = finished_reg;
+  assign op_valid      = active_reg & cur_valid_reg & cur_elem;
+  assign op_we         = op_code[`SMB_OP_WRITE_BIT];
+  assign op_invert     = op_code[`SMB_OP_INVERT_BIT];
+  assign op_index      = op_index_reg;
+  assign op_word       = word_reg;
+
+  // The next word of the element's order is read with each write of a
+  // concurrent element, except on the last word of the pass.
+  assign op_word_ahead = word_ahead_reg;
+  assign op_conc       = cur_conc & op_code[`SMB_OP_WRITE_BIT] & ~last_word_reg;
+  assign op_cpol       = cur_cpol;
+
+  assign op_order      = cur_order;
+  assign op_dir        = cur_dir;
+  assign op_pass       = cur_pass;
+  assign op_bg         = cur_reg[E_BG_LO+:BW];
+  assign op_instr      = cur_reg[E_PC_LO+:PW];
+  assign loop_step     = active_reg & cur_valid_reg & cur_loop & cur_reg[E_TAKEN];
+  assign pass_end      = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_SPARE);
+  assign main_end      = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_MAIN);
+  assign waiting       = active_reg & cur_valid_reg & cur_wait;
+  assign finished      = finished_reg;
 
 endmodule

@@ -687,6 +687,10 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_c_x_even;
   wire [       NUM_CTRL-1:0] lane_c_x_odd;
   wire [NUM_CTRL*LFSR_W-1:0] lane_c_lfsr;
+  wire [       NUM_CTRL-1:0] lane_c_rd_en;
+  wire [  NUM_CTRL*AW_C-1:0] lane_c_rd_addr;
+  wire [       NUM_CTRL-1:0] lane_c_rd_x_even;
+  wire [       NUM_CTRL-1:0] lane_c_rd_x_odd;
 
   wire [     NUM_CTRL-1:0] lane_d_valid;
   wire [     NUM_CTRL-1:0] lane_d_we;
@@ -790,6 +794,10 @@ module smb_top #(
           .m_lane_c_x_even  (lane_c_x_even[c]),
           .m_lane_c_x_odd   (lane_c_x_odd[c]),
           .m_lane_c_lfsr    (lane_c_lfsr[c*LFSR_W+:LFSR_W]),
+          .m_lane_c_rd_en    (lane_c_rd_en[c]),
+          .m_lane_c_rd_addr  (lane_c_rd_addr[c*AW_C+:AW_C]),
+          .m_lane_c_rd_x_even(lane_c_rd_x_even[c]),
+          .m_lane_c_rd_x_odd (lane_c_rd_x_odd[c]),
           .m_lane_d_valid   (lane_d_valid[c]),
           .m_lane_d_we      (lane_d_we[c]),
           .m_lane_d_spare   (lane_d_spare[c]),
@@ -1197,6 +1205,10 @@ module smb_top #(
           .s_lane_x_even  (lane_c_x_even),
           .s_lane_x_odd   (lane_c_x_odd),
           .s_lane_lfsr    (lane_c_lfsr),
+          .s_lane_rd_en   (lane_c_rd_en),
+          .s_lane_rd_addr (lane_c_rd_addr),
+          .s_lane_rd_x_even(lane_c_rd_x_even),
+          .s_lane_rd_x_odd(lane_c_rd_x_odd),
           .s_func_wen     (s_func_c_wen[i]),
           .s_func_waddr   (s_func_c_waddr[i*AW_C+:AW_C]),
           .s_func_wmask   (s_func_c_wmask[i*DW_C+:DW_C]),
@@ -1346,7 +1358,7 @@ module smb_top #(
       .inst_ctrl_sel  (inst_ctrl_sel),
       .lane_rd        ({
         lane_d_valid & ~lane_d_we,
-        lane_c_valid & ~lane_c_we,
+        lane_c_valid & (~lane_c_we | lane_c_rd_en),
         lane_b_valid & ~lane_b_we,
         lane_a_valid & ~lane_a_we
       }),

@@ -117,6 +117,7 @@
 `define SMB_PROG_MARCH_CP     2'd0
 `define SMB_PROG_ROM_READ     2'd1
 `define SMB_PROG_USER         2'd2
+`define SMB_PROG_TWO_PORT     2'd3
 
 // ----------------------------------------------------------------------------
 // Microcode instruction
@@ -133,6 +134,8 @@
 `define SMB_UC_DIR            25
 `define SMB_UC_NOPS_HI        24
 `define SMB_UC_NOPS_LO        22
+`define SMB_UC_CONC           21
+`define SMB_UC_CPOL           20
 `define SMB_UC_OPS_HI         15
 `define SMB_UC_OPS_LO         0
 `define SMB_UC_PAUSE_HI       23

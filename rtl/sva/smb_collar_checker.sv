@@ -23,6 +23,7 @@ module smb_collar_checker #(
     input wire              clear_fail,
     input wire              lane_rd,
     input wire              lane_wr,
+    input wire              lane_dual,
     input wire [ REQ_W-1:0] func_req,
     input wire              func_rd,
     input wire              func_wr,
@@ -177,8 +178,8 @@ module smb_collar_checker #(
     end
 
     if (DUAL_PORT != 0) begin : g_dual_port
-      a_one_port :
-      assert property (test_cycle |=> !reg_dual);
+      a_dual_only_paired :
+      assert property (test_cycle |=> reg_dual == $past(lane_dual));
     end
   endgenerate
 
@@ -226,6 +227,7 @@ bind smb_collar_sram smb_collar_checker #(
     .clear_fail(clear_fail),
     .lane_rd(lane_valid & ~lane_we),
     .lane_wr(lane_valid & lane_we),
+    .lane_dual(1'b0),
     .func_req({
       s_func_ce,
       s_func_we,
@@ -270,8 +272,9 @@ bind smb_collar_rf smb_collar_checker #(
     .scan_mode    (scan_mode),
     .scan_iso_mode(scan_iso_mode),
     .clear_fail   (clear_fail),
-    .lane_rd      (lane_valid & ~lane_we),
+    .lane_rd      (lane_valid & (~lane_we | lane_rd_en)),
     .lane_wr      (lane_valid & lane_we),
+    .lane_dual    (lane_valid & lane_we & lane_rd_en),
     .func_req     ({s_func_wen, s_func_waddr, s_func_wmask, s_func_wdata, s_func_ren, s_func_raddr}),
     .func_rd      (s_func_ren),
     .func_wr      (s_func_wen),
@@ -309,6 +312,7 @@ bind smb_collar_rom smb_collar_checker #(
     .clear_fail   (1'b0),
     .lane_rd      (lane_valid & ~lane_we),
     .lane_wr      (lane_valid & lane_we),
+    .lane_dual    (1'b0),
     .func_req     ({s_func_ce, s_func_addr}),
     .func_rd      (s_func_ce),
     .func_wr      (1'b0),

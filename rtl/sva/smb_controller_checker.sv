@@ -17,6 +17,8 @@ module smb_controller_checker #(
     input logic             prog_user,
     input logic             prime_phase,
     input logic [   NL-1:0] lane_valid,
+    input logic             lane_c_we,
+    input logic             lane_c_rd_en,
     input logic [   NL-1:0] tag_valid,
     input logic [   NL-1:0] fetch_req,
     input logic [   NL-1:0] fetch_grant,
@@ -83,6 +85,11 @@ module smb_controller_checker #(
 
   a_abort_no_op :
   assert property (@(posedge clk) disable iff (!rst_n) abort |=> (lane_valid == '0) && !busy);
+
+  // a concurrent read rides only on a write of lane C
+  a_pair_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_c_rd_en |-> lane_valid[`SMB_SHAPE_C] &&
+                   lane_c_we);
 
   genvar lane;
   generate
@@ -170,6 +177,8 @@ bind smb_controller smb_controller_checker #(
     .prog_user(prog_user),
     .prime_phase(prime_phase),
     .lane_valid({m_lane_d_valid, m_lane_c_valid, m_lane_b_valid, m_lane_a_valid}),
+    .lane_c_we(m_lane_c_we),
+    .lane_c_rd_en(m_lane_c_rd_en),
     .tag_valid({m_tag_d_valid, m_tag_c_valid, m_tag_b_valid, m_tag_a_valid}),
     .fetch_req(fetch_req),
     .fetch_grant(fetch_grant),

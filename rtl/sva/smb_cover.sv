@@ -83,11 +83,34 @@ module smb_cover #(
       assign lane_end[NL*c+shape]     = 1'b0; \
     end
 
+  // concurrent pairs of the register file lane, by order and direction
+  logic [NUM_CTRL-1:0] pair_column_up;
+  logic [NUM_CTRL-1:0] pair_column_down;
+  logic [NUM_CTRL-1:0] pair_row_up;
+  logic [NUM_CTRL-1:0] pair_row_down;
+
   for (genvar c = 0; c < NUM_CTRL; c++) begin : g_probe
     `SMB_COVER_LANE(`SMB_SHAPE_A, lane_a)
     `SMB_COVER_LANE(`SMB_SHAPE_B, lane_b)
     `SMB_COVER_LANE(`SMB_SHAPE_C, lane_c)
     `SMB_COVER_LANE(`SMB_SHAPE_D, lane_d)
+
+    if (LANES[`SMB_SHAPE_C]) begin : g_pair
+      wire pair = `SMB_SEQUENCER(lane_c).op_valid & `SMB_SEQUENCER(lane_c).op_conc;
+      wire row_fast = (`SMB_SEQUENCER(lane_c).op_order == `SMB_ORDER_ROW_FAST);
+      wire column_fast = (`SMB_SEQUENCER(lane_c).op_order == `SMB_ORDER_COL_FAST);
+      wire down = (`SMB_SEQUENCER(lane_c).op_dir == `SMB_DIR_DOWN);
+
+      assign pair_column_up[c]   = pair & column_fast & ~down;
+      assign pair_column_down[c] = pair & column_fast & down;
+      assign pair_row_up[c]      = pair & row_fast & ~down;
+      assign pair_row_down[c]    = pair & row_fast & down;
+    end else begin : g_no_pair
+      assign pair_column_up[c]   = 1'b0;
+      assign pair_column_down[c] = 1'b0;
+      assign pair_row_up[c]      = 1'b0;
+      assign pair_row_down[c]    = 1'b0;
+    end
   end
 
 `undef SMB_COVER_LANE
@@ -127,6 +150,18 @@ module smb_cover #(
 
   c_kind_end :
   cover property (@(posedge clk) rst_n && |(lane_current & lane_end));
+
+  c_pair_column_up :
+  cover property (@(posedge clk) rst_n && |pair_column_up);
+
+  c_pair_column_down :
+  cover property (@(posedge clk) rst_n && |pair_column_down);
+
+  c_pair_row_up :
+  cover property (@(posedge clk) rst_n && |pair_row_up);
+
+  c_pair_row_down :
+  cover property (@(posedge clk) rst_n && |pair_row_down);
 
   // ==========================================================================
   // Scheduling and run control

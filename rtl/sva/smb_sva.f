@@ -10,3 +10,4 @@ rtl/sva/smb_scheduler_checker.sv
 rtl/sva/smb_tap_checker.sv
 rtl/sva/smb_top_checker.sv
 rtl/sva/smb_cover.sv
+rtl/sva/smb_two_port_checker.sv
