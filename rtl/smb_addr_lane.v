@@ -25,7 +25,7 @@ module smb_addr_lane #(
     input  wire                      op_invert,
     input  wire [ `SMB_OP_IDX_W-1:0] op_index,
     input  wire [        ADDR_W-1:0] op_word,
-    input  wire [        ADDR_W-1:0] op_word_ahead,
+    input  wire [        ADDR_W-1:0] op_next,
     input  wire                      op_conc,
     input  wire                      op_cpol,
     input  wire [  `SMB_ORDER_W-1:0] op_order,
@@ -169,7 +169,7 @@ module smb_addr_lane #(
       reg stage2_rd_invert_reg;
 
       wire [ADDR_W-1:0] rd_addr = order_addr(
-          op_word_ahead, op_order, op_dir, word_last, row_mask, pass_rows
+          op_next, op_order, op_dir, word_last, row_mask, pass_rows
       );
 
       always @(posedge clk) begin
@@ -199,7 +199,7 @@ module smb_addr_lane #(
     end else begin : g_one_port
       // single-port and ROM lanes execute the write alone
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_ahead = op_conc | op_cpol | (|op_word_ahead);
+      wire unused_ahead = op_conc | op_cpol | (|op_next);
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign stage2_rd_en       = 1'b0;

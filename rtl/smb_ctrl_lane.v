@@ -99,7 +99,7 @@ module smb_ctrl_lane #(
   wire                      op_invert;
   wire [ `SMB_OP_IDX_W-1:0] op_index;
   wire [        ADDR_W-1:0] op_word;
-  wire [        ADDR_W-1:0] op_word_ahead;
+  wire [        ADDR_W-1:0] op_next;
   wire                      op_conc;
   wire                      op_cpol;
   wire [  `SMB_ORDER_W-1:0] op_order;
@@ -136,7 +136,7 @@ module smb_ctrl_lane #(
       .op_invert      (op_invert),
       .op_index       (op_index),
       .op_word        (op_word),
-      .op_word_ahead  (op_word_ahead),
+      .op_next        (op_next),
       .op_conc        (op_conc),
       .op_cpol        (op_cpol),
       .op_order       (op_order),
@@ -193,7 +193,7 @@ module smb_ctrl_lane #(
       .op_invert         (op_invert),
       .op_index          (op_index),
       .op_word           (op_word),
-      .op_word_ahead     (op_word_ahead),
+      .op_next           (op_next),
       .op_conc           (op_conc),
       .op_cpol           (op_cpol),
       .op_order          (op_order),

@@ -31,7 +31,7 @@ module smb_sequencer #(
     output wire                      op_invert,
     output wire [ `SMB_OP_IDX_W-1:0] op_index,
     output wire [        ADDR_W-1:0] op_word,
-    output wire [        ADDR_W-1:0] op_word_ahead,
+    output wire [        ADDR_W-1:0] op_next,
     output wire                      op_conc,
     output wire                      op_cpol,
     output wire [  `SMB_ORDER_W-1:0] op_order,
@@ -309,7 +309,7 @@ module smb_sequencer #(
   wire [ADDR_W-1:0] word_last = (cur_pass == `SMB_PASS_MAIN) ? word_last_main : word_last_spare;
   localparam [ADDR_W-1:0] WORD_ONE = 1;
 
-  wire [ADDR_W-1:0] word_next = word_reg + WORD_ONE;
+  wire [ADDR_W-1:0] word_next = word_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
   wire [OW-1:0] op_index_next = op_index_reg + OP_ONE;
 
   always @(posedge clk) begin
@@ -428,27 +428,30 @@ module smb_sequencer #(
   // --------------------------------------------------------------------------
   wire [1:0] op_code = cur_ops[{op_index_reg, 1'b0}+:2];
 
-  assign op_valid      = active_reg & cur_valid_reg & cur_elem;
-  assign op_we         = op_code[`SMB_OP_WRITE_BIT];
-  assign op_invert     = op_code[`SMB_OP_INVERT_BIT];
-  assign op_index      = op_index_reg;
-  assign op_word       = word_reg;
+  assign op_valid  = active_reg & cur_valid_reg & cur_elem;
+  assign op_we     = op_code[`SMB_OP_WRITE_BIT];
+  assign op_invert = op_code[`SMB_OP_INVERT_BIT];
+  assign op_index  = op_index_reg;
+  assign op_word   = word_reg;
 
+  assign op_order  = cur_order;
+  assign op_dir    = cur_dir;
+  assign op_pass   = cur_pass;
+  assign op_bg     = cur_reg[E_BG_LO+:BW];
+  assign op_instr  = cur_reg[E_PC_LO+:PW];
+  assign loop_step = active_reg & cur_valid_reg & cur_loop & cur_reg[E_TAKEN];
+  assign pass_end  = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_SPARE);
+  assign main_end  = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_MAIN);
+  assign waiting   = active_reg & cur_valid_reg & cur_wait;
+  assign finished  = finished_reg;
+
+  // --------------------------------------------------------------------------
+  // Concurrent read
+  // --------------------------------------------------------------------------
   // The next word of the element's order is read with each write of a
   // concurrent element, except on the last word of the pass.
-  assign op_word_ahead = word_ahead_reg;
-  assign op_conc       = cur_conc & op_code[`SMB_OP_WRITE_BIT] & ~last_word_reg;
-  assign op_cpol       = cur_cpol;
-
-  assign op_order      = cur_order;
-  assign op_dir        = cur_dir;
-  assign op_pass       = cur_pass;
-  assign op_bg         = cur_reg[E_BG_LO+:BW];
-  assign op_instr      = cur_reg[E_PC_LO+:PW];
-  assign loop_step     = active_reg & cur_valid_reg & cur_loop & cur_reg[E_TAKEN];
-  assign pass_end      = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_SPARE);
-  assign main_end      = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_MAIN);
-  assign waiting       = active_reg & cur_valid_reg & cur_wait;
-  assign finished      = finished_reg;
+  assign op_next   = word_ahead_reg;
+  assign op_conc   = cur_conc & op_code[`SMB_OP_WRITE_BIT] & ~last_word_reg;
+  assign op_cpol   = cur_cpol;
 
 endmodule
