@@ -149,6 +149,11 @@ struct LaneOp {
   bool x_even = false;
   bool x_odd = false;
   uint32_t lfsr = 0;
+  // concurrent read of the register file lane
+  bool rd_en = false;
+  uint32_t rd_addr = 0;
+  bool rd_x_even = false;
+  bool rd_x_odd = false;
 };
 
 struct FuncReq {
@@ -196,6 +201,14 @@ static Word expand(const LaneOp& op, int width) {
     d.set(b, lfsr_bit ^ ((b & 1) ? op.x_odd : op.x_even));
   }
   return d;
+}
+
+// expected word of the concurrent read, which shares lfsr_sel and lfsr
+static Word expand_read(const LaneOp& op, int width) {
+  LaneOp code = op;
+  code.x_even = op.rd_x_even;
+  code.x_odd = op.rd_x_odd;
+  return expand(code, width);
 }
 
 static LaneOp random_lane(std::mt19937_64& rng, bool spare_allowed) {
@@ -371,6 +384,10 @@ class Bench {
     ctx->assertOn(true);
     dut.reset(new Vtb_collar_top{ctx.get()});
     dut->clk = 0;
+    // Every bench instantiates the register file collar. Its random inputs
+    // would pair reads with writes that never come, so the read enables
+    // start low and only the shape C bench drives them.
+    dut->c_s_lane_rd_en = 0;
 #ifdef KIND_ROM
     for (auto& w : macro.cells) w = random_word(rng, DATA_W);
 #endif
@@ -396,6 +413,11 @@ class Bench {
   uint64_t scan_test_reads = 0;
   uint64_t scan_rdata_checks = 0;
   uint64_t fake_word_reads = 0;
+  uint64_t pair_reads = 0;
+  uint64_t other_lane_pairs = 0;
+
+  // fail vector of every cycle with dyn_fail high
+  std::map<uint64_t, Word> fails_seen;
 
   int errors = 0;
   std::string first_error;
@@ -414,6 +436,7 @@ class Bench {
   }
 
   int assertion_errors() const { return ctx->errorCount(); }
+  uint64_t now() const { return cycle_; }
 
 #ifndef KIND_ROM
   bool fail_sticky() const { return dut->PORT(fail_sticky); }
@@ -523,6 +546,21 @@ void Bench::drive(const Stim& s) {
   put(dut->PORT(s_func_wdata), s.func.wdata, DATA_W);
   dut->PORT(s_func_ren) = s.func.ren;
   dut->PORT(s_func_raddr) = s.func.raddr;
+
+  uint8_t rd_en = 0;
+  uint8_t rd_x_even = 0;
+  uint8_t rd_x_odd = 0;
+  Word rd_addr;
+  for (int c = 0; c < kNumCtrl; c++) {
+    rd_en |= s.lane[c].rd_en << c;
+    rd_x_even |= s.lane[c].rd_x_even << c;
+    rd_x_odd |= s.lane[c].rd_x_odd << c;
+    for (int b = 0; b < ADDR_W; b++) rd_addr.set(c * ADDR_W + b, (s.lane[c].rd_addr >> b) & 1);
+  }
+  dut->PORT(s_lane_rd_en) = rd_en;
+  put(dut->PORT(s_lane_rd_addr), rd_addr, kNumCtrl * ADDR_W);
+  dut->PORT(s_lane_rd_x_even) = rd_x_even;
+  dut->PORT(s_lane_rd_x_odd) = rd_x_odd;
 #endif
 #ifdef KIND_ROM
   dut->PORT(s_func_ce) = s.func.ce;
@@ -562,7 +600,10 @@ void Bench::expect_results(const Stim& s) {
   bool miss = present && it->second.vec.any();
   check(dut->PORT(dyn_fail) == miss, "dyn_fail %d, expected %d", dut->PORT(dyn_fail), miss);
   check(dut->PORT(fail_valid) == present, "fail_valid %d, expected %d", dut->PORT(fail_valid), present);
-  if (dut->PORT(dyn_fail)) dyn_fails++;
+  if (dut->PORT(dyn_fail)) {
+    dyn_fails++;
+    fails_seen[cycle_] = take(dut->PORT(fail_vec));
+  }
   if (present) {
     const Result& r = it->second;
     results++;
@@ -604,8 +645,19 @@ void Bench::step(const Stim& s) {
   const LaneOp& op = p.lane[p.ctrl_sel];
   bool test_rd = prev_test && op.valid && !op.we;
   bool test_wr = prev_test && op.valid && op.we;
+#ifdef KIND_RF
+  bool test_pair = test_wr && op.rd_en;
+  if (prev_test) {
+    for (int c = 0; c < kNumCtrl; c++)
+      if (c != p.ctrl_sel && p.lane[c].valid && p.lane[c].we && p.lane[c].rd_en) other_lane_pairs++;
+  }
+#else
+  bool test_pair = false;
+#endif
+  bool test_cmp = test_rd || test_pair;
 #ifndef KIND_ROM
   Word expected = expand(op, MACRO_W);
+  Word read_expected = test_pair ? expand_read(op, MACRO_W) : expected;
 #endif
 
   // functional read data passes straight through, or is replaced in scan mode
@@ -695,8 +747,8 @@ void Bench::step(const Stim& s) {
     if (!p.rst_n) {
       check(!wen && !ren, "macro op after a reset cycle");
     } else if (p.test_sel) {
-      check(wen == (test_wr && !scan) && ren == (test_rd && !scan),
-            "test wen/ren %d/%d, lane %d/%d", wen, ren, op.valid, op.we);
+      check(wen == (test_wr && !scan) && ren == (test_cmp && !scan),
+            "test wen/ren %d/%d, lane %d/%d/%d", wen, ren, op.valid, op.we, op.rd_en);
       if (test_wr) {
         check(waddr == op.addr, "test waddr %x, expected %x", waddr, op.addr);
         check(wmask == span(0, DATA_W), "test wmask not all ones");
@@ -704,6 +756,9 @@ void Bench::step(const Stim& s) {
               expected.hex().c_str());
       }
       if (test_rd) check(raddr == op.addr, "test raddr %x, expected %x", raddr, op.addr);
+      if (test_pair)
+        check(raddr == op.rd_addr, "concurrent raddr %x, expected %x (waddr %x)", raddr, op.rd_addr,
+              op.addr);
     } else if (prev_load) {
       check(wen == (p.func.wen && !scan) && ren == (p.func.ren && !scan), "functional wen/ren");
       check(waddr == p.func.addr && raddr == p.func.raddr, "functional addresses");
@@ -754,10 +809,11 @@ void Bench::step(const Stim& s) {
 
   // read result due after the compare pipeline, also in scan mode where the
   // read compares against the macro's held read data
-  check(scan || !prev_test || read_at_pins == test_rd, "test read %d at the pins %d", test_rd,
+  check(scan || !prev_test || read_at_pins == test_cmp, "test read %d at the pins %d", test_cmp,
         read_at_pins);
-  if (test_rd) {
+  if (test_cmp) {
     test_reads++;
+    if (test_pair) pair_reads++;
     if (scan) scan_test_reads++;
     Result r;
     r.addr = addr;
@@ -767,7 +823,7 @@ void Bench::step(const Stim& s) {
 #else
     Word mask = span(0, DATA_W);
     for (int k = 0; k < SPARE_IO; k++) mask.set(DATA_W + k, !((rep_.col_en >> k) & 1));
-    r.vec = (macro.rdata ^ expected) & mask;
+    r.vec = (macro.rdata ^ read_expected) & mask;
     r.spare = spare;
     pending_[cycle_ + kFailDly] = r;
 #endif
@@ -1134,6 +1190,328 @@ static void compare_tests() {
 }
 #endif
 
+#ifdef KIND_RF
+// ============================================================================
+// Concurrent read tests
+// ============================================================================
+// Words below kHalf are read and words above it are written, so a pair never
+// disturbs the word that a later read of the same test expects.
+static constexpr uint32_t kHalf = kWords / 2;
+
+static LaneOp random_pair(std::mt19937_64& rng, uint32_t waddr, uint32_t raddr) {
+  LaneOp op = random_code(rng);
+  op.valid = true;
+  op.we = true;
+  op.addr = waddr;
+  op.rd_en = true;
+  op.rd_addr = raddr;
+  op.rd_x_even = rng() & 1;
+  op.rd_x_odd = rng() & 1;
+  return op;
+}
+
+static LaneOp plain_read(std::mt19937_64& rng, uint32_t addr) {
+  LaneOp op = random_code(rng);
+  op.valid = true;
+  op.we = false;
+  op.addr = addr;
+  return op;
+}
+
+// random lane traffic where a valid write may carry a concurrent read
+static LaneOp random_lane_pairs(std::mt19937_64& rng) {
+  LaneOp op = random_lane(rng, false);
+  op.rd_en = op.valid && op.we && (rng() & 1);
+  op.rd_addr = rng() % kWords;
+  op.rd_x_even = rng() & 1;
+  op.rd_x_odd = rng() & 1;
+  return op;
+}
+
+// read code that differs from the write code in x_even, x_odd or both
+static void split_codes(std::mt19937_64& rng, LaneOp& op) {
+  int pick = static_cast<int>(rng() % 3);
+  op.rd_x_even = op.x_even ^ (pick != 1);
+  op.rd_x_odd = op.x_odd ^ (pick != 0);
+}
+
+static void pair_noise(Bench& tb, Stim& s) {
+  for (int c = 0; c < kNumCtrl; c++)
+    if (c != s.ctrl_sel) s.lane[c] = random_lane_pairs(tb.rng);
+}
+
+// ops on the tested controller from the current cycle, then the compare drain
+static uint64_t run_ops(Bench& tb, const std::vector<LaneOp>& ops) {
+  uint64_t base = tb.now();
+  tb.run(static_cast<int>(ops.size()) + 8, [&](int i, Stim& s) {
+    s.test_sel = true;
+    s.ctrl_sel = kTestCtrl;
+    if (i < static_cast<int>(ops.size())) s.lane[kTestCtrl] = ops[i];
+    pair_noise(tb, s);
+  });
+  return base;
+}
+
+// dyn_fail cycle of the op given in cycle `base + index` of run_ops
+static uint64_t fail_cycle(uint64_t base, size_t index) { return base + index + 1 + kFailDly; }
+
+// The two-port March over `words` addresses: w0, then four elements of
+// (rv, w!v || rn v) up, up, down, down, then a final r0.
+static std::vector<LaneOp> two_port_march(int words, const LaneOp& code) {
+  std::vector<LaneOp> ops;
+  auto make = [&](bool we, uint32_t addr, bool inv) {
+    LaneOp op = code;
+    op.valid = true;
+    op.we = we;
+    op.addr = addr;
+    op.x_even = code.x_even ^ inv;
+    op.x_odd = code.x_odd ^ inv;
+    return op;
+  };
+  for (int a = 0; a < words; a++) ops.push_back(make(true, a, false));
+  const std::pair<bool, bool> elements[4] = {{false, false}, {false, true}, {true, false}, {true, true}};
+  for (auto [down, value] : elements) {
+    for (int k = 0; k < words; k++) {
+      uint32_t a = down ? words - 1 - k : k;
+      ops.push_back(make(false, a, value));
+      LaneOp wr = make(true, a, !value);
+      if (k < words - 1) {
+        wr.rd_en = true;
+        wr.rd_addr = down ? a - 1 : a + 1;
+        wr.rd_x_even = code.x_even ^ value;
+        wr.rd_x_odd = code.x_odd ^ value;
+      }
+      ops.push_back(wr);
+    }
+  }
+  for (int a = words - 1; a >= 0; a--) ops.push_back(make(false, a, false));
+  return ops;
+}
+
+static void pair_tests() {
+  add("pair_ports", [](Bench& tb) {
+    tb.reset();
+    tb.run(3000, [&](int i, Stim& s) {
+      s.test_sel = true;
+      s.ctrl_sel = (i / 500) % kNumCtrl;
+      for (auto& l : s.lane) l = random_lane_pairs(tb.rng);
+      for (auto& l : s.lane) {
+        l.addr %= 16;
+        l.rd_addr %= 16;
+      }
+    });
+    tb.check(tb.pair_reads > 300 && tb.test_writes > 600 && tb.dyn_fails > 100,
+             "pair traffic too thin: %llu pairs, %llu fails", (unsigned long long)tb.pair_reads,
+             (unsigned long long)tb.dyn_fails);
+  });
+
+  add("pair_compares_read_code", [](Bench& tb) {
+    tb.reset();
+    std::vector<LaneOp> ops;
+    for (uint32_t a = 0; a < kHalf; a++) {
+      LaneOp op = random_pair(tb.rng, kHalf + tb.rng() % kHalf, a);
+      split_codes(tb.rng, op);
+      tb.macro.cells[a] = expand_read(op, DATA_W);
+      ops.push_back(op);
+    }
+    run_ops(tb, ops);
+    tb.check(tb.pair_reads == kHalf, "%llu concurrent reads, expected %u",
+             (unsigned long long)tb.pair_reads, kHalf);
+    tb.check(tb.dyn_fails == 0 && !tb.fail_sticky(), "%llu reads of their own code failed",
+             (unsigned long long)tb.dyn_fails);
+  });
+
+  // The macro returns the write data of the pair. Where the two codes
+  // differ the read must fail, and where they agree it must pass.
+  add("pair_ignores_write_data", [](Bench& tb) {
+    tb.reset();
+    std::vector<LaneOp> ops;
+    uint64_t differ = 0;
+    for (uint32_t a = 0; a < kHalf; a++) {
+      LaneOp op = random_pair(tb.rng, kHalf + tb.rng() % kHalf, a);
+      if (a & 1) {
+        split_codes(tb.rng, op);
+        differ++;
+      } else {
+        op.rd_x_even = op.x_even;
+        op.rd_x_odd = op.x_odd;
+      }
+      tb.macro.cells[a] = expand(op, DATA_W);
+      ops.push_back(op);
+    }
+    run_ops(tb, ops);
+    tb.check(tb.pair_reads == kHalf, "%llu concurrent reads, expected %u",
+             (unsigned long long)tb.pair_reads, kHalf);
+    tb.check(tb.dyn_fails == differ && tb.fail_sticky(), "%llu fails, expected %llu",
+             (unsigned long long)tb.dyn_fails, (unsigned long long)differ);
+  });
+
+  // The same word read with the same code, once plainly and once as the
+  // concurrent read of a pair, gives the same fail vector at the same delay.
+  add("pair_fail_matches_plain_read", [](Bench& tb) {
+    tb.reset();
+    for (int trial = 0; trial < 32; trial++) {
+      uint32_t word = static_cast<uint32_t>(tb.rng() % kHalf);
+      LaneOp plain = plain_read(tb.rng, word);
+      LaneOp pair = random_pair(tb.rng, kHalf + tb.rng() % kHalf, word);
+      pair.lfsr_sel = plain.lfsr_sel;
+      pair.lfsr = plain.lfsr;
+      pair.rd_x_even = plain.x_even;
+      pair.rd_x_odd = plain.x_odd;
+      Word flips;
+      for (int k = 0; k < 1 + trial % 4; k++) flips.set(static_cast<int>(tb.rng() % DATA_W), true);
+      tb.macro.cells[word] = expand(plain, DATA_W) ^ flips;
+
+      std::vector<LaneOp> ops;
+      size_t plain_at;
+      size_t pair_at;
+      auto gap = [&] {
+        for (int k = static_cast<int>(tb.rng() % 4); k > 0; k--) ops.push_back(LaneOp());
+      };
+      gap();
+      if (trial & 1) {
+        plain_at = ops.size();
+        ops.push_back(plain);
+        gap();
+        pair_at = ops.size();
+        ops.push_back(pair);
+      } else {
+        pair_at = ops.size();
+        ops.push_back(pair);
+        gap();
+        plain_at = ops.size();
+        ops.push_back(plain);
+      }
+
+      size_t seen_before = tb.fails_seen.size();
+      uint64_t base = run_ops(tb, ops);
+      auto plain_fail = tb.fails_seen.find(fail_cycle(base, plain_at));
+      auto pair_fail = tb.fails_seen.find(fail_cycle(base, pair_at));
+      tb.check(tb.fails_seen.size() == seen_before + 2, "trial %d: %zu dyn_fail cycles, expected 2",
+               trial, tb.fails_seen.size() - seen_before);
+      tb.check(plain_fail != tb.fails_seen.end(), "trial %d: no dyn_fail for the plain read", trial);
+      tb.check(pair_fail != tb.fails_seen.end(), "trial %d: no dyn_fail for the concurrent read",
+               trial);
+      if (plain_fail != tb.fails_seen.end() && pair_fail != tb.fails_seen.end()) {
+        tb.check(plain_fail->second == flips && pair_fail->second == flips,
+                 "trial %d: fail_vec plain %s, concurrent %s, expected %s", trial,
+                 plain_fail->second.hex().c_str(), pair_fail->second.hex().c_str(),
+                 flips.hex().c_str());
+      }
+    }
+  });
+
+  // Each read below holds exactly its own expected word. Back to back, the
+  // read after a pair has a code that differs from the pair's read code.
+  add("plain_read_after_pair", [](Bench& tb) {
+    tb.reset();
+    for (int phase = 0; phase < 2; phase++) {
+      std::vector<LaneOp> ops;
+      uint64_t after_pair = 0;
+      for (uint32_t a = 0; a < kHalf; a++) {
+        bool pair = tb.rng() % 2;
+        LaneOp op;
+        if (pair) {
+          op = random_pair(tb.rng, kHalf + tb.rng() % kHalf, a);
+          split_codes(tb.rng, op);
+          tb.macro.cells[a] = expand_read(op, DATA_W);
+        } else {
+          op = plain_read(tb.rng, a);
+          bool follows_pair = !ops.empty() && ops.back().rd_en;
+          if (follows_pair) {
+            const LaneOp& last = ops.back();
+            op.lfsr_sel = last.lfsr_sel;
+            op.lfsr = last.lfsr;
+            op.x_even = !last.rd_x_even;
+            op.x_odd = last.rd_x_odd ^ (tb.rng() & 1);
+            after_pair++;
+          }
+          // the second phase gives such a read the word the pair expected
+          bool wrong_word = follows_pair && phase == 1;
+          tb.macro.cells[a] = wrong_word ? expand_read(ops.back(), DATA_W) : expand(op, DATA_W);
+        }
+        ops.push_back(op);
+      }
+      uint64_t fails_before = tb.dyn_fails;
+      uint64_t pairs_before = tb.pair_reads;
+      run_ops(tb, ops);
+      uint64_t fails = tb.dyn_fails - fails_before;
+      uint64_t want = phase == 0 ? 0 : after_pair;
+      tb.check(after_pair > 20 && tb.pair_reads - pairs_before > 40, "phase %d: too few pairs",
+               phase);
+      tb.check(fails == want, "phase %d: %llu fails, expected %llu", phase,
+               (unsigned long long)fails, (unsigned long long)want);
+    }
+  });
+
+  add("pair_other_controllers_ignored", [](Bench& tb) {
+    tb.reset();
+    tb.run(4000, [&](int i, Stim& s) {
+      s.test_sel = i < 3000;
+      s.ctrl_sel = (i / 250) % kNumCtrl;
+      for (auto& l : s.lane) l = random_pair(tb.rng, tb.rng() % 16, tb.rng() % 16);
+      s.lane[s.ctrl_sel] = random_lane(tb.rng, false);
+      s.lane[s.ctrl_sel].addr %= 16;
+      s.func = random_func(tb.rng, 16);
+    });
+    tb.check(tb.pair_reads == 0, "%llu concurrent reads from the selected lane",
+             (unsigned long long)tb.pair_reads);
+    tb.check(tb.other_lane_pairs > 2000 && tb.test_reads > 300 && tb.func_ops > 300,
+             "traffic too thin: %llu pairs elsewhere, %llu reads, %llu functional ops",
+             (unsigned long long)tb.other_lane_pairs, (unsigned long long)tb.test_reads,
+             (unsigned long long)tb.func_ops);
+  });
+
+  add("pair_march_clean", [](Bench& tb) {
+    tb.reset();
+    const int words = 64;
+    run_ops(tb, two_port_march(words, random_code(tb.rng)));
+    tb.check(tb.pair_reads == 4 * (words - 1), "%llu concurrent reads, expected %d",
+             (unsigned long long)tb.pair_reads, 4 * (words - 1));
+    tb.check(tb.dyn_fails == 0 && !tb.fail_sticky(), "clean two-port march failed %llu reads",
+             (unsigned long long)tb.dyn_fails);
+  });
+
+  add("pair_march_fault", [](Bench& tb) {
+    tb.reset();
+    const int words = 64;
+    tb.macro.stuck.push_back({false, 37, 90, true});
+    tb.macro.stuck.push_back({false, 12, 7, false});
+    std::vector<LaneOp> ops = two_port_march(words, random_code(tb.rng));
+    uint64_t base = run_ops(tb, ops);
+    uint64_t pair_fails = 0;
+    for (size_t i = 0; i < ops.size(); i++)
+      if (ops[i].rd_en && tb.fails_seen.count(fail_cycle(base, i))) pair_fails++;
+    tb.check(tb.fail_sticky() && pair_fails > 0, "stuck cells not seen by a concurrent read");
+  });
+
+  add("pair_random_mix", [](Bench& tb) {
+    tb.reset();
+    for (int k = 0; k < 6; k++)
+      tb.macro.stuck.push_back({false, static_cast<uint32_t>(tb.rng() % 16),
+                                static_cast<int>(tb.rng() % DATA_W), static_cast<bool>(tb.rng() & 1)});
+    tb.run(8000, [&](int i, Stim& s) {
+      s.rst_n = (i % 2000) != 1999;
+      s.test_sel = (i / 300) % 3 != 0;
+      s.ctrl_sel = (i / 900) % kNumCtrl;
+      s.repair_ready = (i % 2000) > 20;
+      s.scan_mode = (i / 400) % 5 == 4;
+      s.scan_iso_mode = (i / 1100) % 4;
+      s.clear_fail = tb.rng() % 500 == 0;
+      for (auto& l : s.lane) l = random_lane_pairs(tb.rng);
+      for (auto& l : s.lane) {
+        l.addr %= 16;
+        l.rd_addr %= 16;
+      }
+      s.func = random_func(tb.rng, 16);
+    });
+    tb.check(tb.pair_reads > 500 && tb.results > 1000 && tb.dyn_fails > 100,
+             "mix too thin: %llu pairs, %llu results", (unsigned long long)tb.pair_reads,
+             (unsigned long long)tb.results);
+  });
+}
+#endif
+
 #ifdef KIND_SRAM
 static void sram_tests() {
   add("spare_io_fault", [](Bench& tb) {
@@ -1244,6 +1622,9 @@ void register_tests(std::vector<CollarTest>& list) {
 #endif
 #ifdef KIND_SRAM
   sram_tests();
+#endif
+#ifdef KIND_RF
+  pair_tests();
 #endif
 #ifdef KIND_ROM
   rom_tests();

@@ -40,7 +40,7 @@ constexpr uint32_t kLfsrTaps    = 0x00400007u;
 
 enum Kind { kElem = 0, kLoop = 1, kPause = 2, kWait = 3, kEnd = 4 };
 enum Bg { kSolid = 0, kChecker = 1, kRowStripe = 2, kColStripe = 3, kLfsr = 4 };
-enum Prog { kMarchCp = 0, kRomRead = 1, kUser = 2 };
+enum Prog { kMarchCp = 0, kRomRead = 1, kUser = 2, kTwoPort = 3 };
 
 // ----------------------------------------------------------------------------
 // Shapes and topology
@@ -84,9 +84,11 @@ uint32_t topo_bits(int shape, const Topo& t) {
 // Microcode words
 // ----------------------------------------------------------------------------
 // ops are given as strings of r0, r1, w0, w1
-uint32_t elem(int order, bool down, const std::vector<std::string>& ops, bool mark = false) {
+uint32_t elem(int order, bool down, const std::vector<std::string>& ops, bool mark = false, bool conc = false,
+              bool cpol = false) {
   uint32_t w = uint32_t(kElem) << 29 | uint32_t(mark) << 28 | uint32_t(order & 3) << 26 |
-               uint32_t(down) << 25 | uint32_t(ops.size() - 1) << 22;
+               uint32_t(down) << 25 | uint32_t(ops.size() - 1) << 22 | uint32_t(conc) << 21 |
+               uint32_t(cpol) << 20;
   for (size_t k = 0; k < ops.size(); ++k) {
     uint32_t code = (ops[k][0] == 'w' ? 1u : 0u) | (ops[k][1] == '1' ? 2u : 0u);
     w |= code << (2 * k);
@@ -113,6 +115,26 @@ std::vector<uint32_t> march_cp_program() {
 }
 std::vector<uint32_t> rom_read_program() { return {elem(0, false, {"r0"}), end_word()}; }
 
+// element with CONC set, whose paired reads expect the background or, with
+// cpol, its inverse
+uint32_t conc_elem(int order, bool down, const std::vector<std::string>& ops, bool cpol) {
+  return elem(order, down, ops, false, true, cpol);
+}
+
+std::vector<uint32_t> two_port_program() {
+  return {elem(0, false, {"w0"}),
+          conc_elem(0, false, {"r0", "w1"}, false),
+          conc_elem(0, false, {"r1", "w0"}, true),
+          conc_elem(0, true, {"r0", "w1"}, false),
+          conc_elem(0, true, {"r1", "w0"}, true),
+          conc_elem(1, false, {"r0", "w1"}, false),
+          conc_elem(1, false, {"r1", "w0"}, true),
+          conc_elem(1, true, {"r0", "w1"}, false),
+          conc_elem(1, true, {"r1", "w0"}, true),
+          elem(0, true, {"r0"}),
+          end_word()};
+}
+
 // ----------------------------------------------------------------------------
 // Reference model
 // ----------------------------------------------------------------------------
@@ -122,9 +144,13 @@ struct Op {
   uint32_t addr = 0;
   bool lfsr_sel = false, x_even = false, x_odd = false;
   uint32_t lfsr = 0;
+  // concurrent read, lane C only
+  bool rd_en = false;
+  uint32_t rd_addr = 0;
+  bool rd_x_even = false, rd_x_odd = false;
   // model only
   int kind = 0;
-  bool inv = false;
+  bool inv = false, rd_inv = false;
   int pass = 0, bg = 0, instr = 0, op = 0;
 };
 
@@ -135,6 +161,7 @@ struct LaneCfg {
   int bg_kind[8] = {0, 0, 0, 0, 0, 0, 0, 0};
   uint32_t seed = 1;
   std::vector<uint32_t> program;  // up to 64 words, the rest is END
+  bool solid_only = false;        // built-in two-port program
 };
 
 uint32_t lfsr_next(uint32_t l) { return (l << 1) ^ ((l >> 31) ? kLfsrTaps : 0u); }
@@ -250,17 +277,20 @@ class LaneModel {
     const int order = int((w >> 26) & 3);
     const bool down = (w >> 25) & 1;
     const int nops = int((w >> 22) & 7) + 1;
-    for (uint32_t step = 0; step < n; ++step) {
+    // only the register file lane pairs its writes with reads
+    const bool conc = ((w >> 21) & 1) && cfg_.shape == 2;
+    const bool cpol = (w >> 20) & 1;
+    auto address = [&](uint32_t step) {
       const uint32_t k = down ? n - 1 - step : step;
-      uint32_t a;
-      if (order == 1) {
-        a = ((k % (1u << rb)) << cb) | (k >> rb);
-      } else if (order == 2) {
+      if (order == 1) return ((k % (1u << rb)) << cb) | (k >> rb);
+      if (order == 2) {
         const uint32_t j = k >> 1;
-        a = (k & 1) ? n - 1 - j : j;
-      } else {
-        a = k;
+        return (k & 1) ? n - 1 - j : j;
       }
+      return k;
+    };
+    for (uint32_t step = 0; step < n; ++step) {
+      const uint32_t a = address(step);
       for (int o = 0; o < nops; ++o) {
         const uint32_t code = (w >> (2 * o)) & 3;
         Op op;
@@ -269,7 +299,12 @@ class LaneModel {
         op.inv = (code >> 1) & 1;
         op.spare = spare_pass();
         op.addr = a;
-        op.kind = cfg_.bg_kind[bg_];
+        if (conc && op.we && step + 1 < n) {
+          op.rd_en = true;
+          op.rd_addr = address(step + 1);
+          op.rd_inv = cpol;
+        }
+        op.kind = cfg_.solid_only ? int(kSolid) : cfg_.bg_kind[bg_];
         op.lfsr = lfsr_;
         op.lfsr_sel = op.kind == kLfsr;
         op.pass = spare_pass() ? 0 : 1;
@@ -363,6 +398,18 @@ int64_t march_cp_cost(int shape, int row_bits, int bgs) {
   return c;
 }
 
+// Section 10.3 cost of the built-in two-port program on one lane, 18N + 1 per
+// pass whatever BG_COUNT holds.
+int64_t two_port_cost(int shape, int row_bits) {
+  const int cb = kGeom[shape].col_bits;
+  int64_t c = 0;
+  if (kGeom[shape].spare_rows > 0) {
+    c += 18 * (int64_t(1) << ((kGeom[shape].spare_rows == 2 ? 1 : 0) + cb)) + 1;
+  }
+  c += 18 * (int64_t(1) << (row_bits + cb)) + 1;
+  return c;
+}
+
 // ----------------------------------------------------------------------------
 // DUT wrapper
 // ----------------------------------------------------------------------------
@@ -402,6 +449,7 @@ class Bench {
     for (auto& r : rec) r.clear();
     for (auto& t : tags) t.clear();
     done_cycles.clear();
+    stray_rd.clear();
   }
 
   ~Bench() {
@@ -470,6 +518,7 @@ class Bench {
   std::vector<Op> rec[4];
   std::vector<Tag> tags[4];
   std::vector<int64_t> done_cycles;
+  std::vector<int64_t> stray_rd;  // lane C rd_en without a valid write
   std::map<int64_t, bool> busy_at, paused_at, frozen_at;
   std::map<int64_t, uint32_t> status_at;
   std::set<int64_t> hold_cycles, sw_hold_cycles, release_cycles;
@@ -483,6 +532,14 @@ class Bench {
            dut->m_lane_b_lfsr_sel, dut->m_lane_b_x_even, dut->m_lane_b_x_odd, dut->m_lane_b_lfsr);
     record(2, c, dut->m_lane_c_valid, dut->m_lane_c_we, dut->m_lane_c_spare, dut->m_lane_c_addr,
            dut->m_lane_c_lfsr_sel, dut->m_lane_c_x_even, dut->m_lane_c_x_odd, dut->m_lane_c_lfsr);
+    if (dut->m_lane_c_valid) {
+      Op& op = rec[2].back();
+      op.rd_en = dut->m_lane_c_rd_en;
+      op.rd_addr = dut->m_lane_c_rd_addr;
+      op.rd_x_even = dut->m_lane_c_rd_x_even;
+      op.rd_x_odd = dut->m_lane_c_rd_x_odd;
+    }
+    if (dut->m_lane_c_rd_en && !(dut->m_lane_c_valid && dut->m_lane_c_we)) stray_rd.push_back(c);
     record(3, c, dut->m_lane_d_valid, dut->m_lane_d_we, dut->m_lane_d_spare, dut->m_lane_d_addr,
            dut->m_lane_d_lfsr_sel, dut->m_lane_d_x_even, dut->m_lane_d_x_odd, dut->m_lane_d_lfsr);
     if (dut->m_tag_a_valid)
@@ -573,6 +630,17 @@ void check_op(const LaneCfg& cfg, const Op& exp, const Op& got, int x, size_t i)
     require(want == have, where + fmt(": data bit %d is %d, expected %d (addr %u kind %d)", b, have, want, exp.addr,
                                       exp.kind));
   }
+  require(got.rd_en == exp.rd_en, where + fmt(": rd_en %d, expected %d (we %d addr %u)", got.rd_en, exp.rd_en,
+                                              exp.we, exp.addr));
+  if (!exp.rd_en) return;
+  require(got.rd_addr == exp.rd_addr,
+          where + fmt(": rd_addr %u expected %u (write addr %u)", got.rd_addr, exp.rd_addr, exp.addr));
+  for (int b = 0; b < kGeom[x].macro_w; ++b) {
+    const bool want = pin_bit(cfg, exp.spare, exp.rd_addr, b, exp.kind, exp.lfsr, exp.rd_inv);
+    const bool have = (got.lfsr_sel && ((got.lfsr >> (b % 32)) & 1)) ^ ((b & 1) ? got.rd_x_odd : got.rd_x_even);
+    require(want == have, where + fmt(": read data bit %d is %d, expected %d (rd_addr %u kind %d cpol %d)", b, have,
+                                      want, exp.rd_addr, exp.kind, exp.rd_inv));
+  }
 }
 
 void check_tags(const Bench& tb, const std::vector<Op>& exp, int x) {
@@ -581,7 +649,10 @@ void check_tags(const Bench& tb, const std::vector<Op>& exp, int x) {
           fmt("lane %s: %zu tags, expected %zu", kGeom[x].name, tags.size(), exp.size()));
   for (size_t i = 0; i < exp.size(); ++i) {
     const Tag& t = tags[i];
-    const Op& e = exp[i];
+    Op e = exp[i];
+    // the log takes its address from the tag, and a paired slot can fail
+    // only in its read
+    if (e.rd_en) e.addr = e.rd_addr;
     const std::string where = fmt("lane %s tag %zu", kGeom[x].name, i);
     require(t.cycle == e.cycle + kTagDelay, where + fmt(": cycle %lld expected %lld", (long long)t.cycle,
                                                          (long long)(e.cycle + kTagDelay)));
@@ -635,8 +706,12 @@ struct Outcome {
 GroupResult model_case(Case& c) {
   const std::vector<uint32_t> prog = c.prog == kMarchCp   ? march_cp_program()
                                      : c.prog == kRomRead ? rom_read_program()
+                                     : c.prog == kTwoPort ? two_port_program()
                                                           : c.ucode;
-  for (auto& l : c.lanes) l.program = prog;
+  for (auto& l : c.lanes) {
+    l.program = prog;
+    l.solid_only = c.prog == kTwoPort;
+  }
   return model_group(c.lanes, c.lane_en, c.release_delay);
 }
 
@@ -671,6 +746,8 @@ void check_exact(Case& c, Outcome& o) {
   for (int64_t h : tb.hold_cycles) freeze_in.insert(h);
   for (int64_t h : tb.sw_hold_cycles) freeze_in.insert(h);
   const FreezeMap fm = freeze_map(o.t, freeze_in, tb.cyc + 1);
+  require(tb.stray_rd.empty(), fmt("lane C rd_en without a valid write in cycle %lld",
+                                   (long long)(tb.stray_rd.empty() ? 0 : tb.stray_rd[0])));
 
   for (int x = 0; x < 4; ++x) {
     std::vector<Op> exp;
@@ -1305,6 +1382,195 @@ TEST(back_to_back_groups) {
   while (tb.cyc < again.s + again.model.end_max + 40) tb.step();
   again.tb = std::move(o.tb);
   check_exact(c, again);
+}
+
+// ----------------------------------------------------------------------------
+// Two-port program and concurrent elements
+// ----------------------------------------------------------------------------
+int64_t count_pairs(const std::vector<Op>& ops) {
+  int64_t n = 0;
+  for (const Op& op : ops) n += op.rd_en;
+  return n;
+}
+
+TEST(two_port_encoding) {
+  const std::vector<uint32_t> table = {0x00000001u, 0x0060000Cu, 0x00700006u, 0x0260000Cu,
+                                       0x02700006u, 0x0460000Cu, 0x04700006u, 0x0660000Cu,
+                                       0x06700006u, 0x02000000u, 0x80000000u};
+  const std::vector<uint32_t> prog = two_port_program();
+  require(prog.size() == table.size(), "two-port program length");
+  for (size_t k = 0; k < table.size(); ++k)
+    require(prog[k] == table[k], fmt("word %zu is %08x, the table gives %08x", k, prog[k], table[k]));
+  const int64_t full[4] = {147746, 36938, 9217, 73729};
+  for (int s = 0; s < 4; ++s)
+    require(two_port_cost(s, kGeom[s].row_bits) == full[s], fmt("full-depth cost of shape %s", kGeom[s].name));
+}
+
+TEST(two_port_each_shape) {
+  for (int s = 0; s < 4; ++s) {
+    Case c = base_case(kTwoPort, 1u << s, 2);
+    Outcome o = run_case(c);
+    check_exact(c, o);
+    const int64_t done_at = o.s + two_port_cost(s, 2) - 1 + kDoneDelay - 1;
+    require(o.tb->done_cycles[0] == done_at, fmt("shape %s: done in %lld, expected %lld", kGeom[s].name,
+                                                 (long long)o.tb->done_cycles[0], (long long)done_at));
+  }
+  Case c = base_case(kTwoPort, 0x4, 2);
+  Outcome o = run_case(c);
+  const int64_t words = int64_t(1) << (2 + kGeom[2].col_bits);
+  require(count_pairs(o.tb->rec[2]) == 8 * (words - 1),
+          fmt("%lld concurrent reads, expected %lld", (long long)count_pairs(o.tb->rec[2]), (long long)(8 * (words - 1))));
+}
+
+// BG_LIST holds no solid background and BG_COUNT is 3, yet the program runs
+// one solid pass per pass kind on every lane.
+TEST(two_port_forced_solid) {
+  for (int combo = 0; combo < 16; ++combo) {
+    const int rows = 1 + combo % 3;
+    Case c = base_case(kTwoPort, 0xF, rows);
+    set_bgs(c, {kLfsr, kChecker, kRowStripe}, combo == 0 ? 0 : 0x9E3779B9u * uint32_t(combo));
+    for (auto& l : c.lanes) {
+      l.topo.twist = combo & 1;
+      l.topo.mirror = combo & 2;
+      l.topo.scr_row = combo & 4;
+      l.topo.scr_col = combo & 8;
+    }
+    Outcome o = run_case(c);
+    check_exact(c, o);
+    const auto& lane_c = o.tb->rec[2];
+    const int64_t words = int64_t(1) << (rows + kGeom[2].col_bits);
+    require(count_pairs(lane_c) == 8 * (words - 1), fmt("combo %d: %lld concurrent reads", combo,
+                                                         (long long)count_pairs(lane_c)));
+    for (int x = 0; x < 4; ++x)
+      for (const Op& op : o.tb->rec[x]) require(!op.lfsr_sel, fmt("combo %d: lane %s selects the LFSR", combo, kGeom[x].name));
+    int64_t cmax = 0;
+    for (int s = 0; s < 4; ++s) cmax = std::max(cmax, two_port_cost(s, c.lanes[s].topo.row_bits));
+    const int64_t done_at = o.s + cmax - 1 + kDoneDelay - 1;
+    require(o.tb->done_cycles[0] == done_at, fmt("combo %d: done in %lld, expected %lld", combo,
+                                                 (long long)o.tb->done_cycles[0], (long long)done_at));
+  }
+}
+
+TEST(two_port_full_depth_shape_c) {
+  Case c = base_case(kTwoPort, 0x4, kGeom[2].row_bits);
+  set_bgs(c, {kChecker}, 21);
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  require(o.tb->done_cycles[0] == o.s + 9217 - 1 + kDoneDelay - 1, "full-depth done cycle");
+  require(count_pairs(o.tb->rec[2]) == 8 * 511, "concurrent reads at full depth");
+}
+
+TEST(two_port_holds) {
+  std::mt19937_64 rng(0x2b0a7);
+  for (int run = 0; run < 6; ++run) {
+    Case c = base_case(kTwoPort, 0xF, 1 + run % 2);
+    set_bgs(c, {kChecker, kLfsr}, uint32_t(rng()));
+    GroupResult g = model_case(c);
+    for (int k = 0; k < 40; ++k) c.hold_rel.insert(int64_t(rng() % uint64_t(g.end_max + 20)));
+    run_exact(c);
+  }
+}
+
+// The read port falls silent when March C+ follows on the same controller.
+TEST(two_port_then_march_cp) {
+  Case c = base_case(kTwoPort, 0xF, 1);
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  Bench& tb = *o.tb;
+  const int64_t d = tb.done_cycles[0];
+  while (tb.cyc < d + 1) tb.step();
+  for (auto& r : tb.rec) r.clear();
+  for (auto& t : tb.tags) t.clear();
+  tb.done_cycles.clear();
+  Case next = base_case(kMarchCp, 0xF, 1);
+  set_bgs(next, {kChecker, kSolid}, 9);
+  tb.set_cfg(next.lanes);
+  Outcome again;
+  again.model = model_case(next);
+  again.t = tb.cyc;
+  again.s = again.t + kStartToPin;
+  tb.start(kMarchCp, 0xF);
+  while (tb.cyc < again.s + again.model.end_max + 40) tb.step();
+  again.tb = std::move(o.tb);
+  check_exact(next, again);
+}
+
+// Every order, both directions and both CPOL values, with two writes in a
+// word, a write-only element, a read-only concurrent element and CPOL
+// without CONC, under non-solid backgrounds.
+TEST(user_concurrent_orders) {
+  const std::vector<uint32_t> prog = {elem(0, false, {"w0", "r0"}, true),
+                                      conc_elem(0, false, {"r0", "w1"}, false),
+                                      conc_elem(0, true, {"r1", "w0"}, true),
+                                      conc_elem(1, false, {"r0", "w1", "r1"}, false),
+                                      conc_elem(1, true, {"r1", "w0"}, true),
+                                      conc_elem(2, false, {"r0", "w1"}, false),
+                                      conc_elem(2, true, {"w0", "w1"}, true),
+                                      conc_elem(3, false, {"w0"}, false),
+                                      conc_elem(3, true, {"r0", "r0"}, true),
+                                      elem(0, false, {"r0", "w1"}, false, false, true),
+                                      loop_word(),
+                                      pause_word(8),
+                                      end_word()};
+  for (int variant = 0; variant < 6; ++variant) {
+    const int rows = 1 + variant % 3;
+    Case c = base_case(kUser, 0xF, rows);
+    set_bgs(c, {kChecker, kLfsr, kColStripe}, 0x51ED270Bu + uint32_t(variant));
+    for (auto& l : c.lanes) {
+      l.topo.mirror = variant & 1;
+      l.topo.scr_row = variant >= 3;
+      l.topo.scr_col = variant == 2 || variant == 5;
+    }
+    c.lanes[2].topo.twist = variant == 4;
+    c.ucode = prog;
+    Outcome o = run_case(c);
+    check_exact(c, o);
+    // the concurrent elements write eight times per word and background
+    const int64_t words = int64_t(1) << (rows + kGeom[2].col_bits);
+    require(count_pairs(o.tb->rec[2]) == 3 * 8 * (words - 1),
+            fmt("variant %d: %lld concurrent reads", variant, (long long)count_pairs(o.tb->rec[2])));
+  }
+}
+
+TEST(user_concurrent_random) {
+  std::mt19937_64 rng(0xC0C0A);
+  const char* names[4] = {"r0", "r1", "w0", "w1"};
+  for (int prog = 0; prog < 20; ++prog) {
+    Case c = base_case(kUser, 0xF, 1 + int(rng() % 3));
+    const int bgs = 1 + int(rng() % 3);
+    std::vector<int> kinds;
+    for (int k = 0; k < bgs; ++k) kinds.push_back(int(rng() % 5));
+    set_bgs(c, kinds, uint32_t(rng()));
+    for (auto& l : c.lanes) {
+      l.topo.twist = rng() & 1;
+      l.topo.mirror = rng() & 1;
+      l.topo.scr_row = rng() & 1;
+      l.topo.scr_col = rng() & 1;
+    }
+    // elements of two ops or more keep the pair rule, as in the random
+    // programs without CONC
+    const int len = 3 + int(rng() % 10);
+    bool marked = false;
+    for (int k = 0; k < len; ++k) {
+      const int pick = int(rng() % 8);
+      if (pick < 5) {
+        std::vector<std::string> ops;
+        const int n = 2 + int(rng() % 7);
+        for (int o = 0; o < n; ++o) ops.push_back(names[rng() % 4]);
+        const bool mark = !marked && (rng() % 3 == 0);
+        marked |= mark;
+        c.ucode.push_back(elem(int(rng() % 4), rng() & 1, ops, mark, rng() % 4 != 0, rng() & 1));
+      } else if (pick < 7) {
+        c.ucode.push_back(pause_word(7 + uint32_t(rng() % 30)));
+      } else if (!c.ucode.empty()) {
+        c.ucode.push_back(loop_word());
+        c.ucode.push_back(pause_word(7 + uint32_t(rng() % 4)));
+      }
+    }
+    c.ucode.push_back(pause_word(8));
+    c.ucode.push_back(end_word());
+    run_exact(c);
+  }
 }
 
 }  // namespace
