@@ -241,7 +241,13 @@ SMB_TEST(apb_refused_out_of_range, CFG_BOTH) {
     write_refused(tb, ctx, reg::bg_count(3), 15, "BG_COUNT 15");
     write_refused(tb, ctx, reg::bg_list(0), 5, "BG_LIST entry 0 kind 5");
     write_refused(tb, ctx, reg::bg_list(1), 7u << 28, "BG_LIST entry 7 kind 7");
-    write_refused(tb, ctx, reg::group_cfg(0), reg::group_cfg_value(0, 3), "GROUP_CFG PROG 3");
+
+    // PROG 3 is the built-in two-port program and is accepted
+    bool prog_err = true;
+    tb.apb_write(reg::group_cfg(0), reg::group_cfg_value(0, 3), &prog_err);
+    ctx.check(!prog_err, "GROUP_CFG PROG 3 refused");
+    ctx.check(apb_read_ok(tb, ctx, reg::group_cfg(0)) == reg::group_cfg_value(0, 3),
+              "GROUP_CFG PROG 3 not written");
 
     // TOPO ROW_BITS must be 1 up to the shape's row bits
     const int max_rows[4] = {10, 9, 7, 9};

@@ -293,7 +293,7 @@ SMB_TEST(tap_register_views, CFG_BOTH) {
     };
     const Refused refused[] = {
         {SMB_ID, 0u, "read-only ID"},
-        {uint16_t(SMB_GROUP_CFG(4)), SMB_GCFG(1, 3), "reserved PROG 3"},
+        {uint16_t(SMB_BG_COUNT(1)), 9u, "BG_COUNT 9"},
         {uint16_t(SMB_TOPO(0)), SMB_TOPO_FIELDS(10, 2, 0, 1, 1, 0), "TOPO[A] COL_BITS 2"},
         {0x1400, 1u, "unmapped"},
     };

@@ -115,6 +115,8 @@ module smb_top_checker #(
                                       input [31:0] words);
     if (prog == `SMB_PROG_ROM_READ) begin
       pass_cost = words + 32'd1;
+    end else if (prog == `SMB_PROG_TWO_PORT) begin
+      pass_cost = 32'd18 * words + 32'd1;
     end else begin
       pass_cost = {28'd0, backgrounds} * (32'd14 * words + 32'd1) + 32'd1;
     end
