@@ -81,6 +81,7 @@
 #define SMB_PROG_MARCH_CP       0u
 #define SMB_PROG_ROM_READ       1u
 #define SMB_PROG_USER           2u
+#define SMB_PROG_TWO_PORT       3u
 
 #define SMB_ICFG(group, weight) (1u | (((uint32_t)(group) & 0xFu) << 4) | \
                                  (((uint32_t)(weight) & 0xFFu) << 8))
@@ -127,6 +128,10 @@
 
 #define SMB_UC_KIND(k)          ((uint32_t)(k) << 29)
 #define SMB_UC_MARK             (1u << 28)
+/* element: every write carries a concurrent read of the next word (shape C),
+ * which expects the background, or its inverse with CPOL */
+#define SMB_UC_CONC             (1u << 21)
+#define SMB_UC_CPOL             (1u << 20)
 
 /* element: ops[k] at bits 2k+1:2k, nops from 1 to 8 */
 #define SMB_UC_ELEMENT(order, dir, nops, ops)                                   \

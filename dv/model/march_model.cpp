@@ -66,6 +66,12 @@ Instr decode_instr(uint32_t word) {
     instr.invert[k] = (word >> (2 * k + 1)) & 1;
   }
 
+  // CONC and CPOL are element fields; in a pause the same bits are CYCLES
+  if (instr.kind == InstrKind::Element) {
+    instr.conc = (word >> 21) & 1;
+    instr.cpol = (word >> 20) & 1;
+  }
+
   instr.cycles = word & 0xFFFFFFu;
   if (instr.cycles == 0) instr.cycles = 1;
   return instr;
@@ -81,6 +87,8 @@ std::string instr_text(const Instr& instr) {
       for (int k = 0; k < instr.nops; ++k) {
         if (k) text << ",";
         text << (instr.write[k] ? "w" : "r") << (instr.invert[k] ? "1" : "0");
+        // a write of a concurrent element carries a read of the next word
+        if (instr.conc && instr.write[k]) text << "||rn" << (instr.cpol ? "1" : "0");
       }
       text << ")";
       break;
@@ -97,7 +105,8 @@ std::string instr_text(const Instr& instr) {
 // ----------------------------------------------------------------------------
 // Microcode encode
 // ----------------------------------------------------------------------------
-uint32_t encode_element(AddrOrder order, bool down, const std::vector<OpSpec>& ops, bool mark) {
+uint32_t encode_element(AddrOrder order, bool down, const std::vector<OpSpec>& ops, bool mark,
+                        bool conc, bool cpol) {
   if (ops.empty() || ops.size() > static_cast<size_t>(kMaxOps))
     throw std::invalid_argument("element needs 1 to 8 operations");
   uint32_t word = 0;
@@ -105,6 +114,8 @@ uint32_t encode_element(AddrOrder order, bool down, const std::vector<OpSpec>& o
   word |= static_cast<uint32_t>(order) << 26;
   word |= static_cast<uint32_t>(down) << 25;
   word |= static_cast<uint32_t>(ops.size() - 1) << 22;
+  word |= static_cast<uint32_t>(conc) << 21;
+  word |= static_cast<uint32_t>(cpol) << 20;
   for (size_t k = 0; k < ops.size(); ++k) {
     word |= static_cast<uint32_t>(ops[k].write) << (2 * k);
     word |= static_cast<uint32_t>(ops[k].invert) << (2 * k + 1);
@@ -152,6 +163,27 @@ std::vector<uint32_t> march_cp_program() {
 
 std::vector<uint32_t> rom_read_program() {
   return {encode_element(AddrOrder::ColumnFast, false, parse_ops("r0")), encode_end()};
+}
+
+// Section 8.2: writes of elements 1 to 8 carry a concurrent read of the next
+// word, column-fast (word line) then row-fast (bit line), each up and down
+// with both written values. No MARK and no LOOP: one solid pass.
+std::vector<uint32_t> two_port_program() {
+  const AddrOrder col = AddrOrder::ColumnFast;
+  const AddrOrder row = AddrOrder::RowFast;
+  const std::vector<OpSpec> r0w1 = parse_ops("r0,w1");
+  const std::vector<OpSpec> r1w0 = parse_ops("r1,w0");
+  return {encode_element(col, false, parse_ops("w0")),
+          encode_element(col, false, r0w1, false, true, false),
+          encode_element(col, false, r1w0, false, true, true),
+          encode_element(col, true, r0w1, false, true, false),
+          encode_element(col, true, r1w0, false, true, true),
+          encode_element(row, false, r0w1, false, true, false),
+          encode_element(row, false, r1w0, false, true, true),
+          encode_element(row, true, r0w1, false, true, false),
+          encode_element(row, true, r1w0, false, true, true),
+          encode_element(col, true, parse_ops("r0")),
+          encode_end()};
 }
 
 // ----------------------------------------------------------------------------
@@ -350,6 +382,16 @@ struct PassWalker {
   }
 };
 
+// The built-in two-port program runs the solid background with index 0
+// whatever BG_COUNT and BG_LIST hold (section 8.2).
+LaneCfg effective_cfg(const LaneCfg& given) {
+  if (!given.solid_only) return given;
+  LaneCfg cfg = given;
+  cfg.bg_count = 1;
+  for (int k = 0; k < kMaxBg; ++k) cfg.bg_kind[k] = 0;
+  return cfg;
+}
+
 void check_cfg(const LaneCfg& cfg) {
   if (cfg.bg_count < 1 || cfg.bg_count > kMaxBg)
     throw std::invalid_argument("background count out of range");
@@ -382,7 +424,8 @@ std::vector<uint64_t> LaneResult::dyn_offsets() const {
 
 bool op_visible(Shape shape, const ModelOp& op) { return shape != Shape::D || !op.we; }
 
-LaneResult run_lane(const LaneCfg& cfg, MacroModel* mem, const std::vector<uint64_t>& frozen) {
+LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uint64_t>& frozen) {
+  const LaneCfg cfg = effective_cfg(given);
   check_cfg(cfg);
   const std::vector<uint32_t> words = padded_program(cfg.program);
   const int data_w = shape_data_width(cfg.shape);
@@ -418,11 +461,43 @@ LaneResult run_lane(const LaneCfg& cfg, MacroModel* mem, const std::vector<uint6
       }
 
       const int kind_code = cfg.bg_kind[bg];
+      // section 8.3: only the register file lane issues concurrent reads
+      const bool concurrent = instr.conc && cfg.shape == Shape::C;
+
+      // compares a read (plain or concurrent) and records its fail
+      auto compare = [&](const ModelOp& op, const Bits& seen) {
+        const Bits diff = (seen ^ op.data) & full_mask;
+        if (diff.popcount() == 0) return;
+        ModelFail fail;
+        fail.offset = op.offset;
+        fail.failing_bits = diff;
+        // a main read with data-bit and spare-bit mismatches is a main fail only
+        fail.spare_fail = geom.spare || (diff & data_mask).popcount() == 0;
+        fail.pass = op.pass;
+        fail.bg = op.bg;
+        fail.instr = op.instr;
+        fail.op = op.op;
+        fail.addr = op.addr;
+        result.fails.push_back(fail);
+      };
+
       uint64_t unfrozen = first;
       for (uint32_t k = 0; k < geom.words; ++k) {
         const uint32_t index = instr.down ? geom.words - 1 - k : k;
         const uint32_t addr = order_address(geom, instr.order, index);
         const Bits background = pin_word(cfg.shape, cfg.topo, geom, addr, kind_code, lfsr, false);
+
+        // the next word of the element's order, k + 1, with its own background
+        const bool has_next = concurrent && k + 1 < geom.words;
+        uint32_t next_addr = 0;
+        Bits next_expected;
+        if (has_next) {
+          const uint32_t next_index = instr.down ? geom.words - 2 - k : k + 1;
+          next_addr = order_address(geom, instr.order, next_index);
+          next_expected =
+              pin_word(cfg.shape, cfg.topo, geom, next_addr, kind_code, lfsr, instr.cpol);
+        }
+
         for (int j = 0; j < instr.nops; ++j, ++unfrozen) {
           ModelOp op;
           op.offset = freeze.pin_cycle(unfrozen);
@@ -434,26 +509,29 @@ LaneResult run_lane(const LaneCfg& cfg, MacroModel* mem, const std::vector<uint6
           op.bg = bg;
           op.instr = pc;
           op.op = j;
+
+          // the concurrent read shares the write's slot and is listed first
+          const bool paired = op.we && has_next;
+          ModelOp read_op;
+          if (paired) {
+            read_op = op;
+            read_op.we = false;
+            read_op.addr = next_addr;
+            read_op.data = next_expected;
+            read_op.concurrent = true;
+            result.ops.push_back(read_op);
+          }
           result.ops.push_back(op);
 
           if (!mem || !op_visible(cfg.shape, op)) continue;
           const uint64_t cycle = cfg.base_cycle + op.offset;
           if (op.we) {
+            // read port first, so the read sees the word before the write
+            if (paired)
+              compare(read_op, mem->read_concurrent(cycle, next_addr, addr, op.data, full_mask));
             mem->write(cycle, addr, geom.spare, op.data, full_mask);
           } else if (compares) {
-            const Bits diff = (mem->read(cycle, addr, geom.spare) ^ op.data) & full_mask;
-            if (diff.popcount() == 0) continue;
-            ModelFail fail;
-            fail.offset = op.offset;
-            fail.failing_bits = diff;
-            // a main read with data-bit and spare-bit mismatches is a main fail only
-            fail.spare_fail = geom.spare || (diff & data_mask).popcount() == 0;
-            fail.pass = pass_index;
-            fail.bg = bg;
-            fail.instr = pc;
-            fail.op = j;
-            fail.addr = addr;
-            result.fails.push_back(fail);
+            compare(op, mem->read(cycle, addr, geom.spare));
           } else {
             mem->read(cycle, addr, geom.spare);
           }
@@ -473,7 +551,8 @@ LaneResult run_lane(const LaneCfg& cfg, MacroModel* mem, const std::vector<uint6
 // ----------------------------------------------------------------------------
 // Costs
 // ----------------------------------------------------------------------------
-uint64_t lane_cost(const LaneCfg& cfg) {
+uint64_t lane_cost(const LaneCfg& given) {
+  const LaneCfg cfg = effective_cfg(given);
   check_cfg(cfg);
   const std::vector<uint32_t> words = padded_program(cfg.program);
   PassWalker walker{cfg, words};
@@ -489,6 +568,8 @@ uint64_t march_cp_closed_form(uint64_t words, int backgrounds) {
   return static_cast<uint64_t>(backgrounds) * (14 * words + 1) + 1;
 }
 
+uint64_t two_port_closed_form(uint64_t words) { return 18 * words + 1; }
+
 uint64_t march_cp_lane_closed_form(Shape shape, const Topo& topo, int backgrounds) {
   uint64_t total = 0;
   for (const PassGeom& pass : lane_passes(shape, topo))
@@ -497,7 +578,9 @@ uint64_t march_cp_lane_closed_form(Shape shape, const Topo& topo, int background
 }
 
 bool fetch_exact(const LaneCfg& cfg) {
-  if (cfg.program == march_cp_program() || cfg.program == rom_read_program()) return true;
+  if (cfg.program == march_cp_program() || cfg.program == rom_read_program() ||
+      cfg.program == two_port_program())
+    return true;
   const LaneResult result = run_lane(cfg, nullptr);
   for (size_t k = 1; k < result.steps.size(); ++k)
     if (result.steps[k - 1].cost + result.steps[k].cost < kFetchWindow) return false;

@@ -45,6 +45,8 @@ struct Instr {
   bool      write[kMaxOps]  = {};
   bool      invert[kMaxOps] = {};
   uint32_t  cycles = 1;             // pause length, zero already taken as one
+  bool      conc   = false;         // CONC: every write carries a concurrent read
+  bool      cpol   = false;         // CPOL: the concurrent read expects the inverse
 };
 
 Instr decode_instr(uint32_t word);
@@ -53,7 +55,7 @@ std::string instr_text(const Instr& instr);
 // encoders for tests that build user programs
 struct OpSpec { bool write; bool invert; };
 uint32_t encode_element(AddrOrder order, bool down, const std::vector<OpSpec>& ops,
-                        bool mark = false);
+                        bool mark = false, bool conc = false, bool cpol = false);
 uint32_t encode_loop(bool mark = false);
 uint32_t encode_pause(uint32_t cycles, bool mark = false);
 uint32_t encode_wait(bool mark = false);
@@ -64,6 +66,7 @@ std::vector<OpSpec> parse_ops(const std::string& text);
 
 std::vector<uint32_t> march_cp_program();
 std::vector<uint32_t> rom_read_program();
+std::vector<uint32_t> two_port_program();
 
 // ----------------------------------------------------------------------------
 // Addresses and data
@@ -118,6 +121,7 @@ struct LaneCfg {
   std::vector<uint32_t> program;
   uint64_t base_cycle = 0;          // absolute cycle of s, handed to the macro model
   std::vector<uint64_t> wait_cycles; // cost of each executed WAIT in turn, 1 when absent
+  bool     solid_only = false;      // built-in two-port program: solid, index 0, one pass
 };
 
 struct ModelOp {
@@ -130,6 +134,10 @@ struct ModelOp {
   int      bg;
   int      instr;
   int      op;
+  // A concurrent read has we=false, the offset of its write, the next word's
+  // address and expected word, and the write's op index. It is listed just
+  // before its write.
+  bool     concurrent = false;
 };
 
 struct ModelFail {
@@ -176,6 +184,9 @@ uint64_t lane_cost(const LaneCfg& cfg);
 // built-in March C+ in closed form
 uint64_t march_cp_closed_form(uint64_t words, int backgrounds);
 uint64_t march_cp_lane_closed_form(Shape shape, const Topo& topo, int backgrounds);
+
+// built-in two-port program, 18N + 1 per pass
+uint64_t two_port_closed_form(uint64_t words);
 
 // whether a user program runs without fetch stalls on this lane
 bool fetch_exact(const LaneCfg& cfg);

@@ -217,6 +217,13 @@ void MacroModel::add_fault(const Fault& f) {
             if (f.col < 0 || f.col >= mux_ || f.col2 < 0 || f.col2 >= mux_)
                 throw std::out_of_range("add_fault: column decode outside the macro");
             break;
+        case Fault::PortInteraction:
+            // acts only through read_concurrent, so it stays out of cell_faults_
+            if (shape_ != Shape::C)
+                throw std::invalid_argument("add_fault: a port-interaction fault needs the register file");
+            check_cell(f.prow, f.pcol);
+            check_cell(f.prow2, f.pcol2);
+            break;
         default:
             break;
     }
@@ -350,6 +357,38 @@ Bits MacroModel::read(uint64_t cyc, uint32_t addr, bool spare) {
     return r;
 }
 
+// The read port reads first, as read() does. A port-interaction fault whose
+// aggressor cell takes physical `value` from this write, while the read word
+// holds its victim cell, makes the victim bit read `value`. The mask decides
+// whether the aggressor bit is written at all.
+Bits MacroModel::read_concurrent(uint64_t cyc, uint32_t raddr, uint32_t waddr, const Bits& wdata,
+                                 const Bits& wmask) {
+    if (shape_ != Shape::C)
+        throw std::logic_error("read_concurrent: only the register file reads while it writes");
+    Bits r = read(cyc, raddr, false);
+    bool any = false;
+    for (const Fault& f : faults_) any |= f.kind == Fault::PortInteraction;
+    if (!any) return r;
+
+    const Site ws = decode(waddr, false, true);
+    const Site rs = decode(raddr, false, true);
+    for (const Fault& f : faults_) {
+        if (f.kind != Fault::PortInteraction || f.prow2 != ws.prow || f.prow != rs.prow) continue;
+        bool driven = false;
+        for (int bit = 0; bit < geom_.macro_w && !driven; ++bit) {
+            if (!wmask.get(bit)) continue;
+            int pcol = pcol_of_io(io_of_bit(bit), ws.column);
+            driven = pcol == f.pcol2 && int(wdata.get(bit) ^ inverted(ws.prow, pcol)) == (f.value & 1);
+        }
+        if (!driven) continue;
+        for (int bit = 0; bit < geom_.macro_w; ++bit) {
+            int pcol = pcol_of_io(io_of_bit(bit), rs.column);
+            if (pcol == f.pcol) r.set(bit, bool(f.value & 1) ^ inverted(rs.prow, pcol));
+        }
+    }
+    return r;
+}
+
 Bits MacroModel::peek(uint32_t addr, bool spare) const {
     Site s = decode(addr, spare, false);
     Bits r;
@@ -366,4 +405,27 @@ void MacroModel::poke(uint32_t addr, bool spare, const Bits& data) {
         int pcol = pcol_of_io(io_of_bit(bit), s.column);
         cells_[index(s.prow, pcol)] = data.get(bit) ^ inverted(s.prow, pcol);
     }
+}
+
+// ============================================================================
+// Fault helpers
+// ============================================================================
+Fault port_interaction_fault(const MacroModel& mem, uint32_t victim_addr, int bit, bool bit_line,
+                             bool aggressor_higher, int value) {
+    if (mem.shape() != Shape::C)
+        throw std::invalid_argument("port_interaction_fault: the register file only");
+    if (bit < 0 || bit >= mem.data_w())
+        throw std::out_of_range("port_interaction_fault: no data bit " + std::to_string(bit));
+    Fault f;
+    f.kind = Fault::PortInteraction;
+    f.prow = mem.prow_of(victim_addr, false);
+    f.pcol = mem.pcol_of(victim_addr, bit);
+    const int step = aggressor_higher ? 1 : -1;
+    f.prow2 = bit_line ? f.prow + step : f.prow;
+    f.pcol2 = bit_line ? f.pcol : f.pcol + step;
+    if (f.prow2 < 0 || f.prow2 >= mem.rows() || f.pcol2 < 0 || f.pcol2 >= mem.phys_cols())
+        throw std::out_of_range("port_interaction_fault: word " + std::to_string(victim_addr) +
+                                " bit " + std::to_string(bit) + " has no such neighbour");
+    f.value = value & 1;
+    return f;
 }

@@ -59,6 +59,11 @@ Topo default_topo(Shape s);
 //   ColDecode   column select `col` reaches column `col2` (main and spare rows)
 //   Retention   a cell not written for `hold_cycles` reads `value` from then
 //               on until its next write
+//   PortInteraction  a write-port write of physical `value` to aggressor
+//               (prow2, pcol2), in the same cycle as a read-port read of the
+//               word holding victim (prow, pcol), makes that victim bit read
+//               `value`; the stored victim is unchanged, and a write of the
+//               other value does nothing (register file only)
 struct Fault {
     enum Kind {
         StuckAt,
@@ -69,7 +74,8 @@ struct Fault {
         CouplingIn,
         RowDecode,
         ColDecode,
-        Retention
+        Retention,
+        PortInteraction
     } kind = StuckAt;
     int prow = 0, pcol = 0;
     int prow2 = 0, pcol2 = 0;
@@ -119,6 +125,10 @@ class MacroModel {
     // pin operations
     void write(uint64_t cyc, uint32_t addr, bool spare, const Bits& data, const Bits& mask);
     Bits read(uint64_t cyc, uint32_t addr, bool spare);
+    // register file read with a write of another word in the same cycle; the
+    // caller applies the write with write() afterwards
+    Bits read_concurrent(uint64_t cyc, uint32_t raddr, uint32_t waddr, const Bits& wdata,
+                         const Bits& wmask);
 
     // repair inputs
     void set_repair(int k_row, bool en, int row);
@@ -179,5 +189,11 @@ class MacroModel {
     std::vector<uint64_t> last_write_;                      // per fault, retention only
     std::unordered_map<size_t, std::vector<int>> cell_faults_;  // cell -> fault indices
 };
+
+// Port-interaction fault on data bit `bit` of main word `victim_addr`. The
+// aggressor is the physical neighbour cell: same row at pcol+1 or pcol-1
+// (word line) or same column at prow+1 or prow-1 (bit line).
+Fault port_interaction_fault(const MacroModel& mem, uint32_t victim_addr, int bit, bool bit_line,
+                             bool aggressor_higher, int value);
 
 #endif

@@ -758,14 +758,21 @@ void Tb::check_func_path(Inst& inst, int index) {
     inst.prev_repair_ready = out_.repair_ready;
 }
 
-// The macro acts at the edge that ends the cycle of its pin values.
+// The macro acts at the edge that ends the cycle of its pin values. A
+// register file read and write in one cycle go through read_concurrent, read
+// first, so a port-interaction fault sees the write of the same cycle.
 void Tb::apply_macro_ops() {
     uint64_t pin_cycle = cycle_ - 1;
     if (!checks_armed_) return;
     for (Inst& inst : inst_) {
         const PinSample& p = inst.pins;
         int width = inst.model->macro_w();
-        if (p.rd) inst.rdata = inst.model->read(pin_cycle, p.raddr, p.spare).masked(width);
+        if (p.rd && p.wr && inst.shape == Shape::C)
+            inst.rdata =
+                inst.model->read_concurrent(pin_cycle, p.raddr, p.waddr, p.wdata, p.wmask.masked(width))
+                    .masked(width);
+        else if (p.rd)
+            inst.rdata = inst.model->read(pin_cycle, p.raddr, p.spare).masked(width);
         if (p.wr) inst.model->write(pin_cycle, p.waddr, p.spare, p.wdata, p.wmask.masked(width));
     }
 }

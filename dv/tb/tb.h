@@ -101,6 +101,7 @@ constexpr uint32_t topo_value(const Topo& t) {
 constexpr int PROG_MARCH_CP = 0;
 constexpr int PROG_ROM_READ = 1;
 constexpr int PROG_USER     = 2;
+constexpr int PROG_TWO_PORT = 3;
 }  // namespace reg
 
 // ----------------------------------------------------------------------------

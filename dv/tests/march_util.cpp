@@ -57,6 +57,7 @@ std::vector<int> march_members_of(const Tb& tb, Shape shape) {
 std::vector<uint32_t> march_program_words(const MarchGroup& plan) {
   if (plan.prog == reg::PROG_MARCH_CP) return march_cp_program();
   if (plan.prog == reg::PROG_ROM_READ) return rom_read_program();
+  if (plan.prog == reg::PROG_TWO_PORT) return two_port_program();
   return plan.ucode;
 }
 
@@ -68,6 +69,8 @@ LaneCfg march_lane_cfg(const MarchGroup& plan, Shape shape) {
   for (int k = 0; k < kMaxBg; ++k) cfg.bg_kind[k] = plan.bg_kind[k];
   cfg.seed = plan.seed;
   cfg.program = march_program_words(plan);
+  // the two-port program runs the solid background whatever BG_COUNT and BG_LIST hold
+  cfg.solid_only = plan.prog == reg::PROG_TWO_PORT;
   return cfg;
 }
 
@@ -260,12 +263,17 @@ void march_check_gaps(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst, uint6
   const std::vector<ModelOp> model = visible_ops(shape, run.result.at(inst));
   const std::vector<PinOp> pins = march_test_ops(tb, inst);
   if (model.size() != pins.size()) return;
-  const bool built_in = run.plan.prog == reg::PROG_MARCH_CP;
+  const bool built_in =
+      run.plan.prog == reg::PROG_MARCH_CP || run.plan.prog == reg::PROG_TWO_PORT;
+  // the two-port program has no LOOP, so only END lies between the passes
+  const uint64_t pass_idle = run.plan.prog == reg::PROG_TWO_PORT ? 1 : 2;
 
   uint64_t worst = 0;
   for (size_t k = 1; k < pins.size(); ++k) {
     const ModelOp& last = model[k - 1];
     const ModelOp& next = model[k];
+    // a concurrent read and its write share one slot (march_check_pins checks the cycles)
+    if (last.concurrent && pins[k].cycle == pins[k - 1].cycle) continue;
     const uint64_t idle = pins[k].cycle - pins[k - 1].cycle - 1;
     const bool same_element = last.pass == next.pass && last.bg == next.bg &&
                               last.instr == next.instr;
@@ -278,7 +286,7 @@ void march_check_gaps(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst, uint6
     }
     worst = std::max(worst, idle);
     if (built_in) {
-      const uint64_t rule = next.pass != last.pass ? 2 : next.bg != last.bg ? 1 : 0;
+      const uint64_t rule = next.pass != last.pass ? pass_idle : next.bg != last.bg ? 1 : 0;
       if (!ctx.check(idle == rule, "inst %d: %llu idle cycles between elements %d and %d "
                      "(pass %d bg %d to pass %d bg %d) before cycle %llu, expected %llu",
                      inst, static_cast<unsigned long long>(idle), last.instr, next.instr,
@@ -324,6 +332,46 @@ void march_check_march_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst)
             "inst %d: %llu read-write-read triples at the pins, expected %llu", inst,
             static_cast<unsigned long long>(triples),
             static_cast<unsigned long long>(4 * words * run.plan.bg_count));
+}
+
+void march_check_two_port_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst) {
+  const Shape shape = tb.shape_of(inst);
+  if (shape == Shape::D) return;
+  const std::vector<PinOp> pins = march_test_ops(tb, inst);
+
+  // a read followed by a write in the same cycle is a concurrent pair (shape C)
+  std::map<std::pair<bool, uint32_t>, int> per_word;
+  uint64_t concurrent = 0;
+  uint64_t self_reads = 0;
+  for (size_t k = 0; k < pins.size(); ++k) {
+    const PinOp& op = pins[k];
+    const bool paired = !op.we && k + 1 < pins.size() && pins[k + 1].we &&
+                        pins[k + 1].cycle == op.cycle;
+    if (paired) {
+      ++concurrent;
+      if (pins[k + 1].addr == op.addr) ++self_reads;
+      continue;
+    }
+    ++per_word[{op.spare, op.addr}];
+  }
+
+  uint64_t words = 0;
+  uint64_t expected_concurrent = 0;
+  for (const PassGeom& pass : lane_passes(shape, run.plan.topo[static_cast<int>(shape)])) {
+    words += pass.words;
+    // elements 1 to 8 carry a concurrent read with every write but the last
+    if (shape == Shape::C) expected_concurrent += 8 * (pass.words - 1);
+  }
+  bool exact = per_word.size() == words;
+  for (const auto& entry : per_word) exact &= entry.second == 18;
+  ctx.check(exact, "inst %d: not 18 ops on each of %llu words at the pins", inst,
+            static_cast<unsigned long long>(words));
+  ctx.check(concurrent == expected_concurrent,
+            "inst %d: %llu concurrent reads at the pins, expected %llu", inst,
+            static_cast<unsigned long long>(concurrent),
+            static_cast<unsigned long long>(expected_concurrent));
+  ctx.check(self_reads == 0, "inst %d: %llu concurrent reads of the word being written", inst,
+            static_cast<unsigned long long>(self_reads));
 }
 
 void march_check_fails(Tb& tb, TestCtx& ctx, const MarchRun& run) {
@@ -426,6 +474,8 @@ void march_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& c
     if (checks.gaps) march_check_gaps(tb, ctx, run, inst, 4);
     if (checks.march && run.plan.prog == reg::PROG_MARCH_CP)
       march_check_march_pins(tb, ctx, run, inst);
+    if (checks.march && run.plan.prog == reg::PROG_TWO_PORT)
+      march_check_two_port_pins(tb, ctx, run, inst);
   }
   if (checks.fails) march_check_fails(tb, ctx, run);
   if (checks.done) march_check_done(tb, ctx, run);

@@ -80,7 +80,8 @@ uint64_t march_watchdog(const MarchRun& run);
 struct MarchChecks {
   bool pins   = true;     // every test op against the model
   bool gaps   = true;     // element gap rules of the built-in program
-  bool march  = true;     // 14 ops per word and read-write-read, built-in March C+ only
+  bool march  = true;     // 14 ops per word and read-write-read (built-in March C+), or
+                          // 18 ops per word and the concurrent pairs (built-in two-port)
   bool fails  = true;     // dyn_fail cycles, fail registers and ROM signatures
   bool done   = true;     // mbist_done at s + Cmax - 1 + 8 + frozen cycles
 };
@@ -90,6 +91,10 @@ void march_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& c
 void march_check_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst);
 void march_check_gaps(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst, uint64_t max_idle);
 void march_check_march_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst);
+// built-in two-port program: 18 plain ops on every word, and on shape C a
+// concurrent read with every write but the last of each concurrent element,
+// never of the word written
+void march_check_two_port_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst);
 void march_check_fails(Tb& tb, TestCtx& ctx, const MarchRun& run);
 void march_check_done(Tb& tb, TestCtx& ctx, const MarchRun& run);
 

@@ -1,6 +1,12 @@
 // ============================================================================
 // tests_memmodel.cpp : macro model placement, repair and faults
 // ============================================================================
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Vsmb_top.h"
 #include "mem_model.h"
 #include "runner.h"
 #include "tb.h"
@@ -285,6 +291,218 @@ SMB_TEST(memmodel_rom_and_seeds, CFG_BOTH) {
     }
     ctx.check(same, "one seed gives one content");
     ctx.check(differ, "another seed gives other content");
+}
+
+// ============================================================================
+// Port interaction (register file, two ports in one cycle)
+// ============================================================================
+SMB_TEST(memmodel_read_concurrent_plain, CFG_BOTH) {
+    // with no port-interaction fault a concurrent read is a plain read, and
+    // the same address returns the old word
+    std::mt19937_64 random(ctx.seed);
+    MacroModel a(Shape::C, default_topo(Shape::C), 51), b(Shape::C, default_topo(Shape::C), 51);
+    Fault stuck;
+    stuck.kind = Fault::StuckAt;
+    stuck.prow = 9;
+    stuck.pcol = 33;
+    stuck.value = 1;
+    a.add_fault(stuck);
+    b.add_fault(stuck);
+    bool same = true;
+    for (uint64_t cyc = 1; cyc < 2000 && same; ++cyc) {
+        uint32_t raddr = uint32_t(random() % 512), waddr = uint32_t(random() % 512);
+        if (cyc % 7 == 0) waddr = raddr;
+        Bits data, mask;
+        for (int w = 0; w < 2; ++w) {
+            data.w[w] = random();
+            mask.w[w] = random();
+        }
+        if (cyc % 3 == 0) mask = a.full_mask();
+        Bits old = b.peek(raddr, false);
+        Bits seen = a.read_concurrent(cyc, raddr, waddr, data, mask);
+        Bits plain = b.read(cyc, raddr, false);
+        same = seen == plain && (stuck.prow != a.prow_of(raddr, false) ? seen == old : true);
+        a.write(cyc, waddr, false, data, mask);
+        b.write(cyc, waddr, false, data, mask);
+        same &= a.peek(waddr, false) == b.peek(waddr, false);
+    }
+    ctx.check(same, "read_concurrent differs from read without a port-interaction fault");
+
+    // only the register file reads while it writes
+    MacroModel sram(Shape::A, default_topo(Shape::A), 52);
+    bool threw = false;
+    try {
+        sram.read_concurrent(1, 0, 1, Bits(), sram.full_mask());
+    } catch (const std::logic_error&) {
+        threw = true;
+    }
+    ctx.check(threw, "read_concurrent accepted on a single-port SRAM");
+}
+
+SMB_TEST(memmodel_port_interaction, CFG_BOTH) {
+    // victim row 60 column 1; bit 6 is even, bit 77 odd and mirrored
+    const uint32_t victim = (60u << 2) | 1u;
+    int variants = 0;
+    for (bool scrambled : {false, true}) {
+        Topo topo = default_topo(Shape::C);
+        topo.scr_row = scrambled;
+        topo.scr_col = scrambled;
+        for (int bit : {6, 77}) {
+            for (bool bit_line : {false, true}) {
+                for (bool higher : {false, true}) {
+                    for (int value : {0, 1}) {
+                        ++variants;
+                        MacroModel m(Shape::C, topo, 60 + variants);
+                        const Fault f = port_interaction_fault(m, victim, bit, bit_line, higher, value);
+                        const int step = higher ? 1 : -1;
+                        const char* name = bit_line ? "bit-line" : "word-line";
+
+                        // the aggressor is the physical neighbour of the victim cell
+                        const int prow = m.prow_of(victim, false), pcol = m.pcol_of(victim, bit);
+                        bool placed = f.kind == Fault::PortInteraction && f.prow == prow && f.pcol == pcol &&
+                                      f.value == value;
+                        placed &= bit_line ? (f.prow2 == prow + step && f.pcol2 == pcol)
+                                           : (f.prow2 == prow && f.pcol2 == pcol + step);
+                        // worked from section 9.1: the word and bit that hold the aggressor
+                        uint32_t aggressor = victim;
+                        if (bit_line)
+                            aggressor = uint32_t(int(victim) + 4 * step);
+                        else
+                            aggressor = uint32_t(int(victim) + ((bit & 1) ? -step : step));
+                        placed &= m.prow_of(aggressor, false) == f.prow2 &&
+                                  m.pcol_of(aggressor, bit) == f.pcol2;
+                        ctx.check(placed, "%s %s bit %d: fault at (%d,%d) aggressor (%d,%d)", name,
+                                  higher ? "higher" : "lower", bit, f.prow, f.pcol, f.prow2, f.pcol2);
+                        m.add_fault(f);
+
+                        // victim cell physically holds the other value
+                        m.set_cell(f.prow, f.pcol, !value);
+                        const Bits stored = m.peek(victim, false);
+                        const bool inv_aggr = m.inverted(f.prow2, f.pcol2);
+                        Bits trigger = m.peek(aggressor, false), quiet = trigger;
+                        trigger.set(bit, bool(value) ^ inv_aggr);
+                        quiet.set(bit, bool(!value) ^ inv_aggr);
+
+                        // the write of the triggering value flips only the victim bit of the read
+                        Bits expected = stored;
+                        expected.set(bit, bool(value) ^ m.inverted(f.prow, f.pcol));
+                        const Bits seen = m.read_concurrent(10, victim, aggressor, trigger, m.full_mask());
+                        ctx.check(seen == expected && (seen ^ stored) == word_with({bit}),
+                                  "%s %s bit %d value %d: read %s, expected %s", name,
+                                  higher ? "higher" : "lower", bit, value, seen.to_hex(128).c_str(),
+                                  expected.to_hex(128).c_str());
+                        m.write(10, aggressor, false, trigger, m.full_mask());
+                        ctx.check(m.peek(victim, false) == stored && m.read(11, victim, false) == stored,
+                                  "%s bit %d value %d: the stored victim changed", name, bit, value);
+                        ctx.check(m.peek(aggressor, false) == trigger, "%s bit %d: aggressor not written",
+                                  name, bit);
+
+                        // a write of the other value, a masked-off aggressor bit, a plain
+                        // read and a read of another word see nothing
+                        ctx.check(m.read_concurrent(12, victim, aggressor, quiet, m.full_mask()) == stored,
+                                  "%s bit %d value %d: the non-triggering value acts", name, bit, value);
+                        Bits masked_off = m.full_mask();
+                        masked_off.set(bit, false);
+                        ctx.check(m.read_concurrent(13, victim, aggressor, trigger, masked_off) == stored,
+                                  "%s bit %d value %d: a masked-off aggressor bit acts", name, bit, value);
+                        const uint32_t other = victim ^ 0x100u;
+                        ctx.check(m.read_concurrent(14, other, aggressor, trigger, m.full_mask()) ==
+                                      m.peek(other, false),
+                                  "%s bit %d: another word is disturbed", name, bit);
+                        ctx.check(m.read(15, victim, false) == stored, "%s bit %d: a plain read is disturbed",
+                                  name, bit);
+                    }
+                }
+            }
+        }
+    }
+    ctx.check(variants == 32, "%d variants", variants);
+
+    // range and shape checks
+    MacroModel rf(Shape::C, default_topo(Shape::C), 70);
+    int refused = 0;
+    try {
+        port_interaction_fault(rf, 0x1FF, 0, true, true, 1);   // row 127 has no higher neighbour
+    } catch (const std::out_of_range&) {
+        ++refused;
+    }
+    try {
+        port_interaction_fault(rf, 0, 0, false, false, 1);     // pcol 0 has no lower neighbour
+    } catch (const std::out_of_range&) {
+        ++refused;
+    }
+    MacroModel sram(Shape::B, default_topo(Shape::B), 71);
+    Fault f;
+    f.kind = Fault::PortInteraction;
+    try {
+        sram.add_fault(f);
+    } catch (const std::invalid_argument&) {
+        ++refused;
+    }
+    ctx.check(refused == 3, "%d of 3 bad port-interaction faults refused", refused);
+}
+
+// The harness applies a register file read and write of one cycle through
+// read_concurrent, and records both, read first. Functional requests make
+// such a cycle without any test program.
+SMB_TEST(memmodel_rf_same_cycle_pins, CFG_BOTH) {
+    const int inst = tb.first_of(Shape::C);
+    for (int i = 0; i < 2000 && !tb.repair_ready(); ++i) tb.tick();
+    if (!ctx.check(tb.repair_ready(), "repair_ready did not rise")) return;
+
+    MacroModel& m = tb.mem(inst);
+    const uint32_t victim = (60u << 2) | 1u, aggressor = victim + 1;
+    const Fault f = port_interaction_fault(m, victim, 6, false, true, 1);
+    m.add_fault(f);
+    m.poke(victim, false, Bits());
+    m.poke(aggressor, false, Bits());
+    tb.clear_monitors();
+
+    // read the victim alone, then with the aggressor write, then alone again
+    Tb::FuncReq plain;
+    plain.rd = true;
+    plain.raddr = victim;
+    Tb::FuncReq pair = plain;
+    pair.wr = true;
+    pair.waddr = aggressor;
+    pair.wmask = Bits::ones(128);
+    pair.wdata = word_with({6});
+    // the first read replaces the random read data of the macro pins
+    tb.func_request(inst, plain);
+    tb.tick(4);
+    std::vector<int> bit6;
+    for (const Tb::FuncReq& req : {plain, pair, plain}) {
+        tb.func_request(inst, req);
+        tb.tick();
+        bit6.push_back((tb.dut().s_func_c_rdata[0] >> 6) & 1);
+    }
+    for (int k = 0; k < 4; ++k) {
+        tb.tick();
+        bit6.push_back((tb.dut().s_func_c_rdata[0] >> 6) & 1);
+    }
+
+    const std::vector<PinOp>& ops = tb.pin_ops(inst);
+    bool order = ops.size() == 5 && !ops[0].we && !ops[1].we && !ops[2].we && ops[3].we && !ops[4].we &&
+                 ops[2].cycle == ops[3].cycle && ops[1].cycle + 1 == ops[2].cycle &&
+                 ops[4].cycle == ops[3].cycle + 1 && ops[2].addr == victim && ops[3].addr == aggressor;
+    for (const PinOp& op : ops) order &= op.func;
+    ctx.check(order, "%zu ops at the pins, not read, read, read and write in one cycle, read",
+              ops.size());
+
+    // the functional read data shows the disturbance for the paired read only
+    std::string text;
+    int rises = 0;
+    for (size_t k = 0; k < bit6.size(); ++k) {
+        text += char('0' + bit6[k]);
+        if (k && bit6[k] && !bit6[k - 1]) ++rises;
+    }
+    ctx.check(rises == 1 && !bit6.front() && !bit6.back(), "functional read data bit 6 by cycle: %s",
+              text.c_str());
+    ctx.note("functional read data bit 6 by cycle: %s", text.c_str());
+    ctx.check(m.peek(victim, false) == Bits() && m.peek(aggressor, false) == word_with({6}),
+              "macro contents after the pair");
+    ctx.check(tb.func_mismatches() == 0 && tb.errors().empty(), "harness errors: %s",
+              tb.errors().empty() ? "none" : tb.errors()[0].c_str());
 }
 
 }  // namespace

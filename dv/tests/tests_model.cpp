@@ -383,3 +383,487 @@ SMB_TEST(model_fault_offsets, CFG_BOTH) {
   const LaneResult rom_run = run_lane(march_lane(Shape::D, plain_topo(Shape::D, 1), 1), &rom);
   ctx.check(rom_run.fails.empty(), "ROM lane reported a fail");
 }
+
+// ============================================================================
+// Two-port program and concurrent reads (sections 8.2 and 8.3)
+// ============================================================================
+namespace {
+
+LaneCfg two_port_lane(Shape shape, const Topo& topo) {
+  LaneCfg cfg;
+  cfg.shape = shape;
+  cfg.topo = topo;
+  cfg.program = two_port_program();
+  cfg.solid_only = true;
+  return cfg;
+}
+
+// Section 9.2 written out again: the counter k runs 0..N-1 up and N-1..0
+// down, and ORDER 3 is column-fast. Returns the words in visit order.
+std::vector<uint32_t> spec_visit_order(const PassGeom& pass, int order_field, bool down) {
+  const uint32_t rows = 1u << pass.row_bits;
+  std::vector<uint32_t> list;
+  for (uint32_t i = 0; i < pass.words; ++i) {
+    const uint32_t k = down ? pass.words - 1 - i : i;
+    uint32_t a = k;
+    if (order_field == 1) a = ((k % rows) << pass.col_bits) | (k >> pass.row_bits);
+    if (order_field == 2) a = (k & 1) ? pass.words - 1 - (k >> 1) : (k >> 1);
+    list.push_back(a);
+  }
+  return list;
+}
+
+// plain ops of a lane result per (pass, address), concurrent reads left out
+std::map<std::pair<int, uint32_t>, int> plain_ops_per_word(const LaneResult& result) {
+  std::map<std::pair<int, uint32_t>, int> per_word;
+  for (const ModelOp& op : result.ops)
+    if (!op.concurrent) ++per_word[{op.pass, op.addr}];
+  return per_word;
+}
+
+size_t concurrent_count(const LaneResult& result) {
+  size_t count = 0;
+  for (const ModelOp& op : result.ops) count += op.concurrent ? 1 : 0;
+  return count;
+}
+
+}  // namespace
+
+SMB_TEST(model_two_port_encoding, CFG_BOTH) {
+  // the encodings of the table in section 8.2
+  const std::vector<uint32_t> expected_words = {0x00000001u, 0x0060000Cu, 0x00700006u,
+                                                0x0260000Cu, 0x02700006u, 0x0460000Cu,
+                                                0x04700006u, 0x0660000Cu, 0x06700006u,
+                                                0x02000000u, 0x80000000u};
+  const std::vector<std::string> expected_text = {
+      "up/col (w0)",           "up/col (r0,w1||rn0)",   "up/col (r1,w0||rn1)",
+      "down/col (r0,w1||rn0)", "down/col (r1,w0||rn1)", "up/row (r0,w1||rn0)",
+      "up/row (r1,w0||rn1)",   "down/row (r0,w1||rn0)", "down/row (r1,w0||rn1)",
+      "down/col (r0)",         "END"};
+  const std::vector<uint32_t> program = two_port_program();
+  ctx.check(program == expected_words, "two-port words differ from the table of section 8.2");
+  int ops_per_word = 0;
+  int concurrent_elements = 0;
+  for (size_t k = 0; k < program.size() && k < expected_text.size(); ++k) {
+    const Instr instr = decode_instr(program[k]);
+    ctx.check(instr_text(instr) == expected_text[k], "word %zu decodes as '%s'", k,
+              instr_text(instr).c_str());
+    if (instr.kind != InstrKind::Element) continue;
+    ops_per_word += instr.nops;
+    if (instr.conc) ++concurrent_elements;
+    ctx.check(instr.conc == (k >= 1 && k <= 8), "word %zu CONC %d", k, instr.conc);
+    ctx.check(instr.cpol == (k >= 1 && k <= 8 && k % 2 == 0), "word %zu CPOL %d", k, instr.cpol);
+    ctx.check(!instr.mark, "word %zu carries MARK", k);
+  }
+  ctx.check(ops_per_word == 18, "two-port program applies %d ops per word", ops_per_word);
+  ctx.check(concurrent_elements == 8, "%d concurrent elements", concurrent_elements);
+
+  // CONC is bit 21 and CPOL bit 20, only in an element
+  const std::vector<OpSpec> ops = parse_ops("r0,w1");
+  const uint32_t plain = encode_element(AddrOrder::RowFast, true, ops);
+  ctx.check(encode_element(AddrOrder::RowFast, true, ops, false, true, false) ==
+                (plain | (1u << 21)),
+            "CONC encoding");
+  ctx.check(encode_element(AddrOrder::RowFast, true, ops, false, false, true) ==
+                (plain | (1u << 20)),
+            "CPOL encoding");
+  ctx.check(encode_element(AddrOrder::RowFast, true, ops, true, true, true) ==
+                (plain | (1u << 28) | (3u << 20)),
+            "MARK, CONC and CPOL together");
+  const Instr conc = decode_instr(plain | (1u << 21));
+  const Instr cpol = decode_instr(plain | (1u << 20));
+  ctx.check(conc.conc && !conc.cpol && !cpol.conc && cpol.cpol, "CONC and CPOL decode");
+  ctx.check(!decode_instr(plain).conc && !decode_instr(plain).cpol, "plain element decodes CONC");
+  ctx.check(instr_text(decode_instr(plain)) == "down/row (r0,w1)", "plain text '%s'",
+            instr_text(decode_instr(plain)).c_str());
+  const Instr pause = decode_instr((2u << 29) | (3u << 20));
+  ctx.check(!pause.conc && !pause.cpol && pause.cycles == (3u << 20),
+            "bits 21:20 of a PAUSE are its cycle count, not CONC and CPOL");
+}
+
+SMB_TEST(model_two_port_cost, CFG_BOTH) {
+  // full depth figures of section 10.3
+  const uint64_t full[4] = {147746, 36938, 9217, 73729};
+  for (Shape shape : {Shape::A, Shape::B, Shape::C, Shape::D}) {
+    const LaneCfg cfg = two_port_lane(shape, default_topo(shape));
+    const LaneResult result = run_lane(cfg, nullptr);
+    uint64_t closed = 0;
+    for (const PassGeom& pass : lane_passes(shape, cfg.topo))
+      closed += two_port_closed_form(pass.words);
+    ctx.check(closed == full[static_cast<int>(shape)] && result.cost == closed &&
+                  lane_cost(cfg) == closed,
+              "%s full depth: closed form %llu, interpreter %llu, walk %llu, section 10.3 %llu",
+              shape_name(shape), static_cast<unsigned long long>(closed),
+              static_cast<unsigned long long>(result.cost),
+              static_cast<unsigned long long>(lane_cost(cfg)),
+              static_cast<unsigned long long>(full[static_cast<int>(shape)]));
+  }
+  ctx.check(two_port_closed_form(8) == 145 && two_port_closed_form(512) == 9217,
+            "18N + 1 per pass");
+
+  std::mt19937_64 random(ctx.seed);
+  for (Shape shape : {Shape::A, Shape::B, Shape::C, Shape::D}) {
+    for (int row_bits : {1, 2, 4}) {
+      for (int backgrounds : {1, 3, 8}) {
+        LaneCfg cfg = two_port_lane(shape, plain_topo(shape, row_bits));
+        cfg.topo.mirror = random() & 1;
+        cfg.topo.scr_col = random() & 1;
+        cfg.bg_count = backgrounds;
+        for (int k = 0; k < kMaxBg; ++k) cfg.bg_kind[k] = static_cast<int>(random() % 5);
+        cfg.seed = static_cast<uint32_t>(random());
+        const LaneResult result = run_lane(cfg, nullptr);
+
+        uint64_t closed = 0;
+        uint64_t words = 0;
+        size_t pairs = 0;
+        for (const PassGeom& pass : lane_passes(shape, cfg.topo)) {
+          closed += two_port_closed_form(pass.words);
+          words += pass.words;
+          if (shape == Shape::C) pairs += 8 * (pass.words - 1);
+        }
+        ctx.check(result.cost == closed && lane_cost(cfg) == closed,
+                  "%s rows %d bg %d: interpreter %llu, walk %llu, closed form %llu",
+                  shape_name(shape), row_bits, backgrounds,
+                  static_cast<unsigned long long>(result.cost),
+                  static_cast<unsigned long long>(lane_cost(cfg)),
+                  static_cast<unsigned long long>(closed));
+        ctx.check(result.end_offset == closed - 1, "%s: END not in the last cycle",
+                  shape_name(shape));
+
+        // 18 ops on every word, one solid pass with background index 0
+        const auto per_word = plain_ops_per_word(result);
+        bool eighteen = per_word.size() == words;
+        for (const auto& entry : per_word) eighteen &= entry.second == 18;
+        ctx.check(eighteen, "%s rows %d: not 18 ops on each of %llu words", shape_name(shape),
+                  row_bits, static_cast<unsigned long long>(words));
+        ctx.check(concurrent_count(result) == pairs,
+                  "%s rows %d: %zu concurrent reads, expected %zu", shape_name(shape), row_bits,
+                  concurrent_count(result), pairs);
+        bool solid = true;
+        for (const ModelOp& op : result.ops) solid &= op.bg == 0;
+        ctx.check(solid, "%s: an op outside background index 0", shape_name(shape));
+
+        // the same ops as an explicit solid background, whatever the list holds
+        LaneCfg explicit_solid = cfg;
+        explicit_solid.solid_only = false;
+        explicit_solid.bg_count = 1;
+        for (int k = 0; k < kMaxBg; ++k) explicit_solid.bg_kind[k] = 0;
+        const LaneResult reference = run_lane(explicit_solid, nullptr);
+        bool same = reference.ops.size() == result.ops.size();
+        for (size_t k = 0; same && k < result.ops.size(); ++k)
+          same = reference.ops[k].offset == result.ops[k].offset &&
+                 reference.ops[k].addr == result.ops[k].addr &&
+                 reference.ops[k].we == result.ops[k].we &&
+                 reference.ops[k].data == result.ops[k].data &&
+                 reference.ops[k].concurrent == result.ops[k].concurrent;
+        ctx.check(same, "%s bg %d: solid_only differs from one solid background", shape_name(shape),
+                  backgrounds);
+
+        // gaps: none inside a pass, END alone from spare to main; a pair is one slot
+        for (size_t k = 1; k < result.ops.size(); ++k) {
+          const ModelOp& last = result.ops[k - 1];
+          const ModelOp& next = result.ops[k];
+          if (last.concurrent) {
+            if (!ctx.check(next.offset == last.offset && next.we, "%s: op %zu is not its write",
+                           shape_name(shape), k - 1))
+              break;
+            continue;
+          }
+          const uint64_t idle = next.offset - last.offset - 1;
+          const uint64_t expected = next.pass != last.pass ? 1 : 0;
+          if (!ctx.check(next.offset > last.offset && idle == expected,
+                         "%s: %llu idle cycles before op %zu", shape_name(shape),
+                         static_cast<unsigned long long>(idle), k))
+            break;
+        }
+      }
+    }
+  }
+
+  LaneCfg exact = two_port_lane(Shape::B, plain_topo(Shape::B, 1));
+  ctx.check(fetch_exact(exact), "built-in two-port program is exact");
+}
+
+SMB_TEST(model_concurrent_pairs, CFG_BOTH) {
+  // concurrent user elements in every order, direction and polarity, with
+  // several writes per element and every background kind
+  std::mt19937_64 random(ctx.seed);
+  const char* const kOps[] = {"w0", "r0,w1", "w1,r1,w0", "r1,w0,w1,r0"};
+  for (int trial = 0; trial < 60; ++trial) {
+    Topo topo = plain_topo(Shape::C, 1 + static_cast<int>(random() % 7));
+    topo.mirror = random() & 1;
+    topo.scr_row = random() & 1;
+    topo.scr_col = random() & 1;
+    const int order_field = static_cast<int>(random() % 4);
+    const bool down = random() & 1;
+    const bool cpol = random() & 1;
+    const std::vector<OpSpec> ops = parse_ops(kOps[random() % 4]);
+    const uint32_t element =
+        (encode_element(AddrOrder::ColumnFast, down, ops, false, true, cpol) & ~(3u << 26)) |
+        (static_cast<uint32_t>(order_field) << 26);
+
+    LaneCfg cfg;
+    cfg.shape = Shape::C;
+    cfg.topo = topo;
+    cfg.bg_count = 2;
+    cfg.bg_kind[0] = static_cast<int>(random() % 5);
+    cfg.bg_kind[1] = 4;
+    cfg.seed = static_cast<uint32_t>(random());
+    cfg.program = {encode_element(AddrOrder::ColumnFast, false, parse_ops("w0"), true), element,
+                   encode_loop(), encode_end()};
+    const LaneResult result = run_lane(cfg, nullptr);
+    const PassGeom pass = lane_passes(Shape::C, topo)[0];
+    const std::vector<uint32_t> visit = spec_visit_order(pass, order_field, down);
+    int writes = 0;
+    for (const OpSpec& op : ops) writes += op.write ? 1 : 0;
+
+    // the element's ops in order, per background
+    bool ok = true;
+    std::string why;
+    for (int bg = 0; bg < 2 && ok; ++bg) {
+      std::vector<ModelOp> element_ops;
+      for (const ModelOp& op : result.ops)
+        if (op.instr == 1 && op.bg == bg) element_ops.push_back(op);
+      uint32_t lfsr = lfsr_seed_value(cfg.seed);
+      for (int k = 0; k < bg; ++k) lfsr = lfsr_step(lfsr);
+      const size_t expected_size =
+          pass.words * ops.size() + static_cast<size_t>(writes) * (pass.words - 1);
+      if (element_ops.size() != expected_size) {
+        ok = false;
+        why = "element has " + std::to_string(element_ops.size()) + " ops, expected " +
+              std::to_string(expected_size);
+        break;
+      }
+      size_t at = 0;
+      for (uint32_t step = 0; step < pass.words && ok; ++step) {
+        for (size_t j = 0; j < ops.size() && ok; ++j) {
+          if (ops[j].write && step + 1 < pass.words) {
+            const ModelOp& read = element_ops[at++];
+            const ModelOp& write = element_ops[at];
+            const Bits expected = pin_word(Shape::C, topo, pass, visit[step + 1],
+                                           cfg.bg_kind[bg], lfsr, cpol);
+            ok = read.concurrent && !read.we && write.we && !write.concurrent &&
+                 read.offset == write.offset && read.op == write.op &&
+                 read.op == static_cast<int>(j) && read.instr == write.instr &&
+                 read.addr == visit[step + 1] && write.addr == visit[step] &&
+                 read.addr != write.addr && read.data == expected;
+            if (!ok)
+              why = "step " + std::to_string(step) + " op " + std::to_string(j) + ": read of " +
+                    std::to_string(read.addr) + " with the write of " +
+                    std::to_string(write.addr) + ", next word " +
+                    std::to_string(visit[step + 1]);
+          }
+          const ModelOp& op = element_ops[at++];
+          if (ok && (op.concurrent || op.we != ops[j].write || op.addr != visit[step])) {
+            ok = false;
+            why = "step " + std::to_string(step) + " op " + std::to_string(j) + " out of order";
+          }
+        }
+      }
+    }
+    if (!ctx.check(ok, "trial %d: order %d %s CPOL %d rows %d: %s", trial, order_field,
+                   down ? "down" : "up", cpol, topo.row_bits, why.c_str()))
+      break;
+
+    // the cost does not change with CONC
+    LaneCfg plain = cfg;
+    plain.program[1] &= ~(3u << 20);
+    const LaneResult plain_result = run_lane(plain, nullptr);
+    bool same = plain_result.cost == result.cost;
+    std::vector<ModelOp> rest;
+    for (const ModelOp& op : result.ops)
+      if (!op.concurrent) rest.push_back(op);
+    same &= rest.size() == plain_result.ops.size();
+    for (size_t k = 0; same && k < rest.size(); ++k)
+      same = rest[k].offset == plain_result.ops[k].offset &&
+             rest[k].addr == plain_result.ops[k].addr && rest[k].we == plain_result.ops[k].we &&
+             rest[k].data == plain_result.ops[k].data;
+    ctx.check(same, "trial %d: CONC changes the element's own ops or its cost", trial);
+
+    // shapes A, B and D ignore CONC and CPOL
+    for (Shape shape : {Shape::A, Shape::B, Shape::D}) {
+      LaneCfg other = cfg;
+      other.shape = shape;
+      other.topo = plain_topo(shape, 2);
+      LaneCfg other_plain = other;
+      other_plain.program[1] &= ~(3u << 20);
+      const LaneResult with = run_lane(other, nullptr);
+      const LaneResult without = run_lane(other_plain, nullptr);
+      bool equal = with.cost == without.cost && with.ops.size() == without.ops.size() &&
+                   concurrent_count(with) == 0;
+      for (size_t k = 0; equal && k < with.ops.size(); ++k)
+        equal = with.ops[k].offset == without.ops[k].offset &&
+                with.ops[k].addr == without.ops[k].addr && with.ops[k].we == without.ops[k].we &&
+                with.ops[k].data == without.ops[k].data;
+      ctx.check(equal, "trial %d: shape %s does not ignore CONC", trial, shape_name(shape));
+    }
+  }
+}
+
+SMB_TEST(model_concurrent_neighbours, CFG_BOTH) {
+  // every order and direction of the two-port program's elements over the
+  // full shape C array: the next word against section 9.2, and as a cell the
+  // word-line (column-fast) or bit-line (row-fast) neighbour with TWIST clear
+  const Topo topo = default_topo(Shape::C);
+  const PassGeom pass = lane_passes(Shape::C, topo)[0];
+  const MacroModel mem(Shape::C, topo, 3);
+  const LaneResult result = run_lane(two_port_lane(Shape::C, topo), nullptr);
+  const std::vector<uint32_t> program = two_port_program();
+
+  for (int instr = 1; instr <= 8; ++instr) {
+    const Instr element = decode_instr(program[instr]);
+    const int order_field = static_cast<int>(element.order);
+    const std::vector<uint32_t> visit = spec_visit_order(pass, order_field, element.down);
+    std::vector<uint32_t> reads;
+    std::vector<uint32_t> written;
+    for (size_t k = 0; k + 1 < result.ops.size(); ++k)
+      if (result.ops[k].concurrent && result.ops[k].instr == instr) {
+        reads.push_back(result.ops[k].addr);
+        written.push_back(result.ops[k + 1].addr);
+      }
+    const std::vector<uint32_t> expected(visit.begin() + 1, visit.end());
+    const std::vector<uint32_t> expected_written(visit.begin(), visit.end() - 1);
+    ctx.check(reads == expected && written == expected_written,
+              "element %d: concurrent reads do not follow section 9.2", instr);
+
+    // physical neighbours, both bit parities because bit 1 is mirrored
+    int neighbours = 0;
+    int wraps = 0;
+    const int step = element.down ? -1 : 1;
+    for (size_t k = 0; k < reads.size() && k < written.size(); ++k) {
+      bool neighbour = true;
+      for (int bit : {0, 1, 64, 127}) {
+        const int wrow = mem.prow_of(written[k], false);
+        const int rrow = mem.prow_of(reads[k], false);
+        const int wcol = mem.pcol_of(written[k], bit);
+        const int rcol = mem.pcol_of(reads[k], bit);
+        if (element.order == AddrOrder::ColumnFast) {
+          // next column position of the same row: pcol moves by one, away
+          // from the write on even bits and mirrored on odd bits
+          const int dir = (bit & 1) ? -step : step;
+          neighbour &= rrow == wrow && rcol == wcol + dir;
+        } else {
+          neighbour &= rcol == wcol && rrow == wrow + step;
+        }
+      }
+      if (neighbour)
+        ++neighbours;
+      else
+        ++wraps;
+    }
+    // column-fast wraps at the end of each row, row-fast at the end of each column
+    const int expected_wraps =
+        element.order == AddrOrder::ColumnFast ? mem.rows() - 1 : mem.mux() - 1;
+    ctx.check(wraps == expected_wraps &&
+                  neighbours == static_cast<int>(pass.words) - 1 - expected_wraps,
+              "element %d: %d neighbour pairs and %d wraps", instr, neighbours, wraps);
+  }
+}
+
+SMB_TEST(model_two_port_fault_free, CFG_BOTH) {
+  // a fault-free macro passes the two-port program for every background list
+  std::mt19937_64 random(ctx.seed);
+  for (int list = 0; list < 12; ++list) {
+    const int backgrounds = 1 + list % kMaxBg;
+    int kinds[kMaxBg];
+    for (int k = 0; k < kMaxBg; ++k)
+      kinds[k] = list < 5 ? list : static_cast<int>(random() % 5);
+    for (Shape shape : {Shape::A, Shape::B, Shape::C, Shape::D}) {
+      Topo topo = shape == Shape::C ? default_topo(shape) : plain_topo(shape, 2);
+      if (list % 3 == 1) {
+        topo.scr_row = true;
+        topo.scr_col = true;
+      }
+      if (list % 4 == 2) topo.twist = true;
+      LaneCfg cfg = two_port_lane(shape, topo);
+      cfg.bg_count = backgrounds;
+      for (int k = 0; k < kMaxBg; ++k) cfg.bg_kind[k] = kinds[k];
+      cfg.seed = static_cast<uint32_t>(random());
+      MacroModel mem(shape, topo, random());
+      const LaneResult result = run_lane(cfg, &mem);
+      ctx.check(result.fails.empty(), "list %d shape %s: %zu fails, first at addr %u", list,
+                shape_name(shape), result.fails.size(),
+                result.fails.empty() ? 0u : result.fails[0].addr);
+
+      // the same program with the list's own backgrounds is fault-free as well,
+      // because a concurrent read expects the next word's own background
+      if (shape != Shape::C) continue;
+      cfg.solid_only = false;
+      cfg.program.insert(cfg.program.end() - 1, encode_loop());
+      MacroModel again(shape, topo, random());
+      const LaneResult own = run_lane(cfg, &again);
+      ctx.check(own.fails.empty(), "list %d: %zu fails with the list's backgrounds", list,
+                own.fails.size());
+    }
+  }
+}
+
+SMB_TEST(model_port_interaction_detect, CFG_BOTH) {
+  // each port-interaction variant at a mid-array victim of shape C: the
+  // two-port program catches it exactly once, at the victim, in the element
+  // whose next word is the victim while it writes the aggressor; March C+
+  // never pairs a read with a write and misses it
+  const Topo topo = default_topo(Shape::C);
+  const uint32_t victim = (60u << 2) | 1u;   // row 60, column 1
+  const std::vector<uint32_t> program = two_port_program();
+  int variants = 0;
+  for (int bit : {6, 77}) {
+    for (bool bit_line : {false, true}) {
+      for (bool higher : {false, true}) {
+        for (int value : {0, 1}) {
+          ++variants;
+          // the element whose pairs write the aggressor and read the victim:
+          // down order writes the higher neighbour, mirrored odd bits swap
+          // the word-line direction, and w1 (value 1) is the first of each pair
+          const bool mirrored = !bit_line && (bit & 1) && topo.mirror;
+          const bool down = higher != mirrored;
+          const int element = (bit_line ? 5 : 1) + (down ? 2 : 0) + (value ? 0 : 1);
+
+          MacroModel mem(Shape::C, topo, 100 + variants);
+          const Fault fault = port_interaction_fault(mem, victim, bit, bit_line, higher, value);
+          mem.add_fault(fault);
+          LaneCfg cfg = two_port_lane(Shape::C, topo);
+          cfg.bg_count = 3;
+          cfg.bg_kind[0] = 1;
+          cfg.bg_kind[1] = 2;
+          cfg.bg_kind[2] = 3;
+          const LaneResult result = run_lane(cfg, &mem);
+
+          bool caught = result.fails.size() == 1;
+          if (caught) {
+            const ModelFail& fail = result.fails[0];
+            const Instr instr = decode_instr(program[fail.instr]);
+            Bits bits;
+            bits.set(bit, true);
+            caught = fail.addr == victim && fail.instr == element && fail.op == 1 &&
+                     instr.write[fail.op] && fail.failing_bits == bits && fail.pass == 1 &&
+                     fail.bg == 0 && !fail.spare_fail;
+            // the fail is the concurrent read of the write in the same slot
+            bool slot = false;
+            for (size_t k = 0; k + 1 < result.ops.size(); ++k)
+              slot |= result.ops[k].concurrent && result.ops[k].offset == fail.offset &&
+                      result.ops[k].addr == victim && result.ops[k + 1].we &&
+                      result.ops[k + 1].offset == fail.offset;
+            caught &= slot;
+          }
+          ctx.check(caught,
+                    "bit %d %s aggressor %s value %d: %zu fails, first instr %d op %d addr %u", bit,
+                    bit_line ? "bit-line" : "word-line", higher ? "higher" : "lower", value,
+                    result.fails.size(), result.fails.empty() ? -1 : result.fails[0].instr,
+                    result.fails.empty() ? -1 : result.fails[0].op,
+                    result.fails.empty() ? 0u : result.fails[0].addr);
+
+          MacroModel fresh(Shape::C, topo, 100 + variants);
+          fresh.add_fault(fault);
+          LaneCfg march = march_lane(Shape::C, topo, 1);
+          const LaneResult missed = run_lane(march, &fresh);
+          ctx.check(missed.fails.empty(),
+                    "bit %d %s aggressor %s value %d: March C+ fails %zu times", bit,
+                    bit_line ? "bit-line" : "word-line", higher ? "higher" : "lower", value,
+                    missed.fails.size());
+        }
+      }
+    }
+  }
+  ctx.check(variants == 16, "%d variants", variants);
+}
