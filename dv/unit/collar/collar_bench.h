@@ -1060,8 +1060,16 @@ static void scan_tests() {
     });
   }
 
+  // The macro must hold read data from a real read before the scan phase,
+  // because the ROM returns zero in every mode and that check means nothing
+  // against zero read data. The reset that follows keeps the macro untouched.
   add("scan_before_ready", [](Bench& tb) {
     tb.reset();
+    func_traffic(tb, 300);
+    tb.run(4, [](int, Stim& s) {
+      s.rst_n = false;
+      s.repair_ready = false;
+    });
     tb.run(2000, [&](int i, Stim& s) {
       s.scan_mode = true;
       s.scan_iso_mode = (i / 250) % 4;
