@@ -18,7 +18,10 @@ the topology table describes, store scrambled cells inverted, and inject the
 fault types of Design-for-Test for Digital IC's and Embedded Core Systems,
 Chapter 4 (Memory Test Architectures and Techniques): stuck-at bits and
 words, bridging, coupling, row and column decode faults and retention, in
-main cells, spare rows and spare I/O columns.
+main cells, spare rows and spare I/O columns. The register file model adds
+port-interaction faults, in which a write on the write port gives its
+physical value to the read of a neighbouring cell (same row or same column)
+on the read port in the same cycle.
 
 Every test runs in its own process from a random initial state taken from
 its seed, with every bound checker of ``rtl/sva`` enabled. An assertion, a
@@ -138,6 +141,19 @@ Tests                                             Cases
                                                   of order or in a second word, and a header
                                                   time-out
 ``ra_abort_reads_incomplete``                     RA result of a slice whose group was aborted
+``two_port_*``                                     every port-interaction fault (word and bit
+                                                  line, aggressor above and below, both
+                                                  values) at word 0, the last word and mid-
+                                                  array under a scrambled topology, caught by
+                                                  the two-port program and missed by March
+                                                  C+ as the model says, every background list,
+                                                  exact count of a mixed group and of shape C
+                                                  at full depth, user programs with concurrent
+                                                  elements in every order and direction, GROUP_CFG
+                                                  and lock rules, fail on every cycle in stop
+                                                  and stream mode, credits with concurrent
+                                                  reads only, count mode, holds, a pause and
+                                                  an abort inside concurrent elements
 ``march_cp_smoke_shape_a``                        one built-in March C+ group end to end
 ``fuse_image_*``, ``fuse_model_*``,               self-checks of the fuse image encoder, the
 ``memmodel_*``, ``model_*``                       fuse array agent, the macro fault models and
@@ -149,8 +165,9 @@ The bound checkers run in every test. They cover the APB protocol and the
 command response latency, register lock, the budget, one admission every two
 cycles, fail final before done, the freeze and hold timing at the pins, no
 operation while paused, the functional path against a plain pipeline, the
-register file never using both ports in a test cycle, tag alignment, and
-the group bound of section 10.4 for the built-in programs.
+register file using both ports in a test cycle only for a concurrent pair
+and never on one word, a concurrent read only with a write, tag alignment,
+and the group bound of section 10.4 for the built-in programs.
 
 3 Mutants
 =========
@@ -159,7 +176,14 @@ the group bound of section 10.4 for the built-in programs.
 units. They are deliberate test bugs. ``make mutants`` applies each one to a
 copy of the tree, builds the binary of its catching test and runs that test
 alone. A build error or a wall-clock time-out is not a kill. A survivor gets
-a new test or, at most twice, a written waiver.
+a new test, a proof of equivalence with eqy, or, at most twice, a written
+waiver. Later draws only add rows. ``scripts/mutants.py draw --since REV``
+draws only from RTL lines added or changed since a revision, which is how
+the share of a new feature is drawn (M052 to M057 for the two-port access,
+seed 95, since 95a68ca). M055 survives and is equivalent: it changes the
+constant read address of a one-port lane, which nothing reads, and eqy
+proved the flattened ``smb_controller`` unchanged with the default and the
+layout defines.
 
 4 Formal proofs
 ===============
@@ -291,8 +315,9 @@ cover point    every ``cover property`` of the checkers                 26      
 =============  ===================================================  ======  =======
 
 The cover points are ``cover property`` statements in the bound checkers
-``smb_cover`` (bound to ``smb_top``) and ``smb_ra_checker``. They are listed
-in the following table.
+``smb_cover`` (bound to ``smb_top``), ``smb_ra_checker`` and
+``smb_two_port_checker`` (bound to ``smb_collar_rf``, the two-port checker
+of the table). They are listed in the following table.
 
 =============================  ===================  ==============================================
 Cover point                    Checker              Hit when
@@ -302,6 +327,12 @@ Cover point                    Checker              Hit when
 ``c_kind_pause``               ``smb_cover``        a lane executes a PAUSE
 ``c_kind_wait``                ``smb_cover``        a lane executes a WAIT
 ``c_kind_end``                 ``smb_cover``        a lane executes an END
+``c_pair_column_up``           ``smb_cover``        a concurrent pair in a column-fast up element
+``c_pair_column_down``         ``smb_cover``        a concurrent pair in a column-fast down
+                                                    element
+``c_pair_row_up``              ``smb_cover``        a concurrent pair in a row-fast up element
+``c_pair_row_down``            ``smb_cover``        a concurrent pair in a row-fast down element
+``c_pair_read_fail``           two-port checker     a concurrent read fails its compare
 ``c_all_busy_budget_full``     ``smb_cover``        all four controllers run a group and
                                                     ACTIVE_WEIGHT equals BUDGET
 ``c_abort_in_run``             ``smb_cover``        CMD.ABORT acts while a run is busy

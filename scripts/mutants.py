@@ -315,6 +315,25 @@ def candidates(units=None):
     return found
 
 
+def changed_lines(revision):
+    """Return the (file, line) pairs of rtl/ added or changed since revision."""
+    diff = subprocess.run(
+        ["git", "diff", "-U0", "--no-color", "--no-ext-diff", "--no-prefix", revision,
+         "--", "rtl/"],
+        cwd=ROOT, capture_output=True, text=True, check=True).stdout
+    found = set()
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[4:]
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk:
+            start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            found.update((path, number) for number in range(start, start + count))
+    return found
+
+
 def random_source(seed, size=1 << 22):
     path = ROOT / "build" / "mutants" / f"seed-{seed}.bin"
     path.parent.mkdir(parents=True, exist_ok=True)
@@ -339,6 +358,9 @@ def command_draw(args):
     rows = read_tsv(TABLE, COLUMNS)
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [c for c in candidates(args.units) if (c["file"], c["old"]) not in taken]
+    if args.since:
+        changed = changed_lines(args.since)
+        pool = [c for c in pool if (c["file"], c["line"]) in changed]
     source = random_source(args.seed)
 
     control = [c for c in pool if c["class"] == "control"]
@@ -410,9 +432,11 @@ def copy_tree(destination):
     if destination.exists():
         shutil.rmtree(destination)
 
+    # Every build folder at the top is left out, as in .gitignore
     def ignore(folder, names):
         if Path(folder) == ROOT:
-            return [name for name in names if name in ("build", ".git")]
+            return [name for name in names
+                    if name in ("build", ".git") or name.startswith("build_")]
         return [name for name in names if name.endswith((".fst", ".vcd"))]
 
     shutil.copytree(ROOT, destination, ignore=ignore, symlinks=True)
@@ -577,6 +601,7 @@ def main():
     draw.add_argument("count", type=int)
     draw.add_argument("--seed", type=int, required=True)
     draw.add_argument("--units", nargs="+", help="draw only from these units (file names less smb_)")
+    draw.add_argument("--since", metavar="REV", help="draw only from lines added or changed since REV")
     draw.set_defaults(handler=command_draw)
 
     run = commands.add_parser("run", help="apply each mutant to a copy and run its test")
