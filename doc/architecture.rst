@@ -292,3 +292,36 @@ holds the word of the last enabled read itself, which the microcode fetch
 needs across a freeze. The behavioural body stays the simulation model of
 the other builds.
 
+
+14 Two-port access
+==================
+
+The register files (shape C) have a write port and a read port. Faults
+between the ports show only when both work in the same cycle, for example a
+write that disturbs the read of a neighbouring cell through the shared bit
+line or word line. The two-port access runs a write and a read of the
+neighbouring word of the element's order in one operation slot, so the
+element keeps one slot per operation and the cycle count per word does not
+change.
+
+The sequencer keeps a second word counter one step ahead of the element's
+word counter. On lane C the address stage maps that step through the same
+address order as the write, and the data stage derives the read's expected
+code from the next word's own row and column parity and the element's CPOL
+bit, one cycle ahead of the lane bus. The lane bus of shape C carries the
+read's enable, address and two-bit data code beside the write. Lanes A, B
+and D have no second port, so their address and data stages are built
+without the read half and execute each write alone.
+
+The register file collar loads both ports of its macro input register in
+the cycle of a pair. The expected word of every test read moves through a
+register of its own that follows the read port, because the write data
+pins carry the write. The comparator, the tag line and the log see one read
+per cycle as before. The tag of a pair carries the read's address, and the
+log credits count a slot that carries either kind of read.
+
+The built-in two-port program is a constant-table entry beside March C+. It
+runs on the solid background only, because any other pattern gives the
+neighbour the value just written and hides a disturbance. Row-fast pairs
+are bit-line neighbours only with TWIST clear, which is the reset value of
+shape C.

@@ -158,6 +158,44 @@ No.   Failing case                                 Severity  Fix                
       and repairs a truncated address.                       the check word rejects a corrupted image.
 50    Software cannot tell the builds apart by     Minor     None. Only the full tile is a product build;    --
       the ID register.                                       the others exist for simulation and layout.
+51    A transparent signature folded to 64 bits    Serious   Planned for the transparent test: the MISR      not yet built
+      cancels the two halves of every shape C                compacts the whole read word in ceil(W/64)
+      pattern, so a stuck word or a dead write               steps per read.
+      port passes, and shapes A and B lose folded
+      bit pairs.
+52    A concurrent read has no expected word of    Serious   Lane C carries a second data code from the      ``two_port_backgrounds``,
+      its own: taken from the write pins, every              next word's own parity and CPOL, and the        ``two_port_fault_variants``,
+      good register file fails every concurrent              register file collar keeps a read-side          ``two_port_user_orders``, collar bench
+      read, and the neighbour's checkerboard                 expected word (interface 8.3, 13.2, 14.2).      ``c.pair_*``
+      parity differs from the written word's.
+53    Log credits count only plain reads, so a     Serious   Credits and the stop drain count a slot that    ``two_port_stop_every_cycle``,
+      fail on every cycle under the two-port                 carries a plain or a concurrent read            ``two_port_stream_every_cycle``,
+      program overflows the log, and an element              (interface 18.4).                               ``two_port_stop_concurrent_only``,
+      whose reads are all concurrent never stops.                                                            ``two_port_credit_concurrent_only``
+54    A transparent March C+ loops back to         Serious   Planned: its own constant-table entry with the  not yet built
+      instruction 0, the initializing write, at              loop mark on the first read element.
+      its second background.
+55    A clk-domain reset in mid test pass leaves   Serious   Planned: a per-instance restored pulse as       not yet built
+      words inverted, and the functional side                test-active falls after a completed pass or
+      resumes on them unaware.                               abort.
+56    A deferred transparent abort waits behind a  Minor     Planned: an abort in the test pass releases     not yet built
+      WAIT or a long PAUSE, and dropping                     WAIT, ends PAUSE and takes effect at the next
+      operations before the macro can leave the              restore point.
+      last word inverted.
+57    Under checkerboard or stripes a two-port     Minor     The built-in two-port program always runs one   ``two_port_backgrounds``,
+      element cannot see a disturbance, because              solid pass, whatever BG_COUNT and BG_LIST hold  ``two_port_fault_variants``, controller
+      the neighbour already holds the written                (interface 8.2).                                bench ``two_port_forced_solid``
+      value.
+58    With TWIST set on shape C, row-fast logical  Minor     None. Taking the physical neighbour would make  README known issues
+      neighbours are not all physical bit-line               its expected data depend on whether the
+      neighbours.                                            element has visited it. TWIST resets to 0 on
+                                                             shape C, and interface 8.3 states the limit.
+59    Transparent masks other than solid           Minor     Planned: none to the mask rule. The             not yet built
+      complement only some bits, and a weak LFSR             specification will state that only a list with
+      seed almost none.                                      the solid background complements every cell.
+60    TRANSPARENT with the two-port program        Minor     Planned: GROUP_CFG refuses that combination.    not yet built
+      always ends in error, because that program
+      starts with a write element.
 ====  ===========================================  ========  ==============================================  ============================================
 
 Row 25 was found by reading the RTL against the specification after the plan
@@ -180,3 +218,10 @@ was merged. Its budget checks (macro words and widths of the layout shapes,
 the repair segment widths, a boot load of 600 cycles, the RA table sizes and
 the March C+ cycle count of 2,020 cycles on shape A and 1,852 on shape B)
 all held. Rows 43, 44, 48, 49 and 50 have no fix, for the reasons given.
+
+Rows 51 to 60 come from a review of the same kind of the plan for the two
+features after the release, simultaneous two-port access and the
+transparent in-field March, made before either was built. Rows 52, 53, 57
+and 58 belong to the two-port access, which is built. The other rows belong
+to the transparent test, which is not built yet, so their fixes are the
+planned ones.

@@ -1620,6 +1620,7 @@ module tb_layout;
 
     // controller 1 is not built, and there is no ROM
     apb_write_refused(`SMB_REG_GROUP_CFG + 4 * 1, 1 << `SMB_GCFG_CTRL_LO);
+    apb_write_refused(`SMB_REG_GROUP_CFG + 4 * 1, (1 << `SMB_GCFG_CTRL_LO) | (3 << `SMB_GCFG_PROG_LO));
     apb_expect(`SMB_REG_GROUP_CFG + 4 * 1, 0, "GROUP_CFG[1]");
     apb_read_refused(`SMB_REG_CTRL_BASE + 1 * `SMB_REG_CTRL_STRIDE + `SMB_CREG_BG_COUNT);
     apb_read_refused(`SMB_REG_UCODE_BASE + 1 * `SMB_REG_UCODE_STRIDE);
