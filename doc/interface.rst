@@ -199,6 +199,10 @@ mbist_busy          out  1         run in progress (equals the lock)
 mbist_paused        out  NUM_CTRL  controller waits for release or resume
 mbist_dyn_fail      out  N         one-cycle fail per instance, N = NUM_A+NUM_B
                                    +NUM_C+NUM_D
+mbist_test_active   out  N         instance out of functional use, one cycle
+                                   ahead of the collar (section 22.8)
+mbist_restored      out  N         one-cycle pulse, a transparent test left
+                                   the contents as found (section 22.8)
 repair_ready        out  1         repair registers loaded
 repair_error        out  1         fuse image rejected at the boot load
 scan_mode           in   1         scan test active, static during scan
@@ -460,7 +464,8 @@ Bits     Field           Meaning
 2        FAIL            a main-array fail or a ROM signature mismatch in any
                          group of the run
 3        ABORTED         the run was aborted
-4        ERROR           a group was over budget and never started
+4        ERROR           a group was over budget and never started, or a
+                         transparent group broke a program rule
 5        INVOKE_PENDING  invoke held until repair_ready
 6        REPAIR_READY    repair registers loaded
 7        REPAIR_ERROR    fuse image rejected
@@ -476,9 +481,11 @@ PAUSED and CTRL_BUSY bits of controllers that are not built read zero.
 
 GROUP_CFG[g] holds CTRL (1:0), the controller that runs the group, and PROG
 (5:4), the program: 0 built-in March C+, 1 built-in ROM read, 2 the
-controller's user microcode, 3 built-in two-port program (section 8.2). A
+controller's user microcode, 3 built-in two-port program (section 8.2), and
+TRANSPARENT (8), which makes the group a transparent test (section 22). A
 CTRL value that names a controller the configuration does not build
-(NUM_CTRL or more) is refused.
+(NUM_CTRL or more) is refused, and so is a write with PROG 3 and
+TRANSPARENT set, because the two-port program starts with a write element.
 
 INST_CFG[i] holds EN (0), GROUP (7:4) and WEIGHT (15:8). An instance with EN
 clear is in no group. BUDGET and ACTIVE_WEIGHT are in the same units as
@@ -685,6 +692,25 @@ Word  Instruction                                 Ops     Encoding
 8     down row-fast (r1, w0||rn1)                 2       0x0670_0006
 9     down column-fast (r0)                       1       0x0200_0000
 10    END                                                 0x8000_0000
+====  ==========================================  ======  ============
+
+With TRANSPARENT set, PROG 0 selects the transparent March C+ of the
+following table instead. It is March C+ without its initializing element,
+with the loop mark on the first read element, so a LOOP never returns to a
+write. It applies exactly 13 operations per word per background. PROG 1
+runs the ROM read program in transparent mode, and PROG 2 the user
+microcode.
+
+====  ==========================================  ======  ============
+Word  Instruction                                 Ops     Encoding
+====  ==========================================  ======  ============
+0     up (r0, w1, r1), MARK                       3       0x1080_002C
+1     up (r1, w0, r0)                             3       0x0080_0006
+2     down (r0, w1, r1)                           3       0x0280_002C
+3     down (r1, w0, r0)                           3       0x0280_0006
+4     down (r0)                                   1       0x0200_0000
+5     LOOP                                                0x2000_0000
+6     END                                                 0x8000_0000
 ====  ==========================================  ======  ============
 
 Elements 1 to 4 pair each written word with its word-line neighbour and
@@ -935,7 +961,9 @@ freeze drops. The first operation after the wait is at the macro pins within
 
 CMD.ABORT cancels an invoke held for the repair load and stops issue on every
 controller. Operations that have not reached the macro input register are
-discarded, so a held controller aborts at once. Operations already past it
+discarded, so a held controller aborts at once. A transparent group in its
+test pass defers the abort to its restore point (section 22.7), and the
+limits below then count from that point. Operations already past it
 complete. Every running and queued group is marked aborted, every collar
 returns to functional mode, and then DONE rises with ABORTED set. No test
 operation is at the macro pins from 3 cycles after the abort's edge, and
@@ -1087,6 +1115,28 @@ lane_rd_x_even  1           expected data code of the read for even bits
 lane_rd_x_odd   1           expected data code of the read for odd bits
 ==============  ==========  =================================================
 
+The lanes of shapes A, B and C add the signals of the following table for
+the transparent test (section 22). The signature markers carry no macro
+operation: ``lane_valid`` is low with them, they are gated by the freeze like
+``lane_valid``, and a collar orders a marker after every read that reached
+the pins before it.
+
+================  ====  =====================================================
+Signal            Bits  Meaning
+================  ====  =====================================================
+lane_tp           1     the operation belongs to a transparent lane: a read
+                        is not compared and feeds the signature, and a write
+                        stores the held word XOR its pattern
+lane_sig_load     1     end of the prediction pass: copy the signature to the
+                        predicted register and clear it
+lane_sig_check    1     end of the test pass: compare the signature with the
+                        predicted register
+================  ====  =====================================================
+
+With ``lane_tp`` set, ``lane_lfsr_sel``, ``lane_x_even`` and ``lane_x_odd``
+carry the operation's pattern code of section 22.2 instead of the data code
+(zero for a true operation and in the prediction pass).
+
 Each lane also drives a tag (valid, pass, background index, instruction
 index, op index and address) aligned with ``mbist_dyn_fail``, for the
 diagnostic log. The part of the tag line before the macro input register
@@ -1096,9 +1146,12 @@ freezes with the lane, and the part after it always shifts.
 ---------------------------------------
 
 The scheduler gives controller c a one-cycle ``start`` with the group number,
-program and active lane mask, and a one-cycle ``abort``. The controller
-returns ``busy`` and a one-cycle ``done`` in the cycle before GROUP_DONE is
-set. Each collar receives ``test_sel`` (its group runs), ``ctrl_sel`` (its
+program, TRANSPARENT bit and active lane mask, and a one-cycle ``abort``. The
+controller returns ``busy``, a one-cycle ``done`` in the cycle before
+GROUP_DONE is set, ``error`` with ``done`` when a transparent program broke
+a rule, and ``defer`` while an abort would be deferred (a transparent lane is
+in its test pass). After an abort, a controller that deferred it stays busy
+until its lanes have reached their restore points and drained. Each collar receives ``test_sel`` (its group runs), ``ctrl_sel`` (its
 group's controller) and ``clear_fail`` (a one-cycle pulse when an invoke is
 accepted) and returns its sticky fail and spare fail.
 
@@ -1655,3 +1708,186 @@ with ``m_fuse_rvalid`` for one cycle and ``m_fuse_rdata`` between 1 and 16
 cycles later. After reset the fuse controller waits 17 cycles before its
 first read, so the answer to a read issued before the reset is never taken. The fuse controller has at most one read outstanding and never
 reads while programming a word.
+
+22 Transparent test
+===================
+
+22.1 Passes
+-----------
+
+A transparent test checks SRAM and register file instances that hold live
+data and leaves every word as it found it. A group with TRANSPARENT set runs
+its program (built-in transparent March C+, ROM read or user microcode) in
+transparent mode on its members of shapes A, B and C. ROM members run their
+ROM test as in a standard group (section 19), and lane D ignores
+TRANSPARENT.
+
+Each lane of shape A, B or C runs the program twice over the main array,
+with no spare pass: first the prediction pass, then the test pass. Spare
+rows and spare I/O bits are not tested, reads are not compared, and the RA
+slices of the members take no input. The result is one signature compare
+per instance at the end of the test pass.
+
+22.2 Operations and patterns
+----------------------------
+
+In transparent mode the value of an operation is relative to the content d
+that the word held when the group started. A true operation (invert bit 0)
+stands for d, and an inverted one for d XOR P, where P is the transparent
+pattern of the current background. Bit b of P is given in the following
+table, with ``pr`` and ``pc`` the physical row and column parity of the cell
+as in section 9.3. The cell scramble does not apply, because P acts on pin
+values.
+
+=========  ====================================
+Kind       Bit b of P
+=========  ====================================
+solid      1
+checker    ``pr ^ pc``
+row str.   ``pr``
+col str.   ``pc``
+LFSR       ``L[b mod 32]``
+=========  ====================================
+
+Only the solid background complements every cell, so only a background
+list that contains it tests every cell in both states. A checkerboard or
+stripe complements half of the cells, and an LFSR word as many as its set
+bits.
+
+The lane sends the pattern as its data code (section 9.4): for an
+inverted operation ``lfsr_sel`` is set for the LFSR background, and
+``x_even`` and ``x_odd`` are bit b of P for even and odd b (zero for the
+LFSR). A true operation and every prediction pass read send all zero.
+
+22.3 Prediction pass
+--------------------
+
+The prediction pass executes every instruction of the program in order,
+loops included, and issues no write. An element issues only its reads: for
+each word in the element's order, its read operations in operation order,
+one per cycle. LOOP, PAUSE, WAIT and END each take one cycle, and PAUSE and
+WAIT neither pause nor wait. Each read feeds the instance's signature with
+the read data.
+
+While it executes, the lane checks the program against the rules in the
+following table. The state of the words starts true at the start of the
+pass, a write sets it to its invert bit, and a taken LOOP starts its
+iteration with it true.
+
+====  ===================================================================
+Rule  Requirement
+====  ===================================================================
+R1    operation 0 of every element is a read
+R2    every read expects the current state (its invert bit equals it)
+R3    the state is true at every LOOP and at END
+====  ===================================================================
+
+A lane that finds a rule broken stops when the instruction would start. Its
+controller then stops every lane of the group at once, as an abort does, and
+ends the group with ``error``: GROUP_ERROR and STATUS.ERROR are set, the
+group is done and neither failed nor aborted, and its members' signatures
+are not compared. Since the test pass never started, no write was issued.
+The group's done follows the error within 16 cycles.
+
+22.4 Test pass
+--------------
+
+The test pass restarts at instruction 0 with background 0 and the LFSR at
+its seed, and executes the program with its writes. PAUSE and WAIT act as in
+a standard group.
+
+A read is not compared. The collar feeds the signature with the read data
+XOR the read's pattern (zero for a true read, P for an inverted one), which
+is d when the memory is good, and holds that word as the word's held value.
+A write stores the held value XOR its own pattern. Writes drive the data
+bits only and leave the spare I/O bits of the word as they are.
+
+The read data arrives one cycle after the read, so a write whose preceding
+operation on the same word is a read is issued one cycle later than
+normal: one idle cycle (a bubble) stands before it at the pins. A write that
+follows another write needs no bubble. Every element starts each word with
+a read (R1), so no bubble falls between words or elements.
+
+22.5 Signature
+--------------
+
+Each SRAM and register file instance has a 64-bit signature register (a
+MISR) and a 64-bit predicted register. The signature is cleared when the
+instance's group starts. A read of the W data bits (72 for shape A, 144 for
+B and 128 for C) steps it S = ceil(W/64) times in one cycle (2, 3 and 2):
+for k from 0 to S-1
+
+``M = (M << 1) ^ (M[63] ? 0x0000_0000_0000_001B : 0) ^ D[64k+63:64k]``
+
+where bits of D at W and above are zero. No bit is folded onto another, so a
+pattern that is equal in both halves of a word cannot cancel.
+
+The prediction pass's END sends ``lane_sig_load``, which copies the
+signature to the predicted register and clears it once every prediction
+read has been compacted. The test pass's END sends ``lane_sig_check``. When
+the signature differs from the predicted register, the instance's INST_FAIL
+is set, and with it the group and global fail, ``mbist_dyn_fail`` pulses in
+cycle x + 3, where x is the cycle of that END, and one fail reaches the fail
+tree in that cycle. Its record has pass 1, background 0, instruction 63,
+operation 7, the address field all ones over the shape's address width, and
+failing bits 63:0 equal to the signature XOR the predicted value, zero
+above. In stop and stream mode that compare counts as a read for the log
+credits. An aborted or failed-rule group compares nothing.
+
+22.6 Cycle count and bound
+--------------------------
+
+The cost of a transparent lane is the sum of its two passes. In the
+prediction pass an element costs R x N cycles, where R is the number of its
+reads, and every other instruction one cycle. In the test pass an element
+costs (NOPS + 1 + K) x N cycles, where K is the number of its writes whose
+preceding operation is a read, and the other instructions cost as in
+section 10.2. Section 10.3 then gives the count, with C the largest lane
+cost of the group.
+
+For the transparent March C+ with B backgrounds over N words the prediction
+pass costs B x (9N + 1) + 1 and the test pass B x (17N + 1) + 1, so a lane
+costs B x (26N + 2) + 2: at full depth with one background, 212,996 cycles on
+shape A, 53,252 on shape B and 13,316 on shape C. The count is exact for the
+built-in programs. For a user program the fetch window rule of section 10.3
+applies to the instructions of each pass, and F of section 10.4 counts the
+instructions executed in both passes.
+
+22.7 Abort
+----------
+
+An abort that finds a transparent lane in its prediction pass stops it at
+once, as in section 11.4, because it has issued no write. An abort that
+finds it in its test pass is deferred: the lane ends any WAIT as a release
+would, ends any PAUSE at once, completes the element it is in and every
+instruction up to the next LOOP or END, and stops at that restore point
+without looping or comparing. Every word then holds d again. Lanes of other
+shapes and other controllers stop at once. A freeze delays the deferred
+lanes as usual. Abort ends log stops and credit holds, so only
+``mbist_hold`` and HOLD can keep a deferred lane frozen.
+
+The group is reported aborted. Its members keep ``mbist_test_active`` until
+its controller's deferred lanes have reached their restore points and
+their operations have drained, and ``mbist_done`` rises within 16 cycles of
+the later of the abort's edge and that point. The wait is at most the
+test-pass cost of the instructions from the abort to the next restore point
+(WAIT and PAUSE counted as one cycle), plus frozen cycles.
+
+22.8 Test active and restored
+-----------------------------
+
+``mbist_test_active[i]`` rises one cycle before the collar of instance i
+stops taking functional requests, and falls in the cycle the collar takes
+them again. It is driven for every group, standard or transparent. A
+functional request in the first cycle of ``mbist_test_active`` still
+reaches the macro. Once it has fallen, the functional path is again the
+plain pipeline of section 13.1.
+
+``mbist_restored[i]`` is high for one cycle, the first cycle with
+``mbist_test_active[i]`` low, when instance i was a member of a transparent
+group that ended with its test pass complete, with an abort, or with a rule
+error. Every word then holds the content it had when the group started,
+unless a fault changed it. An ``rst_n`` reset in mid-test drops
+``mbist_test_active`` with no ``mbist_restored``, which tells the functional
+side that the contents are lost. A standard group never pulses
+``mbist_restored``.
