@@ -302,19 +302,19 @@ One point stands for every statement of its block, and a line that holds only
 a declaration, a continuous assignment, a ``begin`` or an ``end`` carries no
 block point. The report therefore calls them blocks. The kinds of point
 counted are given in the following table with the figures of
-``make test COVERAGE=1`` in the CI run of ffe9f3e on two cores.
+``make test COVERAGE=1`` in the CI run of 54e8920 on 8 cores.
 
 =============  ===================================================  ======  =======
 Kind           Placed on                                            Points  Covered
 =============  ===================================================  ======  =======
-block          the body of every always block, for loop and            317      317
+block          the body of every always block, for loop and            322      322
                function
-block          every case item, ``default`` included                   132      131
-block          every arm of an ``if`` and ``else if`` chain            145      145
-branch         the taken and the not-taken arm of every other          520      520
+block          every case item, ``default`` included                   144      143
+block          every arm of an ``if`` and ``else if`` chain            149      149
+branch         the taken and the not-taken arm of every other          528      528
                ``if``, an absent ``else`` included
-branch         both arms of every conditional operator (``?:``)        202      201
-cover point    every ``cover property`` of the checkers                 26       26
+branch         both arms of every conditional operator (``?:``)        212      211
+cover point    every ``cover property`` of the checkers                 31       31
 =============  ===================================================  ======  =======
 
 The cover points are ``cover property`` statements in the bound checkers
@@ -372,11 +372,11 @@ File                     Blocks           Branches
 =======================  ===============  ===============
 ``smb_diag_log.v``       16/16            43/44
 ``smb_fuse_ctrl.v``      37/38            54/54
-every file               593/594 (99.8%)  721/722 (99.9%)
+every file               614/615 (99.8%)  739/740 (99.9%)
 =======================  ===============  ===============
 
 Every cover point was hit in that run. The fewest hits were 2 (``c_fuse_boot_timeout``),
-6 (``c_fuse_program_retry``) and 9 (``c_abort_in_run``).
+6 (``c_fuse_program_retry``) and 10 (``c_abort_in_run``).
 
 6 Not covered
 =============
