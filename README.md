@@ -45,11 +45,28 @@ route used.
 | Reduced build at 533 MHz and its netlist from X in Icarus | 210,190 cells, setup +81.6 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 57fa0d9 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
 | Seed sweep of the top-level tests whose stimulus depends on the seed | 928 runs of 26 tests of `tb_reduced` and 6 of `tb_full` at seeds 2 to 30, all passed | ffe9f3e | `tb_reduced --test NAME --seed N`, `tb_full --test NAME --seed N` |
 
-The RTL, constraints and synthesis settings of the full tile and the
-reduced build are unchanged since dd04aeb, and the reduced build gave the
-same figures at both commits. The known issues of section 8
+At the release the RTL, constraints and synthesis settings of the full
+tile and the reduced build were unchanged since dd04aeb, and the reduced
+build gave the same figures at both commits. The known issues of section 8
 are limits of the design or measured misses. None of them is data
 corruption or a hang.
+
+The simultaneous two-port access of the register files was added after the
+release and changed the RTL. Its checks, and the release checks that were
+run again on it, are given in the following table.
+
+| Check | Result | Commit | Measured by |
+|---|---|---|---|
+| Lint, elaboration, formal proofs, gate-level testbenches on the RTL, every test with coverage | pass, 449 tests passed and 0 failed, 614 of 615 blocks, 739 of 740 branches, 31 of 31 cover points | 54e8920 | `bash .ci/run` |
+| Mutants | 49 of 52 killed, M046 waived and M055 equivalent as before; M002 survived because its line had moved, and was killed once its row followed its statement (c98a8a9) | 54e8920, c98a8a9 | `bash .ci/run`, `scripts/mutants.py run M002 M032` |
+| Full tile at 533 MHz | 595,461 cells, 81,830.9 um2, setup +20.9 ps at WC (APB select to the CSR weight registers), hold +36.2 ps at BC, no failing endpoint | a082034 | `make synth` |
+| Reduced build at 533 MHz and its netlist from X in Icarus | 212,167 cells, 29,807.6 um2, setup +225.6 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | a082034 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
+| Layout build | not placed and routed again; its synthesis step gives 71,084 cells against 70,731 at the release, so the figures of section 6 are of the release netlist | a082034 | synthesis step of `make pnr` |
+
+The RTL of a082034 is the RTL of the two-port access. Later commits change
+the checkers, the tests and the documents. The `.ci/run` time of 54e8920
+(2,305 s) was taken on a machine shared with two syntheses and several
+builds, so it is not a figure for an idle machine.
 
 ## 2 Features
 
@@ -73,6 +90,7 @@ The features of the release are given in the following table.
 | ROM test by 64-bit MISR against an expected-signature register | built |
 | Redundancy analysis per repairable instance: must-repair during the test, exhaustive final cover | built |
 | Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
+| Simultaneous two-port access of the register files: elements with concurrent reads (CONC, CPOL) and the built-in two-port program (PROG 3) | built after the release |
 
 ## 3 Folders
 
@@ -157,35 +175,33 @@ pins cycle by cycle, with every fail cycle, log record and RA result.
 flat netlist. Flops and macros are placed by their names, and every other
 cell is given to the unit of the first named cell that it drives, so logic
 at a unit boundary counts with the unit whose registers it feeds. The full
-tile maps to 593,918 cells and 81,745 um2 at dd04aeb, against 624,428 cells
-at 8b7fa8b, before the RA table kept its pair matrices in registers. The
-RTL, the constraints and the synthesis settings of the full tile and the
-reduced build are the same at the release commit. The full tile's units are
-given in the following table (`make synth`).
+tile maps to 595,461 cells and 81,830.9 um2 at a082034, with the two-port
+access, against 593,918 cells and 81,745 um2 at dd04aeb, the release. Its
+units are given in the following table (`make synth` at a082034).
 
 | Unit | Instances | Cells each | Area each (um2) | Cells in all |
 |---|---|---|---|---|
-| `smb_ra_slice` (shape A) | 24 | 8,084 | 1,001.7 | 194,023 |
-| `smb_controller` | 4 | 21,030 | 3,027.1 | 84,121 |
-| `smb_ra_slice` (shape B) | 16 | 5,189 | 631.3 | 83,028 |
-| `smb_collar_sram` (shape B) | 16 | 3,610 | 629.0 | 57,765 |
-| `smb_collar_sram` (shape A) | 24 | 2,219 | 368.9 | 53,252 |
-| `smb_diag_log` | 1 | 46,817 | 6,382.3 | 46,817 |
-| `smb_collar_rf` (shape C) | 6 | 3,071 | 532.0 | 18,428 |
-| `smb_scheduler` | 1 | 14,044 | 1,611.0 | 14,044 |
-| `smb_top` | 1 | 12,408 | 1,480.4 | 12,408 |
-| `smb_csr` | 1 | 9,515 | 1,262.2 | 9,515 |
-| `smb_repair_seg` (shape A) | 24 | 319 | 39.6 | 7,658 |
-| `smb_repair_seg` (shape B) | 16 | 238 | 28.7 | 3,814 |
-| `smb_repair_regs` | 1 | 2,740 | 306.1 | 2,740 |
-| `smb_fuse_ctrl` | 1 | 2,078 | 282.9 | 2,078 |
-| `smb_rom_misr` (shape D) | 2 | 924 | 144.6 | 1,849 |
-| `smb_rom_sig_regs` | 1 | 991 | 139.9 | 991 |
-| `smb_tap_cdc` | 1 | 577 | 99.7 | 577 |
-| `smb_tap` | 1 | 358 | 57.4 | 358 |
-| `smb_collar_rom` (shape D) | 2 | 129 | 15.1 | 258 |
+| `smb_ra_slice` (shape A) | 24 | 8,105 | 1,002.4 | 194,510 |
+| `smb_controller` | 4 | 21,614 | 3,094.8 | 86,456 |
+| `smb_ra_slice` (shape B) | 16 | 5,163 | 629.5 | 82,610 |
+| `smb_collar_sram` (shape B) | 16 | 3,612 | 629.1 | 57,789 |
+| `smb_collar_sram` (shape A) | 24 | 2,220 | 369.0 | 53,281 |
+| `smb_diag_log` | 1 | 46,841 | 6,387.5 | 46,841 |
+| `smb_collar_rf` (shape C) | 6 | 2,896 | 503.4 | 17,376 |
+| `smb_scheduler` | 1 | 13,880 | 1,595.8 | 13,880 |
+| `smb_top` | 1 | 12,410 | 1,480.5 | 12,410 |
+| `smb_csr` | 1 | 9,364 | 1,246.7 | 9,364 |
+| `smb_repair_seg` (shape A) | 24 | 323 | 39.6 | 7,742 |
+| `smb_repair_seg` (shape B) | 16 | 244 | 29.0 | 3,905 |
+| `smb_repair_regs` | 1 | 2,931 | 321.5 | 2,931 |
+| `smb_fuse_ctrl` | 1 | 2,114 | 283.9 | 2,114 |
+| `smb_rom_misr` (shape D) | 2 | 924 | 144.6 | 1,848 |
+| `smb_rom_sig_regs` | 1 | 1,013 | 141.7 | 1,013 |
+| `smb_tap_cdc` | 1 | 580 | 99.8 | 580 |
+| `smb_tap` | 1 | 356 | 57.3 | 356 |
+| `smb_collar_rom` (shape D) | 2 | 132 | 15.2 | 263 |
 | `smb_apb_slave` | 1 | 177 | 29.5 | 177 |
-| `smb_cmd_arbiter` | 1 | 15 | 2.2 | 15 |
+| `smb_cmd_arbiter` | 1 | 13 | 1.9 | 13 |
 | `smb_reset_sync` | 1 | 2 | 0.7 | 2 |
 
 A repairable instance costs its collar, its RA slice and its repair
@@ -194,8 +210,12 @@ RA slice is 76% and 57%. The 40 RA slices are 47% of the tile. The
 controllers and the log hold their microcode stores (64 x 32 bits each) and
 the 32 x 180-bit record store in flops, about 15,000 cells per store, so
 those two units are much smaller in the layout build, which maps the arrays
-onto register file macros. The reduced build maps to 210,190 cells and
-29,550 um2 at dd04aeb and at 57fa0d9 (`make synth SMB_CONFIG=reduced`).
+onto register file macros. The reduced build maps to 212,167 cells and
+29,807.6 um2 at a082034, against 210,190 cells and 29,550 um2 at dd04aeb and
+at 57fa0d9 (`make synth SMB_CONFIG=reduced`). A flat mapping moves the
+counts of unchanged units by a few percent from run to run, so the
+register file collar, whose logic grew, maps to fewer cells than at the
+release.
 
 ## 6 Layout build
 
@@ -257,10 +277,9 @@ to it.
 
 The targets are the requirements' figures. Each result names the make target
 that measured it. The `make test`, `make formal`, `make mutants` and coverage
-results are of ffe9f3e, from its CI run on two cores, and the log figures
-from the named tests run alone with `--verbose` on the same build. The RTL
-is the same at the release commit. The results are given in the following
-table.
+results are of 54e8920, from its CI run on 8 cores. The log figures are
+from the named tests run alone with `--verbose` at ffe9f3e, and those tests
+pass at 54e8920 too. The results are given in the following table.
 
 | Target | Result | Measured by |
 |---|---|---|
@@ -275,12 +294,15 @@ table.
 | Each detected fail reaches the log or the overflow count exactly once | 992 fails in count mode, 797 of them sharing a cycle: 32 logged and 960 counted, equal to the model | `make test` (`log_count_same_cycle`, checker `a_fail_accounted`) |
 | Active power weight never above the budget | never above in any run | `make test` (checker `a_weight_in_budget`, `sched_budget_contention_seeds`) |
 | Every invoked group within its bound | met in every built-in run | `make test` (checker `a_builtin_bound`, `sched_*`, `abort_*`) |
+| Two-port access: one slot per write and concurrent read, 18 operations per word for the built-in two-port program | exact on every shape, alone, in mixed groups and at full depth on shape C (9,217 cycles) | `make test` (`two_port_cycle_count_*`, checker `a_builtin_exact`) |
+| Port-interaction faults on both neighbour kinds, both directions and both written values | 36 of 36 injected cases caught by the two-port program and missed by March C+, both as the model says, at word 0, the last word and mid-array, under a scrambled topology too | `make test` (`two_port_fault_variants*`) |
+| Fail on every cycle of the diagnosis instance under the two-port program | records equal to the model in stop and stream mode, none counted | `make test` (`two_port_stop_every_cycle*`, `two_port_stream_every_cycle*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile: 593,918 cells, 81,745 um2, worst setup slack +105.2 ps at WC (APB select to the CSR configuration registers) and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 210,190 cells, +81.6 ps at WC, +36.2 ps at BC, no failing endpoint (also at 57fa0d9); both unplaced with ideal clocks, measured at dd04aeb | `make synth`, `make synth SMB_CONFIG=reduced` |
+| 533 MHz (1.876 ns) at the slow corner | full tile: 595,461 cells, 81,830.9 um2, worst setup slack +20.9 ps at WC (APB select to the CSR weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 212,167 cells, +225.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at a082034 (the release, dd04aeb: +105.2 ps and +81.6 ps at WC) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met: 0 unrouted nets, 0 router violations, setup +229.2 ps at WC, hold +19.9 ps at BC with the parasitics of the routed wires, 70,405 cells (section 6) | `make pnr` |
-| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 251 s | `make formal` |
-| Mutants caught | 45 of 46 deliberate one-line faults killed by their named tests, one waived as equivalent with its reason in the table | `make mutants` |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 593 of 594 statement blocks (99.8%), which Verilator reports as line points, 721 of 722 branches (99.9%), no exclusion, 26 of 26 cover points hit | `make test COVERAGE=1` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 199 s | `make formal` |
+| Mutants caught | 50 of 52 deliberate one-line faults killed by their named tests, M046 waived and M055 proved equivalent with eqy, each with its reason in the table (M002 and M032 after their rows followed their moved statements at c98a8a9) | `make mutants` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 614 of 615 statement blocks (99.8%), which Verilator reports as line points, 739 of 740 branches (99.9%), no exclusion, 31 of 31 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of 57fa0d9: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
 | The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL, on the synthesized layout netlist of ffe9f3e and on the routed netlist that `make pnr` left (8,668 cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` and with `GATE_NETLIST` naming the synthesized netlist |
 
@@ -294,7 +316,7 @@ table.
 | On the layout build a repair and a partial functional write do not reach the memory | The platform's fakeram has no repair inputs and no bit write mask, so those collar outputs are ports of `smb_layout`. Repair is tested on the reduced and full builds. |
 | The layout build is not run by `make test` | The Verilator harness drives the macro pins of `smb_top` and has no model of the fakeram and fakeregfile macros. `make lint` and `make elab` check `smb_top` with the layout file list, and CI runs `dv/gate/tb_layout.v` on the RTL of `smb_layout`. |
 | The full tile and the reduced build are timed unplaced with ideal clocks (`make synth`) | Only the layout build of one controller with eight collars is placed and routed, as the requirements allow for blocks past 40,000 cells. |
-| Setup slack of the flat full-tile mapping moves by up to about 180 ps on unchanged logic | ABC maps the whole tile at once, so a change elsewhere in the RTL moves it. In two full-tile `make synth` runs with the same log RTL the log had +128.5 ps and -50.8 ps, and identical RA slices differ by about 50 ps within one run. |
+| Setup slack of the flat full-tile mapping moves by up to about 180 ps on unchanged logic | ABC maps the whole tile at once, so a change elsewhere in the RTL moves it. In two full-tile `make synth` runs with the same log RTL the log had +128.5 ps and -50.8 ps, and identical RA slices differ by about 50 ps within one run. With the two-port access (a082034) the worst path of the tile, the APB select to the CSR weight registers, has +20.9 ps against +105.2 ps at the release, while the CSR lost only one refusal term on its write path. |
 | `make synth` maps the design flat | With the hierarchy kept (`SYNTH_HIERARCHICAL=1`) the RA slices lose optimization across their submodules. One full-tile run of that kind, on an earlier RTL, missed 533 MHz by 12.2 ps in one RA slice. |
 | `cycle_count_full_depth_a` is the test closest to the harness's wall-clock limit of 900 s per test | It needs about 4 CPU-minutes, so a heavily loaded machine can time it out. It passed in the CI runs of 892500c on 8 cores and of ffe9f3e on two. |
 | Two coverage points are never reached, the saturation of OVERFLOW and the unused-state arm of the fuse controller | Section 6 of the verification plan gives the reasons. The coverage target is met without them. |
@@ -304,4 +326,6 @@ table.
 | A user program in which two consecutive instructions last under 8 cycles together has no exact cycle count | The lanes share one microcode read port, so a lane can wait up to 8 cycles per instruction for its next word. The group still ends within the bound of section 10.4 of the interface specification. |
 | The boot load does not range-check the row and I/O fields of a fuse record | Records come only from the block's own chain capture, whose fields are always in range, and the check word rejects a corrupted image (design review row 49). |
 | The ID register reads the same on every build | Only the full tile is a product build (design review row 50). |
+| With TWIST set on shape C, a row-fast concurrent read of logical rows 2j+1 and 2j+2 reaches a cell two physical rows away, not the bit-line neighbour | Taking the physical neighbour would make the expected data depend on whether the element has visited it (design review row 58). TWIST resets to 0 on shape C, and section 8.3 of the interface specification states the limit. |
+| The layout of section 6 is of the release netlist | The two-port access adds logic only to the register file lane, which the layout build does not build, but its synthesized netlist changed by 353 cells. `make pnr` was not run again. |
 | `tb_controller` and `tb_ra` do not take the runner's `--seed` | They use fixed generator seeds and, in `tb_ra`, seeds by map index. `tb_ra --target-seeds` widens its fault maps. |
