@@ -325,3 +325,40 @@ runs on the solid background only, because any other pattern gives the
 neighbour the value just written and hides a disturbance. Row-fast pairs
 are bit-line neighbours only with TWIST clear, which is the reset value of
 shape C.
+
+15 Transparent test
+===================
+
+The transparent test checks memories that hold live data. Each lane of a
+transparent group runs its program twice over the main array. The
+prediction pass issues only the reads and checks the program against the
+three rules of the specification, and the test pass runs the whole program
+with every value taken relative to the word's content. Both passes compact
+their reads into a 64-bit MISR in the collar, so a good memory gives the
+same signature twice, and the collar compares the two at the end.
+
+The sequencer keeps a pass bit and a one-bit word state for the rules.
+In the prediction pass it steps through the read operations of an element
+only, and in the test pass it holds a write for one cycle when the
+operation before it on the word was a read, because the collar needs the
+read data to form the write. The data stage sends the background's
+transparent pattern as its data code, and the END of each pass sends a
+marker (signature load or compare) down the lane bus in the slot of the
+END.
+
+The collar keeps the held word, which is the last read data XOR its
+pattern. A write right after a read takes the read data straight from the
+macro output, and a later write takes the held register. The signature
+module (smb_tp_sig) steps the MISR ceil(W/64) times per read in one cycle,
+copies it to the predicted register at the load marker and compares at the
+check marker, three cycles after the marker's slot at the pins, which is
+when a read would fail. The comparator and the RA slice see no transparent
+read, and the signature fail reaches the log through the lane's tag line,
+which gives the marker's slot the fixed signature tag.
+
+The scheduler raises the instance's test-active output a cycle before the
+collar's select, and pulses restored when a transparent group lets go of
+its instances. An abort that finds a lane in its test pass is deferred to
+the next LOOP or END, where every word holds its content again. The
+controller reports the deferral to the scheduler, which keeps the group's
+collars and delays done until the deferred lanes have stopped and drained.

@@ -158,9 +158,9 @@ No.   Failing case                                 Severity  Fix                
       and repairs a truncated address.                       the check word rejects a corrupted image.
 50    Software cannot tell the builds apart by     Minor     None. Only the full tile is a product build;    --
       the ID register.                                       the others exist for simulation and layout.
-51    A transparent signature folded to 64 bits    Serious   Planned for the transparent test: the MISR      not yet built
-      cancels the two halves of every shape C                compacts the whole read word in ceil(W/64)
-      pattern, so a stuck word or a dead write               steps per read.
+51    A transparent signature folded to 64 bits    Serious   The MISR compacts the whole read word,          ``transparent_fault_stuck_word``,
+      cancels the two halves of every shape C                stepping ceil(W/64) times per read in one       ``transparent_fault_dead_write``,
+      pattern, so a stuck word or a dead write               cycle (interface 22.5).                         ``model_transparent_faults``
       port passes, and shapes A and B lose folded
       bit pairs.
 52    A concurrent read has no expected word of    Serious   Lane C carries a second data code from the      ``two_port_backgrounds``,
@@ -172,16 +172,18 @@ No.   Failing case                                 Severity  Fix                
       fail on every cycle under the two-port                 carries a plain or a concurrent read            ``two_port_stream_every_cycle``,
       program overflows the log, and an element              (interface 18.4).                               ``two_port_stop_concurrent_only``,
       whose reads are all concurrent never stops.                                                            ``two_port_credit_concurrent_only``
-54    A transparent March C+ loops back to         Serious   Planned: its own constant-table entry with the  not yet built
-      instruction 0, the initializing write, at              loop mark on the first read element.
-      its second background.
-55    A clk-domain reset in mid test pass leaves   Serious   Planned: a per-instance restored pulse as       not yet built
-      words inverted, and the functional side                test-active falls after a completed pass or
-      resumes on them unaware.                               abort.
-56    A deferred transparent abort waits behind a  Minor     Planned: an abort in the test pass releases     not yet built
-      WAIT or a long PAUSE, and dropping                     WAIT, ends PAUSE and takes effect at the next
-      operations before the macro can leave the              restore point.
-      last word inverted.
+54    A transparent March C+ loops back to         Serious   Its own constant-table entry without the        ``transparent_clean_builtin`` (BG_COUNT 2
+      instruction 0, the initializing write, at              initializing element and with the loop mark on  and 8)
+      its second background.                                 the first read element (interface 8.2).
+55    A clk-domain reset in mid test pass leaves   Serious   A per-instance restored pulse as test-active    ``transparent_reset_test_pass``,
+      words inverted, and the functional side                falls after a completed pass, an abort or a     ``transparent_restored_pulse``
+      resumes on them unaware.                               rule error; a reset drops test-active with no
+                                                             pulse (interface 22.8).
+56    A deferred transparent abort waits behind a  Minor     An abort in the test pass ends WAIT and PAUSE   ``transparent_abort_prediction``,
+      WAIT or a long PAUSE, and dropping                     and takes effect at the next LOOP or END,       ``transparent_abort_mid_element``,
+      operations before the macro can leave the              where every word holds its content; its bound   ``transparent_abort_wait``,
+      last word inverted.                                    is stated (interface 22.7).                     ``transparent_abort_pause``,
+                                                                                                             ``transparent_abort_held``
 57    Under checkerboard or stripes a two-port     Minor     The built-in two-port program always runs one   ``two_port_backgrounds``,
       element cannot see a disturbance, because              solid pass, whatever BG_COUNT and BG_LIST hold  ``two_port_fault_variants``, controller
       the neighbour already holds the written                (interface 8.2).                                bench ``two_port_forced_solid``
@@ -190,11 +192,12 @@ No.   Failing case                                 Severity  Fix                
       neighbours are not all physical bit-line               its expected data depend on whether the
       neighbours.                                            element has visited it. TWIST resets to 0 on
                                                              shape C, and interface 8.3 states the limit.
-59    Transparent masks other than solid           Minor     Planned: none to the mask rule. The             not yet built
-      complement only some bits, and a weak LFSR             specification will state that only a list with
-      seed almost none.                                      the solid background complements every cell.
-60    TRANSPARENT with the two-port program        Minor     Planned: GROUP_CFG refuses that combination.    not yet built
-      always ends in error, because that program
+59    Transparent masks other than solid           Minor     None to the mask rule, which keeps intra-word   ``transparent_clean_builtin``,
+      complement only some bits, and a weak LFSR             patterns. Interface 22.2 states that only a     ``transparent_fault_untested_cells``
+      seed almost none.                                      list with the solid background tests every
+                                                             cell in both states.
+60    TRANSPARENT with the two-port program        Minor     GROUP_CFG refuses the combination (interface    ``transparent_group_cfg_rules``
+      always ends in error, because that program             7.4).
       starts with a write element.
 ====  ===========================================  ========  ==============================================  ============================================
 
@@ -222,6 +225,5 @@ all held. Rows 43, 44, 48, 49 and 50 have no fix, for the reasons given.
 Rows 51 to 60 come from a review of the same kind of the plan for the two
 features after the release, simultaneous two-port access and the
 transparent in-field March, made before either was built. Rows 52, 53, 57
-and 58 belong to the two-port access, which is built. The other rows belong
-to the transparent test, which is not built yet, so their fixes are the
-planned ones.
+and 58 belong to the two-port access and the others to the transparent
+test.

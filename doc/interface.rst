@@ -1719,8 +1719,8 @@ A transparent test checks SRAM and register file instances that hold live
 data and leaves every word as it found it. A group with TRANSPARENT set runs
 its program (built-in transparent March C+, ROM read or user microcode) in
 transparent mode on its members of shapes A, B and C. ROM members run their
-ROM test as in a standard group (section 19), and lane D ignores
-TRANSPARENT.
+ROM test as in a standard group (section 19): lane D ignores TRANSPARENT
+and runs PROG 0 as the standard March C+.
 
 Each lane of shape A, B or C runs the program twice over the main array,
 with no spare pass: first the prediction pass, then the test pass. Spare
@@ -1831,7 +1831,9 @@ cycle x + 3, where x is the cycle of that END, and one fail reaches the fail
 tree in that cycle. Its record has pass 1, background 0, instruction 63,
 operation 7, the address field all ones over the shape's address width, and
 failing bits 63:0 equal to the signature XOR the predicted value, zero
-above. In stop and stream mode that compare counts as a read for the log
+above. A shape whose macro data width is under 64 bits (shape A of the
+layout build) keeps only the low bits of the difference, because the record
+holds the failing bits over the macro data width. In stop and stream mode that compare counts as a read for the log
 credits. An aborted or failed-rule group compares nothing.
 
 22.6 Cycle count and bound
@@ -1869,9 +1871,12 @@ lanes as usual. Abort ends log stops and credit holds, so only
 The group is reported aborted. Its members keep ``mbist_test_active`` until
 its controller's deferred lanes have reached their restore points and
 their operations have drained, and ``mbist_done`` rises within 16 cycles of
-the later of the abort's edge and that point. The wait is at most the
-test-pass cost of the instructions from the abort to the next restore point
-(WAIT and PAUSE counted as one cycle), plus frozen cycles.
+the later of the abort's edge and that point. The last operation before the
+restore point is at the macro pins within the test-pass cost of the
+instructions from the abort to the restore point (WAIT and PAUSE counted as
+one cycle) plus 8 cycles (SMB_RELEASE_MAX, the abort reaching the lanes and
+a lane leaving its WAIT or PAUSE) plus frozen cycles, counted from the
+abort's edge.
 
 22.8 Test active and restored
 -----------------------------

@@ -8,49 +8,52 @@ module smb_collar_rf #(
     parameter DATA_W   = 128,
     parameter ADDR_W   = 9
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire                                 test_sel,
-    input  wire [              `SMB_CTRL_W-1:0] ctrl_sel,
-    input  wire                                 repair_ready,
-    input  wire                                 scan_mode,
-    input  wire [                          1:0] scan_iso_mode,
-    input  wire                                 clear_fail,
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            test_sel,
+    input  wire [         `SMB_CTRL_W-1:0] ctrl_sel,
+    input  wire                            repair_ready,
+    input  wire                            scan_mode,
+    input  wire [                     1:0] scan_iso_mode,
+    input  wire                            clear_fail,
     // lane buses of the controllers
-    input  wire [                 NUM_CTRL-1:0] s_lane_valid,
-    input  wire [                 NUM_CTRL-1:0] s_lane_we,
-    input  wire [                 NUM_CTRL-1:0] s_lane_spare,
-    input  wire [          NUM_CTRL*ADDR_W-1:0] s_lane_addr,
-    input  wire [                 NUM_CTRL-1:0] s_lane_lfsr_sel,
-    input  wire [                 NUM_CTRL-1:0] s_lane_x_even,
-    input  wire [                 NUM_CTRL-1:0] s_lane_x_odd,
-    input  wire [     NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
-    input  wire [                 NUM_CTRL-1:0] s_lane_rd_en,
-    input  wire [          NUM_CTRL*ADDR_W-1:0] s_lane_rd_addr,
-    input  wire [                 NUM_CTRL-1:0] s_lane_rd_x_even,
-    input  wire [                 NUM_CTRL-1:0] s_lane_rd_x_odd,
+    input  wire [            NUM_CTRL-1:0] s_lane_valid,
+    input  wire [            NUM_CTRL-1:0] s_lane_we,
+    input  wire [            NUM_CTRL-1:0] s_lane_spare,
+    input  wire [     NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input  wire [            NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input  wire [            NUM_CTRL-1:0] s_lane_x_even,
+    input  wire [            NUM_CTRL-1:0] s_lane_x_odd,
+    input  wire [NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    input  wire [            NUM_CTRL-1:0] s_lane_rd_en,
+    input  wire [     NUM_CTRL*ADDR_W-1:0] s_lane_rd_addr,
+    input  wire [            NUM_CTRL-1:0] s_lane_rd_x_even,
+    input  wire [            NUM_CTRL-1:0] s_lane_rd_x_odd,
+    input  wire [            NUM_CTRL-1:0] s_lane_tp,
+    input  wire [            NUM_CTRL-1:0] s_lane_sig_load,
+    input  wire [            NUM_CTRL-1:0] s_lane_sig_check,
     // functional port
-    input  wire                                 s_func_wen,
-    input  wire [                   ADDR_W-1:0] s_func_waddr,
-    input  wire [                   DATA_W-1:0] s_func_wmask,
-    input  wire [                   DATA_W-1:0] s_func_wdata,
-    input  wire                                 s_func_ren,
-    input  wire [                   ADDR_W-1:0] s_func_raddr,
-    output wire [                   DATA_W-1:0] s_func_rdata,
+    input  wire                            s_func_wen,
+    input  wire [              ADDR_W-1:0] s_func_waddr,
+    input  wire [              DATA_W-1:0] s_func_wmask,
+    input  wire [              DATA_W-1:0] s_func_wdata,
+    input  wire                            s_func_ren,
+    input  wire [              ADDR_W-1:0] s_func_raddr,
+    output wire [              DATA_W-1:0] s_func_rdata,
     // macro port
-    output wire                                 m_mem_wen,
-    output wire [                   ADDR_W-1:0] m_mem_waddr,
-    output wire [                   DATA_W-1:0] m_mem_wmask,
-    output wire [                   DATA_W-1:0] m_mem_wdata,
-    output wire                                 m_mem_ren,
-    output wire [                   ADDR_W-1:0] m_mem_raddr,
-    input  wire [                   DATA_W-1:0] m_mem_rdata,
+    output wire                            m_mem_wen,
+    output wire [              ADDR_W-1:0] m_mem_waddr,
+    output wire [              DATA_W-1:0] m_mem_wmask,
+    output wire [              DATA_W-1:0] m_mem_wdata,
+    output wire                            m_mem_ren,
+    output wire [              ADDR_W-1:0] m_mem_raddr,
+    input  wire [              DATA_W-1:0] m_mem_rdata,
     // fails
-    output wire                                 fail_sticky,
-    output wire                                 dyn_fail,
-    output wire                                 fail_valid,
-    output wire [                   DATA_W-1:0] fail_vec,
-    output wire [                   ADDR_W-1:0] fail_addr
+    output wire                            fail_sticky,
+    output wire                            dyn_fail,
+    output wire                            fail_valid,
+    output wire [              DATA_W-1:0] fail_vec,
+    output wire [              ADDR_W-1:0] fail_addr
 );
 
   // ==========================================================================
@@ -60,6 +63,9 @@ module smb_collar_rf #(
   wire              lane_we;
   wire [ADDR_W-1:0] lane_addr;
   wire [DATA_W-1:0] lane_data;
+  wire              lane_tp;
+  wire              lane_sig_load;
+  wire              lane_sig_check;
 
   // the register file has no spare rows
   /* verilator lint_off UNUSEDSIGNAL */
@@ -71,20 +77,26 @@ module smb_collar_rf #(
       .ADDR_W  (ADDR_W),
       .WIDTH   (DATA_W)
   ) u_lane_select (
-      .ctrl_sel       (ctrl_sel),
-      .s_lane_valid   (s_lane_valid),
-      .s_lane_we      (s_lane_we),
-      .s_lane_spare   (s_lane_spare),
-      .s_lane_addr    (s_lane_addr),
-      .s_lane_lfsr_sel(s_lane_lfsr_sel),
-      .s_lane_x_even  (s_lane_x_even),
-      .s_lane_x_odd   (s_lane_x_odd),
-      .s_lane_lfsr    (s_lane_lfsr),
-      .lane_valid     (lane_valid),
-      .lane_we        (lane_we),
-      .lane_spare     (lane_spare),
-      .lane_addr      (lane_addr),
-      .lane_data      (lane_data)
+      .ctrl_sel        (ctrl_sel),
+      .s_lane_valid    (s_lane_valid),
+      .s_lane_we       (s_lane_we),
+      .s_lane_spare    (s_lane_spare),
+      .s_lane_addr     (s_lane_addr),
+      .s_lane_lfsr_sel (s_lane_lfsr_sel),
+      .s_lane_x_even   (s_lane_x_even),
+      .s_lane_x_odd    (s_lane_x_odd),
+      .s_lane_lfsr     (s_lane_lfsr),
+      .s_lane_tp       (s_lane_tp),
+      .s_lane_sig_load (s_lane_sig_load),
+      .s_lane_sig_check(s_lane_sig_check),
+      .lane_valid      (lane_valid),
+      .lane_we         (lane_we),
+      .lane_spare      (lane_spare),
+      .lane_addr       (lane_addr),
+      .lane_data       (lane_data),
+      .lane_tp         (lane_tp),
+      .lane_sig_load   (lane_sig_load),
+      .lane_sig_check  (lane_sig_check)
   );
 
   // concurrent read, sharing the write's LFSR word
@@ -106,64 +118,108 @@ module smb_collar_rf #(
   );
 
   // ==========================================================================
+  // Transparent write data
+  // ==========================================================================
+  // A transparent write stores the held word XOR its own pattern. Right after
+  // the read of the word, with one idle cycle between them, the read data is
+  // still on m_mem_rdata and is taken from there.
+  reg  [DATA_W-1:0] rd_expected_reg;
+  reg               tp_rd_valid_reg;
+  reg  [DATA_W-1:0] held_reg;
+
+  wire              tp_write = test_sel & lane_valid & lane_we & lane_tp;
+  wire              tp_bypass = tp_write & tp_rd_valid_reg;
+  wire [DATA_W-1:0] tp_held_wdata = held_reg ^ lane_data;
+  wire [DATA_W-1:0] tp_bypass_key = rd_expected_reg ^ lane_data;
+  wire [DATA_W-1:0] tp_bypass_wdata = m_mem_rdata ^ tp_bypass_key;
+
+  // A transparent lane has no concurrent read, because its prediction pass
+  // could not compact one.
+  wire              test_rd = lane_valid & (~lane_we | (lane_rd_en & ~lane_tp));
+
+  // ==========================================================================
   // Macro input register
   // ==========================================================================
-  reg              mem_wen_reg;
-  reg              mem_ren_reg;
-  reg              mem_test_rd_reg;
-  reg [ADDR_W-1:0] mem_waddr_reg;
-  reg [DATA_W-1:0] mem_wmask_reg;
-  reg [DATA_W-1:0] mem_wdata_reg;
-  reg [ADDR_W-1:0] mem_raddr_reg;
-  reg [DATA_W-1:0] mem_rexp_reg;
+  reg               mem_wen_reg;
+  reg               mem_ren_reg;
+  reg               mem_test_rd_reg;
+  reg               mem_tp_reg;
+  reg               mem_sig_load_reg;
+  reg               mem_sig_check_reg;
+  reg  [ADDR_W-1:0] mem_waddr_reg;
+  reg  [DATA_W-1:0] mem_wmask_reg;
+  reg  [DATA_W-1:0] mem_wdata_reg;
+  reg  [ADDR_W-1:0] mem_raddr_reg;
+  reg  [DATA_W-1:0] mem_rexp_reg;
 
-  reg              mem_wen_next;
-  reg              mem_ren_next;
-  reg              mem_test_rd_next;
-  reg [ADDR_W-1:0] mem_waddr_next;
-  reg [DATA_W-1:0] mem_wmask_next;
-  reg [DATA_W-1:0] mem_wdata_next;
-  reg [ADDR_W-1:0] mem_raddr_next;
-  reg [DATA_W-1:0] mem_rexp_next;
+  reg               mem_wen_next;
+  reg               mem_ren_next;
+  reg               mem_test_rd_next;
+  reg               mem_tp_next;
+  reg               mem_sig_load_next;
+  reg               mem_sig_check_next;
+  reg  [ADDR_W-1:0] mem_waddr_next;
+  reg  [DATA_W-1:0] mem_wmask_next;
+  reg  [DATA_W-1:0] mem_wdata_next;
+  reg  [ADDR_W-1:0] mem_raddr_next;
+  reg  [DATA_W-1:0] mem_rexp_next;
 
   // A plain test read drives its expected word on the idle write port's data,
   // and a write with a concurrent read drives both ports. The expected word
   // of every test read follows the read port in its own register. In scan
   // mode the register loads every functional request for the scan chain to
   // observe.
-  wire func_enable = repair_ready | scan_mode;
+  wire              func_enable = repair_ready | scan_mode;
 
   always @(*) begin
     if (test_sel) begin
-      mem_wen_next     = lane_valid & lane_we;
-      mem_ren_next     = lane_valid & (~lane_we | lane_rd_en);
-      mem_test_rd_next = lane_valid & (~lane_we | lane_rd_en);
-      mem_waddr_next   = lane_addr;
-      mem_wmask_next   = {DATA_W{1'b1}};
-      mem_wdata_next   = lane_data;
-      mem_raddr_next   = lane_we ? lane_rd_addr : lane_addr;
-      mem_rexp_next    = lane_we ? lane_rd_data : lane_data;
+      mem_wen_next       = lane_valid & lane_we;
+      mem_ren_next       = test_rd;
+      mem_test_rd_next   = test_rd;
+      mem_tp_next        = lane_valid & lane_tp;
+      mem_sig_load_next  = lane_sig_load;
+      mem_sig_check_next = lane_sig_check;
+      mem_waddr_next     = lane_addr;
+      mem_wmask_next     = {DATA_W{1'b1}};
+      mem_wdata_next     = tp_write ? tp_held_wdata : lane_data;
+      mem_raddr_next     = lane_we ? lane_rd_addr : lane_addr;
+      mem_rexp_next      = lane_we ? lane_rd_data : lane_data;
     end else begin
-      mem_wen_next     = func_enable & s_func_wen;
-      mem_ren_next     = func_enable & s_func_ren;
-      mem_test_rd_next = 1'b0;
-      mem_waddr_next   = s_func_waddr;
-      mem_wmask_next   = s_func_wmask;
-      mem_wdata_next   = s_func_wdata;
-      mem_raddr_next   = s_func_raddr;
-      mem_rexp_next    = lane_we ? lane_rd_data : lane_data;
+      mem_wen_next       = func_enable & s_func_wen;
+      mem_ren_next       = func_enable & s_func_ren;
+      mem_test_rd_next   = 1'b0;
+      mem_tp_next        = 1'b0;
+      mem_sig_load_next  = 1'b0;
+      mem_sig_check_next = 1'b0;
+      mem_waddr_next     = s_func_waddr;
+      mem_wmask_next     = s_func_wmask;
+      mem_wdata_next     = s_func_wdata;
+      mem_raddr_next     = s_func_raddr;
+      mem_rexp_next      = lane_we ? lane_rd_data : lane_data;
+    end
+
+    // The bypass mux comes last, so the macro read data passes one XOR and
+    // one mux on its way back into the macro input register.
+    if (tp_bypass) begin
+      mem_wdata_next = tp_bypass_wdata;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mem_wen_reg     <= 1'b0;
-      mem_ren_reg     <= 1'b0;
-      mem_test_rd_reg <= 1'b0;
+      mem_wen_reg       <= 1'b0;
+      mem_ren_reg       <= 1'b0;
+      mem_test_rd_reg   <= 1'b0;
+      mem_tp_reg        <= 1'b0;
+      mem_sig_load_reg  <= 1'b0;
+      mem_sig_check_reg <= 1'b0;
     end else begin
-      mem_wen_reg     <= mem_wen_next;
-      mem_ren_reg     <= mem_ren_next;
-      mem_test_rd_reg <= mem_test_rd_next;
+      mem_wen_reg       <= mem_wen_next;
+      mem_ren_reg       <= mem_ren_next;
+      mem_test_rd_reg   <= mem_test_rd_next;
+      mem_tp_reg        <= mem_tp_next;
+      mem_sig_load_reg  <= mem_sig_load_next;
+      mem_sig_check_reg <= mem_sig_check_next;
     end
   end
 
@@ -209,13 +265,15 @@ module smb_collar_rf #(
   // ==========================================================================
   reg              rd_valid_reg;
   reg [ADDR_W-1:0] rd_addr_reg;
-  reg [DATA_W-1:0] rd_expected_reg;
 
+  // a transparent read is never compared
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid_reg <= 1'b0;
+      rd_valid_reg    <= 1'b0;
+      tp_rd_valid_reg <= 1'b0;
     end else begin
-      rd_valid_reg <= mem_test_rd_reg;
+      rd_valid_reg    <= mem_test_rd_reg & ~mem_tp_reg;
+      tp_rd_valid_reg <= mem_test_rd_reg & mem_tp_reg;
     end
   end
 
@@ -227,14 +285,59 @@ module smb_collar_rf #(
   end
 
   // ==========================================================================
+  // Held word
+  // ==========================================================================
+  reg held_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg <= 1'b0;
+    end else begin
+      held_valid_reg <= tp_rd_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tp_rd_valid_reg) begin
+      held_reg <= m_mem_rdata ^ rd_expected_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Signature
+  // ==========================================================================
+  wire                   sig_dyn_fail;
+  wire                   sig_fail_sticky;
+  wire [`SMB_MISR_W-1:0] sig_fail_vec;
+
+  smb_tp_sig #(
+      .DATA_W(DATA_W)
+  ) u_tp_sig (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .test_sel   (test_sel),
+      .clear_fail (clear_fail),
+      .sig_load   (mem_sig_load_reg),
+      .sig_check  (mem_sig_check_reg),
+      .data_valid (held_valid_reg),
+      .data       (held_reg),
+      .dyn_fail   (sig_dyn_fail),
+      .fail_sticky(sig_fail_sticky),
+      .fail_vec   (sig_fail_vec)
+  );
+
+  // ==========================================================================
   // Compare
   // ==========================================================================
   // Without spare columns or a spare pass the spare flag and the pass bit
   // stay constant, so they are left unconnected here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire spare_fail_unused;
-  wire fail_pass_unused;
+  wire              spare_fail_unused;
+  wire              fail_pass_unused;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire              cmp_dyn_fail;
+  wire              cmp_fail_sticky;
+  wire [DATA_W-1:0] cmp_fail_vec;
 
   smb_comparator #(
       .WIDTH (DATA_W),
@@ -250,13 +353,36 @@ module smb_collar_rf #(
       .rd_expected      (rd_expected_reg),
       .rd_mask          ({DATA_W{1'b1}}),
       .rd_data          (m_mem_rdata),
-      .dyn_fail         (dyn_fail),
-      .fail_sticky      (fail_sticky),
+      .dyn_fail         (cmp_dyn_fail),
+      .fail_sticky      (cmp_fail_sticky),
       .spare_fail_sticky(spare_fail_unused),
       .fail_valid       (fail_valid),
-      .fail_vec         (fail_vec),
+      .fail_vec         (cmp_fail_vec),
       .fail_pass        (fail_pass_unused),
       .fail_addr        (fail_addr)
   );
+
+  // ==========================================================================
+  // Fail outputs
+  // ==========================================================================
+  // The signature compare takes a marker slot, which carries no read, so it
+  // never meets a comparator result.
+  wire [DATA_W-1:0] sig_fail_wide;
+
+  generate
+    if (DATA_W > `SMB_MISR_W) begin : g_sig_wide
+      assign sig_fail_wide = {{(DATA_W - `SMB_MISR_W) {1'b0}}, sig_fail_vec};
+    end else begin : g_sig_narrow
+      // A word narrower than the signature shows its low bits only.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`SMB_MISR_W-1:0] sig_fail_full = sig_fail_vec;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign sig_fail_wide = sig_fail_full[DATA_W-1:0];
+    end
+  endgenerate
+
+  assign dyn_fail    = cmp_dyn_fail | sig_dyn_fail;
+  assign fail_sticky = cmp_fail_sticky | sig_fail_sticky;
+  assign fail_vec    = sig_dyn_fail ? sig_fail_wide : cmp_fail_vec;
 
 endmodule

@@ -18,56 +18,59 @@ module smb_collar_sram #(
     parameter IO_IDX_W   = 7,
     parameter MACRO_W    = 74
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
-    input  wire                                 test_sel,
-    input  wire [              `SMB_CTRL_W-1:0] ctrl_sel,
-    input  wire                                 repair_ready,
-    input  wire                                 scan_mode,
-    input  wire [                          1:0] scan_iso_mode,
-    input  wire                                 clear_fail,
+    input  wire                            clk,
+    input  wire                            rst_n,
+    input  wire                            test_sel,
+    input  wire [         `SMB_CTRL_W-1:0] ctrl_sel,
+    input  wire                            repair_ready,
+    input  wire                            scan_mode,
+    input  wire [                     1:0] scan_iso_mode,
+    input  wire                            clear_fail,
     // lane buses of the controllers
-    input  wire [                 NUM_CTRL-1:0] s_lane_valid,
-    input  wire [                 NUM_CTRL-1:0] s_lane_we,
-    input  wire [                 NUM_CTRL-1:0] s_lane_spare,
-    input  wire [          NUM_CTRL*ADDR_W-1:0] s_lane_addr,
-    input  wire [                 NUM_CTRL-1:0] s_lane_lfsr_sel,
-    input  wire [                 NUM_CTRL-1:0] s_lane_x_even,
-    input  wire [                 NUM_CTRL-1:0] s_lane_x_odd,
-    input  wire [     NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    input  wire [            NUM_CTRL-1:0] s_lane_valid,
+    input  wire [            NUM_CTRL-1:0] s_lane_we,
+    input  wire [            NUM_CTRL-1:0] s_lane_spare,
+    input  wire [     NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input  wire [            NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input  wire [            NUM_CTRL-1:0] s_lane_x_even,
+    input  wire [            NUM_CTRL-1:0] s_lane_x_odd,
+    input  wire [NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    input  wire [            NUM_CTRL-1:0] s_lane_tp,
+    input  wire [            NUM_CTRL-1:0] s_lane_sig_load,
+    input  wire [            NUM_CTRL-1:0] s_lane_sig_check,
     // functional port
-    input  wire                                 s_func_ce,
-    input  wire                                 s_func_we,
-    input  wire [                   DATA_W-1:0] s_func_wmask,
-    input  wire [                   ADDR_W-1:0] s_func_addr,
-    input  wire [                   DATA_W-1:0] s_func_wdata,
-    output wire [                   DATA_W-1:0] s_func_rdata,
+    input  wire                            s_func_ce,
+    input  wire                            s_func_we,
+    input  wire [              DATA_W-1:0] s_func_wmask,
+    input  wire [              ADDR_W-1:0] s_func_addr,
+    input  wire [              DATA_W-1:0] s_func_wdata,
+    output wire [              DATA_W-1:0] s_func_rdata,
     // macro port
-    output wire                                 m_mem_ce,
-    output wire                                 m_mem_we,
-    output wire [                  MACRO_W-1:0] m_mem_wmask,
-    output wire [                   ADDR_W-1:0] m_mem_addr,
-    output wire [                  MACRO_W-1:0] m_mem_wdata,
-    output wire                                 m_mem_spare,
-    input  wire [                  MACRO_W-1:0] m_mem_rdata,
-    output wire [               SPARE_ROWS-1:0] m_mem_rep_row_en,
-    output wire [      SPARE_ROWS*ROW_BITS-1:0] m_mem_rep_row,
-    output wire [                 SPARE_IO-1:0] m_mem_rep_col_en,
-    output wire [        SPARE_IO*IO_IDX_W-1:0] m_mem_rep_col,
+    output wire                            m_mem_ce,
+    output wire                            m_mem_we,
+    output wire [             MACRO_W-1:0] m_mem_wmask,
+    output wire [              ADDR_W-1:0] m_mem_addr,
+    output wire [             MACRO_W-1:0] m_mem_wdata,
+    output wire                            m_mem_spare,
+    input  wire [             MACRO_W-1:0] m_mem_rdata,
+    output wire [          SPARE_ROWS-1:0] m_mem_rep_row_en,
+    output wire [ SPARE_ROWS*ROW_BITS-1:0] m_mem_rep_row,
+    output wire [            SPARE_IO-1:0] m_mem_rep_col_en,
+    output wire [   SPARE_IO*IO_IDX_W-1:0] m_mem_rep_col,
     // repair chain update
-    input  wire                                 repair_load,
-    input  wire [               SPARE_ROWS-1:0] repair_row_en_in,
-    input  wire [      SPARE_ROWS*ROW_BITS-1:0] repair_row_in,
-    input  wire [                 SPARE_IO-1:0] repair_col_en_in,
-    input  wire [        SPARE_IO*IO_IDX_W-1:0] repair_col_in,
+    input  wire                            repair_load,
+    input  wire [          SPARE_ROWS-1:0] repair_row_en_in,
+    input  wire [ SPARE_ROWS*ROW_BITS-1:0] repair_row_in,
+    input  wire [            SPARE_IO-1:0] repair_col_en_in,
+    input  wire [   SPARE_IO*IO_IDX_W-1:0] repair_col_in,
     // fails
-    output wire                                 fail_sticky,
-    output wire                                 spare_fail_sticky,
-    output wire                                 dyn_fail,
-    output wire                                 fail_valid,
-    output wire [                  MACRO_W-1:0] fail_vec,
-    output wire                                 fail_pass,
-    output wire [                   ADDR_W-1:0] fail_addr
+    output wire                            fail_sticky,
+    output wire                            spare_fail_sticky,
+    output wire                            dyn_fail,
+    output wire                            fail_valid,
+    output wire [             MACRO_W-1:0] fail_vec,
+    output wire                            fail_pass,
+    output wire [              ADDR_W-1:0] fail_addr
 );
 
   // ==========================================================================
@@ -78,26 +81,35 @@ module smb_collar_sram #(
   wire               lane_spare;
   wire [ ADDR_W-1:0] lane_addr;
   wire [MACRO_W-1:0] lane_data;
+  wire               lane_tp;
+  wire               lane_sig_load;
+  wire               lane_sig_check;
 
   smb_lane_select #(
       .NUM_CTRL(NUM_CTRL),
       .ADDR_W  (ADDR_W),
       .WIDTH   (MACRO_W)
   ) u_lane_select (
-      .ctrl_sel       (ctrl_sel),
-      .s_lane_valid   (s_lane_valid),
-      .s_lane_we      (s_lane_we),
-      .s_lane_spare   (s_lane_spare),
-      .s_lane_addr    (s_lane_addr),
-      .s_lane_lfsr_sel(s_lane_lfsr_sel),
-      .s_lane_x_even  (s_lane_x_even),
-      .s_lane_x_odd   (s_lane_x_odd),
-      .s_lane_lfsr    (s_lane_lfsr),
-      .lane_valid     (lane_valid),
-      .lane_we        (lane_we),
-      .lane_spare     (lane_spare),
-      .lane_addr      (lane_addr),
-      .lane_data      (lane_data)
+      .ctrl_sel        (ctrl_sel),
+      .s_lane_valid    (s_lane_valid),
+      .s_lane_we       (s_lane_we),
+      .s_lane_spare    (s_lane_spare),
+      .s_lane_addr     (s_lane_addr),
+      .s_lane_lfsr_sel (s_lane_lfsr_sel),
+      .s_lane_x_even   (s_lane_x_even),
+      .s_lane_x_odd    (s_lane_x_odd),
+      .s_lane_lfsr     (s_lane_lfsr),
+      .s_lane_tp       (s_lane_tp),
+      .s_lane_sig_load (s_lane_sig_load),
+      .s_lane_sig_check(s_lane_sig_check),
+      .lane_valid      (lane_valid),
+      .lane_we         (lane_we),
+      .lane_spare      (lane_spare),
+      .lane_addr       (lane_addr),
+      .lane_data       (lane_data),
+      .lane_tp         (lane_tp),
+      .lane_sig_load   (lane_sig_load),
+      .lane_sig_check  (lane_sig_check)
   );
 
   // ==========================================================================
@@ -128,6 +140,22 @@ module smb_collar_sram #(
   assign m_mem_rep_col    = rep_col_reg;
 
   // ==========================================================================
+  // Transparent write data
+  // ==========================================================================
+  // A transparent write stores the held word XOR its own pattern. Right after
+  // the read of the word, with one idle cycle between them, the read data is
+  // still on m_mem_rdata and is taken from there.
+  reg  [MACRO_W-1:0] rd_expected_reg;
+  reg                tp_rd_valid_reg;
+  reg  [ DATA_W-1:0] held_reg;
+
+  wire               tp_write = test_sel & lane_valid & lane_we & lane_tp;
+  wire               tp_bypass = tp_write & tp_rd_valid_reg;
+  wire [ DATA_W-1:0] tp_held_wdata = held_reg ^ lane_data[DATA_W-1:0];
+  wire [ DATA_W-1:0] tp_bypass_key = rd_expected_reg[DATA_W-1:0] ^ lane_data[DATA_W-1:0];
+  wire [ DATA_W-1:0] tp_bypass_wdata = m_mem_rdata[DATA_W-1:0] ^ tp_bypass_key;
+
+  // ==========================================================================
   // Macro input register
   // ==========================================================================
   // A spare I/O bit whose column repairs a data bit carries that data bit
@@ -136,58 +164,88 @@ module smb_collar_sram #(
 
   assign test_wmask = {~rep_col_en_reg, {DATA_W{1'b1}}};
 
-  reg               mem_ce_reg;
-  reg               mem_we_reg;
-  reg               mem_spare_reg;
-  reg               mem_test_rd_reg;
-  reg [MACRO_W-1:0] mem_wmask_reg;
-  reg [ ADDR_W-1:0] mem_addr_reg;
-  reg [MACRO_W-1:0] mem_wdata_reg;
+  // A transparent write keeps the spare I/O bits of the word as they are.
+  wire [MACRO_W-1:0] tp_wmask = {{SPARE_IO{1'b0}}, {DATA_W{1'b1}}};
 
-  reg               mem_ce_next;
-  reg               mem_we_next;
-  reg               mem_spare_next;
-  reg               mem_test_rd_next;
-  reg [MACRO_W-1:0] mem_wmask_next;
-  reg [ ADDR_W-1:0] mem_addr_next;
-  reg [MACRO_W-1:0] mem_wdata_next;
+  reg                mem_ce_reg;
+  reg                mem_we_reg;
+  reg                mem_spare_reg;
+  reg                mem_test_rd_reg;
+  reg                mem_tp_reg;
+  reg                mem_sig_load_reg;
+  reg                mem_sig_check_reg;
+  reg  [MACRO_W-1:0] mem_wmask_reg;
+  reg  [ ADDR_W-1:0] mem_addr_reg;
+  reg  [MACRO_W-1:0] mem_wdata_reg;
+
+  reg                mem_ce_next;
+  reg                mem_we_next;
+  reg                mem_spare_next;
+  reg                mem_test_rd_next;
+  reg                mem_tp_next;
+  reg                mem_sig_load_next;
+  reg                mem_sig_check_next;
+  reg  [MACRO_W-1:0] mem_wmask_next;
+  reg  [ ADDR_W-1:0] mem_addr_next;
+  reg  [MACRO_W-1:0] mem_wdata_next;
 
   // Functional requests are dropped while testing and before repair_ready.
   // For a test read the expected word rides on wdata. In scan mode the
   // register loads every functional request for the scan chain to observe.
-  wire func_enable = repair_ready | scan_mode;
+  wire               func_enable = repair_ready | scan_mode;
 
   always @(*) begin
     if (test_sel) begin
-      mem_ce_next      = lane_valid;
-      mem_we_next      = lane_valid & lane_we;
-      mem_spare_next   = lane_valid & lane_spare;
-      mem_test_rd_next = lane_valid & ~lane_we;
-      mem_wmask_next   = test_wmask;
-      mem_addr_next    = lane_addr;
-      mem_wdata_next   = lane_data;
+      mem_ce_next        = lane_valid;
+      mem_we_next        = lane_valid & lane_we;
+      mem_spare_next     = lane_valid & lane_spare;
+      mem_test_rd_next   = lane_valid & ~lane_we;
+      mem_tp_next        = lane_valid & lane_tp;
+      mem_sig_load_next  = lane_sig_load;
+      mem_sig_check_next = lane_sig_check;
+      mem_wmask_next     = tp_write ? tp_wmask : test_wmask;
+      mem_addr_next      = lane_addr;
+      mem_wdata_next     = lane_data;
+      if (tp_write) begin
+        mem_wdata_next[DATA_W-1:0] = tp_held_wdata;
+      end
     end else begin
-      mem_ce_next      = func_enable & s_func_ce;
-      mem_we_next      = func_enable & s_func_we;
-      mem_spare_next   = 1'b0;
-      mem_test_rd_next = 1'b0;
-      mem_wmask_next   = {{SPARE_IO{1'b0}}, s_func_wmask};
-      mem_addr_next    = s_func_addr;
-      mem_wdata_next   = {{SPARE_IO{1'b0}}, s_func_wdata};
+      mem_ce_next        = func_enable & s_func_ce;
+      mem_we_next        = func_enable & s_func_we;
+      mem_spare_next     = 1'b0;
+      mem_test_rd_next   = 1'b0;
+      mem_tp_next        = 1'b0;
+      mem_sig_load_next  = 1'b0;
+      mem_sig_check_next = 1'b0;
+      mem_wmask_next     = {{SPARE_IO{1'b0}}, s_func_wmask};
+      mem_addr_next      = s_func_addr;
+      mem_wdata_next     = {{SPARE_IO{1'b0}}, s_func_wdata};
+    end
+
+    // The bypass mux comes last, so the macro read data passes one XOR and
+    // one mux on its way back into the macro input register.
+    if (tp_bypass) begin
+      mem_wdata_next[DATA_W-1:0] = tp_bypass_wdata;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mem_ce_reg      <= 1'b0;
-      mem_we_reg      <= 1'b0;
-      mem_spare_reg   <= 1'b0;
-      mem_test_rd_reg <= 1'b0;
+      mem_ce_reg        <= 1'b0;
+      mem_we_reg        <= 1'b0;
+      mem_spare_reg     <= 1'b0;
+      mem_test_rd_reg   <= 1'b0;
+      mem_tp_reg        <= 1'b0;
+      mem_sig_load_reg  <= 1'b0;
+      mem_sig_check_reg <= 1'b0;
     end else begin
-      mem_ce_reg      <= mem_ce_next;
-      mem_we_reg      <= mem_we_next;
-      mem_spare_reg   <= mem_spare_next;
-      mem_test_rd_reg <= mem_test_rd_next;
+      mem_ce_reg        <= mem_ce_next;
+      mem_we_reg        <= mem_we_next;
+      mem_spare_reg     <= mem_spare_next;
+      mem_test_rd_reg   <= mem_test_rd_next;
+      mem_tp_reg        <= mem_tp_next;
+      mem_sig_load_reg  <= mem_sig_load_next;
+      mem_sig_check_reg <= mem_sig_check_next;
     end
   end
 
@@ -232,14 +290,16 @@ module smb_collar_sram #(
   reg                rd_valid_reg;
   reg                rd_spare_reg;
   reg [  ADDR_W-1:0] rd_addr_reg;
-  reg [ MACRO_W-1:0] rd_expected_reg;
   reg [SPARE_IO-1:0] rd_spare_mask_reg;
 
+  // a transparent read is never compared
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid_reg <= 1'b0;
+      rd_valid_reg    <= 1'b0;
+      tp_rd_valid_reg <= 1'b0;
     end else begin
-      rd_valid_reg <= mem_test_rd_reg;
+      rd_valid_reg    <= mem_test_rd_reg & ~mem_tp_reg;
+      tp_rd_valid_reg <= mem_test_rd_reg & mem_tp_reg;
     end
   end
 
@@ -253,8 +313,54 @@ module smb_collar_sram #(
   end
 
   // ==========================================================================
+  // Held word
+  // ==========================================================================
+  reg held_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_reg <= 1'b0;
+    end else begin
+      held_valid_reg <= tp_rd_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tp_rd_valid_reg) begin
+      held_reg <= m_mem_rdata[DATA_W-1:0] ^ rd_expected_reg[DATA_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Signature
+  // ==========================================================================
+  wire                   sig_dyn_fail;
+  wire                   sig_fail_sticky;
+  wire [`SMB_MISR_W-1:0] sig_fail_vec;
+
+  smb_tp_sig #(
+      .DATA_W(DATA_W)
+  ) u_tp_sig (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .test_sel   (test_sel),
+      .clear_fail (clear_fail),
+      .sig_load   (mem_sig_load_reg),
+      .sig_check  (mem_sig_check_reg),
+      .data_valid (held_valid_reg),
+      .data       (held_reg),
+      .dyn_fail   (sig_dyn_fail),
+      .fail_sticky(sig_fail_sticky),
+      .fail_vec   (sig_fail_vec)
+  );
+
+  // ==========================================================================
   // Compare
   // ==========================================================================
+  wire               cmp_dyn_fail;
+  wire               cmp_fail_sticky;
+  wire [MACRO_W-1:0] cmp_fail_vec;
+
   smb_comparator #(
       .WIDTH (MACRO_W),
       .DATA_W(DATA_W),
@@ -269,13 +375,36 @@ module smb_collar_sram #(
       .rd_expected      (rd_expected_reg),
       .rd_mask          ({rd_spare_mask_reg, {DATA_W{1'b1}}}),
       .rd_data          (m_mem_rdata),
-      .dyn_fail         (dyn_fail),
-      .fail_sticky      (fail_sticky),
+      .dyn_fail         (cmp_dyn_fail),
+      .fail_sticky      (cmp_fail_sticky),
       .spare_fail_sticky(spare_fail_sticky),
       .fail_valid       (fail_valid),
-      .fail_vec         (fail_vec),
+      .fail_vec         (cmp_fail_vec),
       .fail_pass        (fail_pass),
       .fail_addr        (fail_addr)
   );
+
+  // ==========================================================================
+  // Fail outputs
+  // ==========================================================================
+  // The signature compare takes a marker slot, which carries no read, so it
+  // never meets a comparator result.
+  wire [MACRO_W-1:0] sig_fail_wide;
+
+  generate
+    if (MACRO_W > `SMB_MISR_W) begin : g_sig_wide
+      assign sig_fail_wide = {{(MACRO_W - `SMB_MISR_W) {1'b0}}, sig_fail_vec};
+    end else begin : g_sig_narrow
+      // A macro narrower than the signature shows its low bits only.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`SMB_MISR_W-1:0] sig_fail_full = sig_fail_vec;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign sig_fail_wide = sig_fail_full[MACRO_W-1:0];
+    end
+  endgenerate
+
+  assign dyn_fail    = cmp_dyn_fail | sig_dyn_fail;
+  assign fail_sticky = cmp_fail_sticky | sig_fail_sticky;
+  assign fail_vec    = sig_dyn_fail ? sig_fail_wide : cmp_fail_vec;
 
 endmodule

@@ -20,6 +20,7 @@ module smb_controller #(
     input  wire [                         `SMB_GROUP_W-1:0] start_group,
     input  wire [                          `SMB_PROG_W-1:0] start_prog,
     input  wire [                      `SMB_NUM_SHAPES-1:0] start_lane_en,
+    input  wire                                             start_tp,
     // The port keeps the name used by the scheduler and the top level, which
     // lint reports because abort is also a C library function.
     /* verilator lint_off SYMRSVDWORD */
@@ -46,6 +47,8 @@ module smb_controller #(
     // state
     output wire                                             busy,
     output wire                                             done,
+    output wire                                             error,
+    output wire                                             defer,
     output wire                                             lanes_end,
     output wire                                             paused,
     output wire                                             frozen,
@@ -59,6 +62,9 @@ module smb_controller #(
     output wire                                             m_lane_a_x_even,
     output wire                                             m_lane_a_x_odd,
     output wire [                          `SMB_LFSR_W-1:0] m_lane_a_lfsr,
+    output wire                                             m_lane_a_tp,
+    output wire                                             m_lane_a_sig_load,
+    output wire                                             m_lane_a_sig_check,
     // lane bus, shape B
     output wire                                             m_lane_b_valid,
     output wire                                             m_lane_b_we,
@@ -68,6 +74,9 @@ module smb_controller #(
     output wire                                             m_lane_b_x_even,
     output wire                                             m_lane_b_x_odd,
     output wire [                          `SMB_LFSR_W-1:0] m_lane_b_lfsr,
+    output wire                                             m_lane_b_tp,
+    output wire                                             m_lane_b_sig_load,
+    output wire                                             m_lane_b_sig_check,
     // lane bus, shape C
     output wire                                             m_lane_c_valid,
     output wire                                             m_lane_c_we,
@@ -77,6 +86,9 @@ module smb_controller #(
     output wire                                             m_lane_c_x_even,
     output wire                                             m_lane_c_x_odd,
     output wire [                          `SMB_LFSR_W-1:0] m_lane_c_lfsr,
+    output wire                                             m_lane_c_tp,
+    output wire                                             m_lane_c_sig_load,
+    output wire                                             m_lane_c_sig_check,
     output wire                                             m_lane_c_rd_en,
     output wire [                        `SMB_C_ADDR_W-1:0] m_lane_c_rd_addr,
     output wire                                             m_lane_c_rd_x_even,
@@ -158,6 +170,16 @@ module smb_controller #(
   reg                     all_finished_reg;
   reg  [ DONE_STAGES-1:0] done_pipe_reg;
   reg                     release_pending_reg;
+  reg                     defer_last_reg;
+  reg                     deferring_reg;
+  reg                     error_reg;
+  reg                     rule_hit_reg;
+
+  // abort and rule stop, resolved beside the lanes
+  wire                    abort_now;
+  wire                    abort_defer;
+  wire                    defer_done;
+  wire                    rule_stop;
 
   wire                    start_accept = start & ~busy_reg & ~abort;
   reg                     done_wait_reg;
@@ -165,7 +187,7 @@ module smb_controller #(
   // Done waits while a member's repair analysis or signature compare is
   // still working. Without such work it keeps the fixed delay.
   wire                    done_due = done_pipe_reg[DONE_STAGES-1] | done_wait_reg;
-  wire                    done_pulse = done_due & ~final_busy;
+  wire                    done_pulse = done_due & ~final_busy & ~deferring_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -183,7 +205,7 @@ module smb_controller #(
       phase_reg <= PH_IDLE;
       group_reg <= {`SMB_GROUP_W{1'b0}};
       prog_reg  <= `SMB_PROG_MARCH_CP;
-    end else if (abort) begin
+    end else if (abort_now | defer_done) begin
       busy_reg  <= 1'b0;
       phase_reg <= PH_IDLE;
     end else if (start_accept) begin
@@ -206,9 +228,70 @@ module smb_controller #(
 
   // Until the first load every active lane is in the same state and asks for
   // the same word, so PH_GO counts as a prime cycle for the shared grant.
-  wire             go = (phase_reg == PH_GO);
-  wire             prime_phase = (phase_reg == PH_PRIME0) | (phase_reg == PH_PRIME1) | go;
-  wire             prog_user = (prog_reg == `SMB_PROG_USER);
+  wire          go = (phase_reg == PH_GO);
+  wire          prime_phase = (phase_reg == PH_PRIME0) | (phase_reg == PH_PRIME1) | go;
+  wire          prog_user = (prog_reg == `SMB_PROG_USER);
+
+  // --------------------------------------------------------------------------
+  // Abort and rule stop
+  // --------------------------------------------------------------------------
+  wire [NL-1:0] lane_waiting;
+  wire [NL-1:0] lane_finished;
+  wire [NL-1:0] lane_pin_end;
+  wire [NL-1:0] lane_drained;
+  wire [NL-1:0] lane_in_test;
+  // observed by the controller checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NL-1:0] lane_deferred;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NL-1:0] lane_rule_error;
+
+  wire          lanes_drained = ((active_reg & ~lane_drained) == {NL{1'b0}});
+  wire          defer_now = busy_reg & (|(active_reg & lane_in_test));
+
+  // The scheduler acts on an abort one cycle before the controller sees it,
+  // so the controller defers when defer was high in that cycle. The lanes
+  // that are in their test pass when the abort arrives then run on to their
+  // restore points, and every other lane is flushed. A second abort cannot
+  // flush a deferred lane that still drains.
+  wire          abort_act = abort & ~deferring_reg;
+  assign abort_defer = abort_act & defer_last_reg;
+  assign abort_now   = abort_act & ~defer_last_reg;
+  assign defer_done  = deferring_reg & ~defer_now & lanes_drained;
+
+  // A lane that finds a program rule broken has issued no write, so every
+  // lane stops and the group ends in error. The flush waits one cycle, so
+  // every operation ahead of the broken instruction reaches the pins.
+  assign rule_stop   = busy_reg & rule_hit_reg;
+
+  wire lane_abort = abort_act | rule_stop;
+  wire lane_defer = abort_defer & ~rule_stop;
+
+  // The collars leave test mode in the abort cycle unless the abort is
+  // deferred, so the lane operations of that cycle then miss the pins.
+  wire tag_drop = abort_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      defer_last_reg <= 1'b0;
+      deferring_reg  <= 1'b0;
+      error_reg      <= 1'b0;
+      rule_hit_reg   <= 1'b0;
+    end else begin
+      defer_last_reg <= defer_now;
+      rule_hit_reg   <= busy_reg & (|(active_reg & lane_rule_error));
+      if (abort_defer) begin
+        deferring_reg <= 1'b1;
+      end else if (defer_done) begin
+        deferring_reg <= 1'b0;
+      end
+      if (start_accept) begin
+        error_reg <= 1'b0;
+      end else if (rule_stop) begin
+        error_reg <= 1'b1;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Lanes
@@ -217,10 +300,6 @@ module smb_controller #(
   wire [   NL-1:0] fetch_grant;
   wire [NL*PW-1:0] fetch_addr;
   wire [   UW-1:0] ram_rd_data;
-  wire [   NL-1:0] lane_waiting;
-  wire [   NL-1:0] lane_finished;
-  wire [   NL-1:0] lane_pin_end;
-  wire [   NL-1:0] lane_drained;
 
   generate
     if (LANES[`SMB_SHAPE_A]) begin : g_lane_a
@@ -243,7 +322,10 @@ module smb_controller #(
           .rst_n           (rst_n),
           .init            (start_accept),
           .lane_en         (start_lane_en[`SMB_SHAPE_A]),
-          .abort           (abort),
+          .transparent     (start_tp),
+          .abort           (lane_abort),
+          .defer           (lane_defer),
+          .tag_drop        (tag_drop),
           .freeze          (freeze_reg),
           .go              (go),
           .release_go      (release_pending_reg),
@@ -264,6 +346,9 @@ module smb_controller #(
           .m_lane_x_even   (m_lane_a_x_even),
           .m_lane_x_odd    (m_lane_a_x_odd),
           .m_lane_lfsr     (m_lane_a_lfsr),
+          .m_lane_tp       (m_lane_a_tp),
+          .m_lane_sig_load (m_lane_a_sig_load),
+          .m_lane_sig_check(m_lane_a_sig_check),
           .m_lane_rd_en    (rd_en),
           .m_lane_rd_addr  (rd_addr),
           .m_lane_rd_x_even(rd_x_even),
@@ -274,6 +359,9 @@ module smb_controller #(
           .m_tag_instr     (m_tag_a_instr),
           .m_tag_op        (m_tag_a_op),
           .m_tag_addr      (m_tag_a_addr),
+          .in_test         (lane_in_test[`SMB_SHAPE_A]),
+          .deferred        (lane_deferred[`SMB_SHAPE_A]),
+          .rule_error      (lane_rule_error[`SMB_SHAPE_A]),
           .waiting         (lane_waiting[`SMB_SHAPE_A]),
           .finished        (lane_finished[`SMB_SHAPE_A]),
           .pin_end         (lane_pin_end[`SMB_SHAPE_A]),
@@ -288,6 +376,9 @@ module smb_controller #(
       assign m_lane_a_x_even                 = 1'b0;
       assign m_lane_a_x_odd                  = 1'b0;
       assign m_lane_a_lfsr                   = {`SMB_LFSR_W{1'b0}};
+      assign m_lane_a_tp                     = 1'b0;
+      assign m_lane_a_sig_load               = 1'b0;
+      assign m_lane_a_sig_check              = 1'b0;
       assign m_tag_a_valid                   = 1'b0;
       assign m_tag_a_pass                    = 1'b0;
       assign m_tag_a_bg                      = {`SMB_BG_IDX_W{1'b0}};
@@ -297,6 +388,9 @@ module smb_controller #(
       assign fetch_req[`SMB_SHAPE_A]         = 1'b0;
       assign fetch_addr[`SMB_SHAPE_A*PW+:PW] = {PW{1'b0}};
       assign lane_waiting[`SMB_SHAPE_A]      = 1'b0;
+      assign lane_in_test[`SMB_SHAPE_A]      = 1'b0;
+      assign lane_deferred[`SMB_SHAPE_A]     = 1'b0;
+      assign lane_rule_error[`SMB_SHAPE_A]   = 1'b0;
       assign lane_finished[`SMB_SHAPE_A]     = 1'b0;
       assign lane_pin_end[`SMB_SHAPE_A]      = 1'b0;
       assign lane_drained[`SMB_SHAPE_A]      = 1'b0;
@@ -324,7 +418,10 @@ module smb_controller #(
           .rst_n           (rst_n),
           .init            (start_accept),
           .lane_en         (start_lane_en[`SMB_SHAPE_B]),
-          .abort           (abort),
+          .transparent     (start_tp),
+          .abort           (lane_abort),
+          .defer           (lane_defer),
+          .tag_drop        (tag_drop),
           .freeze          (freeze_reg),
           .go              (go),
           .release_go      (release_pending_reg),
@@ -345,6 +442,9 @@ module smb_controller #(
           .m_lane_x_even   (m_lane_b_x_even),
           .m_lane_x_odd    (m_lane_b_x_odd),
           .m_lane_lfsr     (m_lane_b_lfsr),
+          .m_lane_tp       (m_lane_b_tp),
+          .m_lane_sig_load (m_lane_b_sig_load),
+          .m_lane_sig_check(m_lane_b_sig_check),
           .m_lane_rd_en    (rd_en),
           .m_lane_rd_addr  (rd_addr),
           .m_lane_rd_x_even(rd_x_even),
@@ -355,6 +455,9 @@ module smb_controller #(
           .m_tag_instr     (m_tag_b_instr),
           .m_tag_op        (m_tag_b_op),
           .m_tag_addr      (m_tag_b_addr),
+          .in_test         (lane_in_test[`SMB_SHAPE_B]),
+          .deferred        (lane_deferred[`SMB_SHAPE_B]),
+          .rule_error      (lane_rule_error[`SMB_SHAPE_B]),
           .waiting         (lane_waiting[`SMB_SHAPE_B]),
           .finished        (lane_finished[`SMB_SHAPE_B]),
           .pin_end         (lane_pin_end[`SMB_SHAPE_B]),
@@ -369,6 +472,9 @@ module smb_controller #(
       assign m_lane_b_x_even                 = 1'b0;
       assign m_lane_b_x_odd                  = 1'b0;
       assign m_lane_b_lfsr                   = {`SMB_LFSR_W{1'b0}};
+      assign m_lane_b_tp                     = 1'b0;
+      assign m_lane_b_sig_load               = 1'b0;
+      assign m_lane_b_sig_check              = 1'b0;
       assign m_tag_b_valid                   = 1'b0;
       assign m_tag_b_pass                    = 1'b0;
       assign m_tag_b_bg                      = {`SMB_BG_IDX_W{1'b0}};
@@ -378,6 +484,9 @@ module smb_controller #(
       assign fetch_req[`SMB_SHAPE_B]         = 1'b0;
       assign fetch_addr[`SMB_SHAPE_B*PW+:PW] = {PW{1'b0}};
       assign lane_waiting[`SMB_SHAPE_B]      = 1'b0;
+      assign lane_in_test[`SMB_SHAPE_B]      = 1'b0;
+      assign lane_deferred[`SMB_SHAPE_B]     = 1'b0;
+      assign lane_rule_error[`SMB_SHAPE_B]   = 1'b0;
       assign lane_finished[`SMB_SHAPE_B]     = 1'b0;
       assign lane_pin_end[`SMB_SHAPE_B]      = 1'b0;
       assign lane_drained[`SMB_SHAPE_B]      = 1'b0;
@@ -398,7 +507,10 @@ module smb_controller #(
           .rst_n           (rst_n),
           .init            (start_accept),
           .lane_en         (start_lane_en[`SMB_SHAPE_C]),
-          .abort           (abort),
+          .transparent     (start_tp),
+          .abort           (lane_abort),
+          .defer           (lane_defer),
+          .tag_drop        (tag_drop),
           .freeze          (freeze_reg),
           .go              (go),
           .release_go      (release_pending_reg),
@@ -419,6 +531,9 @@ module smb_controller #(
           .m_lane_x_even   (m_lane_c_x_even),
           .m_lane_x_odd    (m_lane_c_x_odd),
           .m_lane_lfsr     (m_lane_c_lfsr),
+          .m_lane_tp       (m_lane_c_tp),
+          .m_lane_sig_load (m_lane_c_sig_load),
+          .m_lane_sig_check(m_lane_c_sig_check),
           .m_lane_rd_en    (m_lane_c_rd_en),
           .m_lane_rd_addr  (m_lane_c_rd_addr),
           .m_lane_rd_x_even(m_lane_c_rd_x_even),
@@ -429,6 +544,9 @@ module smb_controller #(
           .m_tag_instr     (m_tag_c_instr),
           .m_tag_op        (m_tag_c_op),
           .m_tag_addr      (m_tag_c_addr),
+          .in_test         (lane_in_test[`SMB_SHAPE_C]),
+          .deferred        (lane_deferred[`SMB_SHAPE_C]),
+          .rule_error      (lane_rule_error[`SMB_SHAPE_C]),
           .waiting         (lane_waiting[`SMB_SHAPE_C]),
           .finished        (lane_finished[`SMB_SHAPE_C]),
           .pin_end         (lane_pin_end[`SMB_SHAPE_C]),
@@ -443,6 +561,9 @@ module smb_controller #(
       assign m_lane_c_x_even                 = 1'b0;
       assign m_lane_c_x_odd                  = 1'b0;
       assign m_lane_c_lfsr                   = {`SMB_LFSR_W{1'b0}};
+      assign m_lane_c_tp                     = 1'b0;
+      assign m_lane_c_sig_load               = 1'b0;
+      assign m_lane_c_sig_check              = 1'b0;
       assign m_lane_c_rd_en                  = 1'b0;
       assign m_lane_c_rd_addr                = {`SMB_C_ADDR_W{1'b0}};
       assign m_lane_c_rd_x_even              = 1'b0;
@@ -456,6 +577,9 @@ module smb_controller #(
       assign fetch_req[`SMB_SHAPE_C]         = 1'b0;
       assign fetch_addr[`SMB_SHAPE_C*PW+:PW] = {PW{1'b0}};
       assign lane_waiting[`SMB_SHAPE_C]      = 1'b0;
+      assign lane_in_test[`SMB_SHAPE_C]      = 1'b0;
+      assign lane_deferred[`SMB_SHAPE_C]     = 1'b0;
+      assign lane_rule_error[`SMB_SHAPE_C]   = 1'b0;
       assign lane_finished[`SMB_SHAPE_C]     = 1'b0;
       assign lane_pin_end[`SMB_SHAPE_C]      = 1'b0;
       assign lane_drained[`SMB_SHAPE_C]      = 1'b0;
@@ -464,12 +588,15 @@ module smb_controller #(
 
   generate
     if (LANES[`SMB_SHAPE_D]) begin : g_lane_d
-      // one read port, so no concurrent read
+      // one read port, so no concurrent read, and never transparent
       /* verilator lint_off UNUSEDSIGNAL */
       wire                     rd_en;
       wire [`SMB_D_ADDR_W-1:0] rd_addr;
       wire                     rd_x_even;
       wire                     rd_x_odd;
+      wire                     lane_tp;
+      wire                     sig_load;
+      wire                     sig_check;
       /* verilator lint_on UNUSEDSIGNAL */
 
       smb_ctrl_lane #(
@@ -483,7 +610,10 @@ module smb_controller #(
           .rst_n           (rst_n),
           .init            (start_accept),
           .lane_en         (start_lane_en[`SMB_SHAPE_D]),
-          .abort           (abort),
+          .transparent     (1'b0),
+          .abort           (lane_abort),
+          .defer           (lane_defer),
+          .tag_drop        (tag_drop),
           .freeze          (freeze_reg),
           .go              (go),
           .release_go      (release_pending_reg),
@@ -504,6 +634,9 @@ module smb_controller #(
           .m_lane_x_even   (m_lane_d_x_even),
           .m_lane_x_odd    (m_lane_d_x_odd),
           .m_lane_lfsr     (m_lane_d_lfsr),
+          .m_lane_tp       (lane_tp),
+          .m_lane_sig_load (sig_load),
+          .m_lane_sig_check(sig_check),
           .m_lane_rd_en    (rd_en),
           .m_lane_rd_addr  (rd_addr),
           .m_lane_rd_x_even(rd_x_even),
@@ -514,6 +647,9 @@ module smb_controller #(
           .m_tag_instr     (m_tag_d_instr),
           .m_tag_op        (m_tag_d_op),
           .m_tag_addr      (m_tag_d_addr),
+          .in_test         (lane_in_test[`SMB_SHAPE_D]),
+          .deferred        (lane_deferred[`SMB_SHAPE_D]),
+          .rule_error      (lane_rule_error[`SMB_SHAPE_D]),
           .waiting         (lane_waiting[`SMB_SHAPE_D]),
           .finished        (lane_finished[`SMB_SHAPE_D]),
           .pin_end         (lane_pin_end[`SMB_SHAPE_D]),
@@ -537,6 +673,9 @@ module smb_controller #(
       assign fetch_req[`SMB_SHAPE_D]         = 1'b0;
       assign fetch_addr[`SMB_SHAPE_D*PW+:PW] = {PW{1'b0}};
       assign lane_waiting[`SMB_SHAPE_D]      = 1'b0;
+      assign lane_in_test[`SMB_SHAPE_D]      = 1'b0;
+      assign lane_deferred[`SMB_SHAPE_D]     = 1'b0;
+      assign lane_rule_error[`SMB_SHAPE_D]   = 1'b0;
       assign lane_finished[`SMB_SHAPE_D]     = 1'b0;
       assign lane_pin_end[`SMB_SHAPE_D]      = 1'b0;
       assign lane_drained[`SMB_SHAPE_D]      = 1'b0;
@@ -613,7 +752,6 @@ module smb_controller #(
   // Paused also waits for the operations ahead of the wait to clear the
   // macro pins, so software never sees paused with an operation still due.
   wire lanes_blocked = ((active_reg & ~(lane_waiting | lane_finished)) == {NL{1'b0}});
-  wire lanes_drained = ((active_reg & ~lane_drained) == {NL{1'b0}});
   wire paused_now    = busy_reg & ~release_pending_reg & (|(active_reg & lane_waiting)) &
                        lanes_blocked & lanes_drained;
 
@@ -644,7 +782,7 @@ module smb_controller #(
       pin_finished_reg <= {NL{1'b0}};
       all_finished_reg <= 1'b0;
       done_pipe_reg    <= {DONE_STAGES{1'b0}};
-    end else if (abort) begin
+    end else if (abort_act) begin
       all_finished_reg <= 1'b0;
       done_pipe_reg    <= {DONE_STAGES{1'b0}};
     end else if (start_accept) begin
@@ -657,14 +795,14 @@ module smb_controller #(
         pin_finished_reg <= finished_next & active_reg;
         all_finished_reg <= all_finished_next;
       end
-      done_pipe_reg <= {done_pipe_reg[DONE_STAGES-2:0], finish_event};
+      done_pipe_reg <= {done_pipe_reg[DONE_STAGES-2:0], finish_event | rule_stop};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_wait_reg <= 1'b0;
-    end else if (abort | start_accept) begin
+    end else if (abort_act | start_accept) begin
       done_wait_reg <= 1'b0;
     end else begin
       done_wait_reg <= done_due & final_busy;
@@ -674,18 +812,20 @@ module smb_controller #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign busy                                                    = busy_reg;
-  assign done                                                    = done_pulse;
-  assign lanes_end                                               = done_pipe_reg[LANES_END_STAGE];
-  assign paused                                                  = paused_now;
-  assign frozen                                                  = freeze_reg;
+  assign busy = busy_reg;
+  assign done = done_pulse;
+  assign error = done_pulse & error_reg;
+  assign defer = defer_now;
+  assign lanes_end = done_pipe_reg[LANES_END_STAGE] & ~error_reg;
+  assign paused = paused_now;
+  assign frozen = freeze_reg;
 
   assign status[`SMB_CST_LANE_ACTIVE_HI:`SMB_CST_LANE_ACTIVE_LO] = active_reg;
-  assign status[`SMB_CST_LANE_DONE_HI:`SMB_CST_LANE_DONE_LO]     = pin_finished_reg;
-  assign status[`SMB_CST_BUSY]                                   = busy_reg;
-  assign status[`SMB_CST_PAUSED]                                 = paused_now;
-  assign status[`SMB_CST_FROZEN]                                 = freeze_reg;
-  assign status[CST_SPARE_HI:CST_SPARE_LO]                       = {CST_SPARE_W{1'b0}};
-  assign status[`SMB_CST_GROUP_HI:`SMB_CST_GROUP_LO]             = group_reg;
+  assign status[`SMB_CST_LANE_DONE_HI:`SMB_CST_LANE_DONE_LO] = pin_finished_reg;
+  assign status[`SMB_CST_BUSY] = busy_reg;
+  assign status[`SMB_CST_PAUSED] = paused_now;
+  assign status[`SMB_CST_FROZEN] = freeze_reg;
+  assign status[CST_SPARE_HI:CST_SPARE_LO] = {CST_SPARE_W{1'b0}};
+  assign status[`SMB_CST_GROUP_HI:`SMB_CST_GROUP_LO] = group_reg;
 
 endmodule

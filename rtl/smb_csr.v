@@ -35,6 +35,7 @@ module smb_csr #(
     output wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_enable,
     output wire [            `SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl,
     output wire [            `SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog,
+    output wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_tp,
     output wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
     output wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     output wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
@@ -290,6 +291,7 @@ module smb_csr #(
 
   // Range checks look only at strobed bytes. Every checked field sits in one
   // byte and the stored value is always legal, so an unstrobed field passes.
+  // The PROG and TRANSPARENT pair is the exception and is checked below.
   wire [WORD_W-1:0] wdata = s_cmd_wdata;
   wire [STRB_W-1:0] strb  = s_cmd_wstrb;
 
@@ -297,6 +299,17 @@ module smb_csr #(
 
   wire bad_group_ctrl = hit_gcfg & strb[0] &
                         ~CTRL_BUILT[wdata[`SMB_GCFG_CTRL_HI:`SMB_GCFG_CTRL_LO]];
+
+  // PROG and TRANSPARENT sit in different bytes, so the write is merged with
+  // the stored entry of its group before the two-port check.
+  reg  [`SMB_PROG_W-1:0] group_prog_old;
+  reg                    group_tp_old;
+
+  wire [`SMB_PROG_W-1:0] group_prog_new = strb[0] ? wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] :
+                                                    group_prog_old;
+  wire                   group_tp_new   = strb[1] ? wdata[`SMB_GCFG_TP] : group_tp_old;
+
+  wire bad_group_tp = hit_gcfg & group_tp_new & (group_prog_new == `SMB_PROG_TWO_PORT);
 
   wire bad_bg_count = hit_ctrl & (c_reg == C_BG_COUNT) & strb[0] &
                       ((bg_count_new == {BG_COUNT_W{1'b0}}) | (bg_count_new > BG_COUNT_MAX));
@@ -338,7 +351,7 @@ module smb_csr #(
 
   wire accepted = s_cmd_valid & s_cmd_ready;
 
-  wire write_err = ~mapped | read_only | (lockable & lock_now) | bad_group_ctrl |
+  wire write_err = ~mapped | read_only | (lockable & lock_now) | bad_group_ctrl | bad_group_tp |
                    bad_bg_count | bad_bg_list | bad_topo | bad_cmd | blk_refused;
   wire read_err = ~mapped | (hit_ucode & lock_now) | blk_refused;
   wire req_err  = s_cmd_write ? write_err : read_err;
@@ -420,24 +433,43 @@ module smb_csr #(
   // ==========================================================================
   reg [NUM_GROUPS*`SMB_CTRL_W-1:0] group_ctrl_reg;
   reg [NUM_GROUPS*`SMB_PROG_W-1:0] group_prog_reg;
+  reg [            NUM_GROUPS-1:0] group_tp_reg;
 
   always @(posedge clk) begin : group_cfg_write
     integer g;
     if (!rst_n) begin
       group_ctrl_reg <= {(NUM_GROUPS * `SMB_CTRL_W) {1'b0}};
       group_prog_reg <= {(NUM_GROUPS * `SMB_PROG_W) {1'b0}};
+      group_tp_reg   <= {NUM_GROUPS{1'b0}};
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (wr_ok & hit_gcfg & g_onehot[g] & strb[0]) begin
           group_ctrl_reg[g*`SMB_CTRL_W+:`SMB_CTRL_W] <= wdata[`SMB_GCFG_CTRL_HI:`SMB_GCFG_CTRL_LO];
           group_prog_reg[g*`SMB_PROG_W+:`SMB_PROG_W] <= wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO];
         end
+        if (wr_ok & hit_gcfg & g_onehot[g] & strb[1]) begin
+          group_tp_reg[g] <= wdata[`SMB_GCFG_TP];
+        end
+      end
+    end
+  end
+
+  // stored entry of the addressed group, for the merged range check
+  always @(*) begin : group_cfg_old
+    integer g;
+    group_prog_old = {`SMB_PROG_W{1'b0}};
+    group_tp_old   = 1'b0;
+    for (g = 0; g < NUM_GROUPS; g = g + 1) begin
+      if (g_onehot[g]) begin
+        group_prog_old = group_prog_reg[g*`SMB_PROG_W+:`SMB_PROG_W];
+        group_tp_old   = group_tp_reg[g];
       end
     end
   end
 
   assign cfg_group_ctrl = group_ctrl_reg;
   assign cfg_group_prog = group_prog_reg;
+  assign cfg_group_tp   = group_tp_reg;
 
   // ==========================================================================
   // INST_CFG
@@ -685,6 +717,7 @@ module smb_csr #(
       if (rsp_g_onehot[g]) begin
         gcfg_word[`SMB_GCFG_CTRL_HI:`SMB_GCFG_CTRL_LO] = group_ctrl_reg[g*`SMB_CTRL_W+:`SMB_CTRL_W];
         gcfg_word[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] = group_prog_reg[g*`SMB_PROG_W+:`SMB_PROG_W];
+        gcfg_word[`SMB_GCFG_TP]                        = group_tp_reg[g];
       end
     end
   end

@@ -17,7 +17,10 @@ module smb_ctrl_lane #(
     // run control
     input  wire                       init,
     input  wire                       lane_en,
+    input  wire                       transparent,
     input  wire                       abort,
+    input  wire                       defer,
+    input  wire                       tag_drop,
     input  wire                       freeze,
     input  wire                       go,
     input  wire                       release_go,
@@ -44,6 +47,9 @@ module smb_ctrl_lane #(
     output wire                       m_lane_x_even,
     output wire                       m_lane_x_odd,
     output wire [    `SMB_LFSR_W-1:0] m_lane_lfsr,
+    output wire                       m_lane_tp,
+    output wire                       m_lane_sig_load,
+    output wire                       m_lane_sig_check,
     output wire                       m_lane_rd_en,
     output wire [         ADDR_W-1:0] m_lane_rd_addr,
     output wire                       m_lane_rd_x_even,
@@ -56,6 +62,9 @@ module smb_ctrl_lane #(
     output wire [  `SMB_OP_IDX_W-1:0] m_tag_op,
     output wire [         ADDR_W-1:0] m_tag_addr,
     // state
+    output wire                       in_test,
+    output wire                       deferred,
+    output wire                       rule_error,
     output wire                       waiting,
     output wire                       finished,
     output wire                       pin_end,
@@ -110,6 +119,8 @@ module smb_ctrl_lane #(
   wire                      loop_step;
   wire                      pass_end;
   wire                      main_end;
+  wire                      lane_tp;
+  wire                      flush;
 
   smb_sequencer #(
       .ADDR_W   (ADDR_W),
@@ -119,7 +130,9 @@ module smb_ctrl_lane #(
       .rst_n          (rst_n),
       .init           (init),
       .lane_en        (lane_en),
+      .transparent    (transparent),
       .abort          (abort),
+      .defer          (defer),
       .stall          (freeze),
       .go             (go),
       .release_go     (release_go),
@@ -147,6 +160,11 @@ module smb_ctrl_lane #(
       .loop_step      (loop_step),
       .pass_end       (pass_end),
       .main_end       (main_end),
+      .tp             (lane_tp),
+      .flush          (flush),
+      .in_test        (in_test),
+      .deferred       (deferred),
+      .rule_error     (rule_error),
       .waiting        (waiting),
       .finished       (finished)
   );
@@ -182,7 +200,7 @@ module smb_ctrl_lane #(
   ) u_addr_lane (
       .clk               (clk),
       .rst_n             (rst_n),
-      .abort             (abort),
+      .abort             (flush),
       .init              (init),
       .stall             (freeze),
       .row_bits          (row_bits_reg),
@@ -232,6 +250,7 @@ module smb_ctrl_lane #(
   wire [ `SMB_BG_IDX_W-1:0] issue_bg;
   wire [`SMB_UC_ADDR_W-1:0] issue_instr;
   wire [ `SMB_OP_IDX_W-1:0] issue_index;
+  wire                      issue_pass_end;
   wire                      issue_main_end;
   wire                      issue_rd_en;
   wire [        ADDR_W-1:0] issue_rd_addr;
@@ -245,7 +264,7 @@ module smb_ctrl_lane #(
   ) u_data_gen (
       .clk               (clk),
       .rst_n             (rst_n),
-      .abort             (abort),
+      .abort             (flush),
       .init              (init),
       .stall             (freeze),
       .seed              (lfsr_seed),
@@ -254,6 +273,7 @@ module smb_ctrl_lane #(
       .scr_row           (scr_row_reg),
       .scr_col           (scr_col_reg),
       .solid_only        (solid_only),
+      .transparent       (lane_tp),
       .stage2_valid      (stage2_valid),
       .stage2_we         (stage2_we),
       .stage2_invert     (stage2_invert),
@@ -284,6 +304,7 @@ module smb_ctrl_lane #(
       .issue_bg          (issue_bg),
       .issue_instr       (issue_instr),
       .issue_index       (issue_index),
+      .issue_pass_end    (issue_pass_end),
       .issue_main_end    (issue_main_end),
       .issue_rd_en       (issue_rd_en),
       .issue_rd_addr     (issue_rd_addr),
@@ -296,12 +317,24 @@ module smb_ctrl_lane #(
   assign m_lane_rd_addr = issue_rd_addr;
 
   // --------------------------------------------------------------------------
+  // Signature markers
+  // --------------------------------------------------------------------------
+  // The markers ride the END slots of a transparent lane and carry no
+  // operation. They are gated by the freeze like the valid bit.
+  wire marker_live = lane_tp & ~freeze;
+
+  assign m_lane_tp        = m_lane_valid & lane_tp;
+  assign m_lane_sig_load  = issue_pass_end & marker_live;
+  assign m_lane_sig_check = issue_main_end & marker_live;
+
+  // --------------------------------------------------------------------------
   // Tag line
   // --------------------------------------------------------------------------
   // Stage 0 matches the collar macro input register and loads an idle tag
   // while frozen. Stages 1 to 3 always shift, like the comparator. The
-  // collars leave test mode in the abort cycle, so the lane operation of that
-  // cycle never reaches the pins and gets no tag.
+  // collars leave test mode in the cycle of tag_drop, so the lane operation
+  // of that cycle never reaches the pins and gets no tag. A signature check
+  // is tagged like a read at the pins in its END cycle.
   localparam TAG_STAGES = 4;
   localparam TAG_W = 1 + `SMB_BG_IDX_W + `SMB_UC_ADDR_W + `SMB_OP_IDX_W + ADDR_W;
 
@@ -309,9 +342,15 @@ module smb_ctrl_lane #(
   reg [TAG_W-1:0] tag_data_reg[0:TAG_STAGES-1];
   reg pin_end_reg;
 
+  localparam [TAG_W-1:0] SIG_TAG = {
+    `SMB_PASS_MAIN, {`SMB_BG_IDX_W{1'b0}}, `SMB_SIG_TAG_INSTR, `SMB_SIG_TAG_OP, ONES
+  };
+
   // a concurrent read is logged at the address it read
   wire [ADDR_W-1:0] tag_addr = issue_rd_en ? issue_rd_addr : m_lane_addr;
-  wire [TAG_W-1:0] issue_tag = {issue_pass, issue_bg, issue_instr, issue_index, tag_addr};
+  wire [TAG_W-1:0] op_tag = {issue_pass, issue_bg, issue_instr, issue_index, tag_addr};
+  wire sig_slot = issue_main_end & lane_tp;
+  wire [TAG_W-1:0] issue_tag = sig_slot ? SIG_TAG : op_tag;
 
   integer stage;
 
@@ -320,8 +359,10 @@ module smb_ctrl_lane #(
       tag_valid_reg <= {TAG_STAGES{1'b0}};
       pin_end_reg   <= 1'b0;
     end else begin
-      tag_valid_reg <= {tag_valid_reg[TAG_STAGES-2:0], m_lane_valid & ~abort};
-      pin_end_reg   <= issue_main_end & ~freeze;
+      tag_valid_reg <= {
+        tag_valid_reg[TAG_STAGES-2:0], (m_lane_valid | m_lane_sig_check) & ~tag_drop
+      };
+      pin_end_reg <= issue_main_end & ~freeze;
     end
   end
 

@@ -20,6 +20,7 @@ module smb_data_gen #(
     input  wire                      scr_row,
     input  wire                      scr_col,
     input  wire                      solid_only,
+    input  wire                      transparent,
     // address stage
     input  wire                      stage2_valid,
     input  wire                      stage2_we,
@@ -52,6 +53,7 @@ module smb_data_gen #(
     output wire [ `SMB_BG_IDX_W-1:0] issue_bg,
     output wire [`SMB_UC_ADDR_W-1:0] issue_instr,
     output wire [ `SMB_OP_IDX_W-1:0] issue_index,
+    output wire                      issue_pass_end,
     output wire                      issue_main_end,
     output wire                      issue_rd_en,
     output wire [        ADDR_W-1:0] issue_rd_addr,
@@ -114,6 +116,31 @@ module smb_data_gen #(
   wire code_odd = data_code(kind, stage2_prow_odd, stage2_col_odd ^ mirror, scr_row, scr_col);
 
   // --------------------------------------------------------------------------
+  // Transparent pattern
+  // --------------------------------------------------------------------------
+  // A transparent lane sends the pattern that an inverted operation applies
+  // to the held word, on pin values with no scramble, and zero for a true
+  // operation. The sequencer clears the invert bit of every prediction read.
+  function pattern_code;
+    input [`SMB_BG_KIND_W-1:0] bg_kind;
+    input pr;
+    input pc;
+    begin
+      case (bg_kind)
+        `SMB_BG_CHECKER:    pattern_code = pr ^ pc;
+        `SMB_BG_ROW_STRIPE: pattern_code = pr;
+        `SMB_BG_COL_STRIPE: pattern_code = pc;
+        `SMB_BG_LFSR:       pattern_code = 1'b0;
+        default:            pattern_code = 1'b1;
+      endcase
+    end
+  endfunction
+
+  wire pattern_even = stage2_invert & pattern_code(kind, stage2_prow_odd, stage2_col_odd);
+  wire pattern_odd = stage2_invert & pattern_code(kind, stage2_prow_odd, stage2_col_odd ^ mirror);
+  wire lfsr_kind = (kind == `SMB_BG_LFSR);
+
+  // --------------------------------------------------------------------------
   // Issue register
   // --------------------------------------------------------------------------
   reg issue_valid_reg;
@@ -128,17 +155,21 @@ module smb_data_gen #(
   reg [`SMB_BG_IDX_W-1:0] issue_bg_reg;
   reg [`SMB_UC_ADDR_W-1:0] issue_instr_reg;
   reg [`SMB_OP_IDX_W-1:0] issue_index_reg;
+  reg issue_pass_end_reg;
   reg issue_main_end_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       issue_valid_reg    <= 1'b0;
+      issue_pass_end_reg <= 1'b0;
       issue_main_end_reg <= 1'b0;
     end else if (abort | init) begin
       issue_valid_reg    <= 1'b0;
+      issue_pass_end_reg <= 1'b0;
       issue_main_end_reg <= 1'b0;
     end else if (~stall) begin
       issue_valid_reg    <= stage2_valid;
+      issue_pass_end_reg <= stage2_pass_end;
       issue_main_end_reg <= stage2_main_end;
     end
   end
@@ -148,9 +179,9 @@ module smb_data_gen #(
       issue_we_reg       <= stage2_we;
       issue_spare_reg    <= (stage2_pass == `SMB_PASS_SPARE);
       issue_addr_reg     <= stage2_addr;
-      issue_lfsr_sel_reg <= (kind == `SMB_BG_LFSR);
-      issue_x_even_reg   <= code_even ^ stage2_invert;
-      issue_x_odd_reg    <= code_odd ^ stage2_invert;
+      issue_lfsr_sel_reg <= lfsr_kind & (~transparent | stage2_invert);
+      issue_x_even_reg   <= transparent ? pattern_even : (code_even ^ stage2_invert);
+      issue_x_odd_reg    <= transparent ? pattern_odd : (code_odd ^ stage2_invert);
       issue_lfsr_reg     <= lfsr_reg;
       issue_pass_reg     <= stage2_pass;
       issue_bg_reg       <= stage2_bg;
@@ -171,6 +202,7 @@ module smb_data_gen #(
   assign issue_bg       = issue_bg_reg;
   assign issue_instr    = issue_instr_reg;
   assign issue_index    = issue_index_reg;
+  assign issue_pass_end = issue_pass_end_reg;
   assign issue_main_end = issue_main_end_reg;
 
   // --------------------------------------------------------------------------

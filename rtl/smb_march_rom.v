@@ -5,6 +5,7 @@
 
 module smb_march_rom (
     input  wire [   `SMB_PROG_W-1:0] prog,
+    input  wire                      transparent,
     input  wire [`SMB_UC_ADDR_W-1:0] addr,
     output reg  [     `SMB_UC_W-1:0] word
 );
@@ -17,6 +18,7 @@ module smb_march_rom (
   // op code per slot: 2'b00 r0, 2'b01 w0, 2'b10 r1, 2'b11 w1
   localparam [`SMB_UC_W-1:0] UP_W0_MARK = 32'h1000_0001;
   localparam [`SMB_UC_W-1:0] UP_R0W1R1 = 32'h0080_002c;
+  localparam [`SMB_UC_W-1:0] UP_R0W1R1_MARK = 32'h1080_002c;
   localparam [`SMB_UC_W-1:0] UP_R1W0R0 = 32'h0080_0006;
   localparam [`SMB_UC_W-1:0] DN_R0W1R1 = 32'h0280_002c;
   localparam [`SMB_UC_W-1:0] DN_R1W0R0 = 32'h0280_0006;
@@ -37,20 +39,28 @@ module smb_march_rom (
   // --------------------------------------------------------------------------
   // Table
   // --------------------------------------------------------------------------
+  // Transparent March C+ drops the initializing write and marks the first
+  // read element, so a LOOP never returns to a write.
+  reg [`SMB_UC_W-1:0] transparent_word;
+
   always @* begin
     word = END;
     case (prog)
       `SMB_PROG_MARCH_CP: begin
-        case (addr)
-          6'd0:    word = UP_W0_MARK;
-          6'd1:    word = UP_R0W1R1;
-          6'd2:    word = UP_R1W0R0;
-          6'd3:    word = DN_R0W1R1;
-          6'd4:    word = DN_R1W0R0;
-          6'd5:    word = DN_R0;
-          6'd6:    word = LOOP;
-          default: word = END;
-        endcase
+        if (transparent) begin
+          word = transparent_word;
+        end else begin
+          case (addr)
+            6'd0:    word = UP_W0_MARK;
+            6'd1:    word = UP_R0W1R1;
+            6'd2:    word = UP_R1W0R0;
+            6'd3:    word = DN_R0W1R1;
+            6'd4:    word = DN_R1W0R0;
+            6'd5:    word = DN_R0;
+            6'd6:    word = LOOP;
+            default: word = END;
+          endcase
+        end
       end
       `SMB_PROG_ROM_READ: begin
         case (addr)
@@ -74,6 +84,18 @@ module smb_march_rom (
         endcase
       end
       default: word = END;
+    endcase
+  end
+
+  always @* begin
+    case (addr)
+      6'd0:    transparent_word = UP_R0W1R1_MARK;
+      6'd1:    transparent_word = UP_R1W0R0;
+      6'd2:    transparent_word = DN_R0W1R1;
+      6'd3:    transparent_word = DN_R1W0R0;
+      6'd4:    transparent_word = DN_R0;
+      6'd5:    transparent_word = LOOP;
+      default: transparent_word = END;
     endcase
   end
 

@@ -18,6 +18,7 @@ module smb_scheduler #(
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_enable,
     input wire [            `SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl,
     input wire [            `SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog,
+    input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_tp,
     input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
     input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
@@ -38,14 +39,19 @@ module smb_scheduler #(
     output wire [                NUM_CTRL-1:0] ctl_start,
     output wire [   NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
     output wire [    NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
+    output wire [                NUM_CTRL-1:0] ctl_tp,
     output wire [NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
     output wire                                ctl_abort,
     input  wire [                NUM_CTRL-1:0] ctl_busy,
     input  wire [                NUM_CTRL-1:0] ctl_done,
+    input  wire [                NUM_CTRL-1:0] ctl_error,
+    input  wire [                NUM_CTRL-1:0] ctl_defer,
 
     // collars
+    output wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_test_active,
     output wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_test_sel,
     output wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
+    output wire [              NUM_A+NUM_B+NUM_C+NUM_D-1:0] inst_restored,
     output wire                                             clear_fail,
 
     // status
@@ -105,6 +111,7 @@ module smb_scheduler #(
   reg [NS-1:0] inst_shape   [0:NI-1];
   reg [CW-1:0] group_ctrl   [0:NG-1];
   reg [PW-1:0] group_prog   [0:NG-1];
+  reg          group_tp     [0:NG-1];
   reg [NI-1:0] group_member [0:NG-1];
   reg [NG-1:0] ctrl_groups  [0:NC-1];
 
@@ -128,6 +135,7 @@ module smb_scheduler #(
     for (g = 0; g < NG; g = g + 1) begin
       group_ctrl[g] = cfg_group_ctrl[g*CW+:CW];
       group_prog[g] = cfg_group_prog[g*PW+:PW];
+      group_tp[g]   = cfg_group_tp[g];
     end
   end
 
@@ -219,6 +227,8 @@ module smb_scheduler #(
   reg [NC*BW-1:0] cand_weight_next;
   reg [NC*PW-1:0] cand_prog_reg;
   reg [NC*PW-1:0] cand_prog_next;
+  reg [   NC-1:0] cand_tp_reg;
+  reg [   NC-1:0] cand_tp_next;
   reg [NC*NS-1:0] cand_lanes_reg;
   reg [NC*NS-1:0] cand_lanes_next;
   reg [   NI-1:0] cand_member_reg;
@@ -237,6 +247,8 @@ module smb_scheduler #(
   reg [NC*GW-1:0] ctl_group_next;
   reg [NC*PW-1:0] ctl_prog_reg;
   reg [NC*PW-1:0] ctl_prog_next;
+  reg [   NC-1:0] ctl_tp_reg;
+  reg [   NC-1:0] ctl_tp_next;
   reg [NC*NS-1:0] ctl_lanes_reg;
   reg [NC*NS-1:0] ctl_lanes_next;
   reg [NC*BW-1:0] ctrl_weight_reg;
@@ -247,12 +259,20 @@ module smb_scheduler #(
   reg [   NC-1:0] ctrl_hold_next;
   reg [   NC-1:0] release_reg;
   reg [   NC-1:0] release_next;
+  reg [   NC-1:0] defer_reg;
+  reg [   NC-1:0] defer_next;
 
   // collar selects
+  reg [   NI-1:0] test_active_reg;
+  reg [   NI-1:0] test_active_next;
   reg [   NI-1:0] test_sel_reg;
   reg [   NI-1:0] test_sel_next;
   reg [NI*CW-1:0] inst_ctrl_reg;
   reg [NI*CW-1:0] inst_ctrl_next;
+  reg [   NI-1:0] inst_tp_reg;
+  reg [   NI-1:0] inst_tp_next;
+  reg [   NI-1:0] restored_reg;
+  reg [   NI-1:0] restored_next;
 
   // ==========================================================================
   // Commands and run state
@@ -270,29 +290,38 @@ module smb_scheduler #(
 
   reg [NC-1:0] done_valid;
   reg [NG-1:0] done_set;
+  reg [NG-1:0] error_set;
   reg          groups_complete;
   reg          run_complete;
   reg          abort_act;
   reg          run_end;
 
+  // A done with error is a transparent group that broke a program rule. It
+  // is done and also in GROUP_ERROR, and never failed.
   always @(*) begin : completion
     integer c;
 
-    done_set = {NG{1'b0}};
+    done_set  = {NG{1'b0}};
+    error_set = {NG{1'b0}};
     for (c = 0; c < NC; c = c + 1) begin
       done_valid[c] = ctl_done[c] & ctrl_run_reg[c] & in_run;
       if (done_valid[c]) begin
         done_set = done_set | ({{(NG - 1) {1'b0}}, 1'b1} << ctl_group_reg[c*GW+:GW]);
+      end
+      if (done_valid[c] & ctl_error[c]) begin
+        error_set = error_set | ({{(NG - 1) {1'b0}}, 1'b1} << ctl_group_reg[c*GW+:GW]);
       end
     end
 
     // A completion that finishes the run wins over an abort in the same
     // cycle, and an abort has nothing left to stop while done waits for the
     // log. Done never rises ahead of a fail still on its way to the log.
+    // After an abort, done also waits for every deferred controller.
     groups_complete = in_run & ~|(cfg_group_enable & ~(group_done_reg | done_set | group_error_reg));
     run_complete    = groups_complete & ~log_busy;
     abort_act       = abort_request & ~groups_complete;
-    run_end         = run_complete | (in_drain & (drain_count_reg == DRAIN_LAST) & ~log_busy);
+    run_end         = run_complete |
+                      (in_drain & (drain_count_reg == DRAIN_LAST) & ~log_busy & ~|defer_reg);
   end
 
   always @(*) begin : run_state
@@ -430,6 +459,7 @@ module smb_scheduler #(
     cand_group_next  = {(NC * GW) {1'b0}};
     cand_weight_next = {(NC * BW) {1'b0}};
     cand_prog_next   = {(NC * PW) {1'b0}};
+    cand_tp_next     = {NC{1'b0}};
     cand_lanes_next  = {(NC * NS) {1'b0}};
     cand_all         = {NG{1'b0}};
 
@@ -439,6 +469,7 @@ module smb_scheduler #(
 
       cand_valid_next[c]         = |cand_mask;
       cand_onehot_next[c*NG+:NG] = cand_first;
+      cand_tp_next[c]            = |(cand_first & cfg_group_tp);
       cand_all                   = cand_all | cand_first;
       for (g = 0; g < NG; g = g + 1) begin
         cand_group_next[c*GW+:GW]  = cand_group_next[c*GW+:GW] |
@@ -521,6 +552,7 @@ module smb_scheduler #(
     start_next       = win;
     ctl_group_next   = ctl_group_reg;
     ctl_prog_next    = ctl_prog_reg;
+    ctl_tp_next      = ctl_tp_reg;
     ctl_lanes_next   = ctl_lanes_reg;
     ctrl_weight_next = ctrl_weight_reg;
     ctrl_run_next    = ctrl_run_reg & ~done_valid;
@@ -531,6 +563,7 @@ module smb_scheduler #(
       if (win[c]) begin
         ctl_group_next[c*GW+:GW]   = cand_group_reg[c*GW+:GW];
         ctl_prog_next[c*PW+:PW]    = cand_prog_reg[c*PW+:PW];
+        ctl_tp_next[c]             = cand_tp_reg[c];
         ctl_lanes_next[c*NS+:NS]   = cand_lanes_reg[c*NS+:NS];
         ctrl_weight_next[c*BW+:BW] = cand_weight_reg[c*BW+:BW];
       end
@@ -581,7 +614,7 @@ module smb_scheduler #(
     group_error_next   = group_error_reg;
     group_aborted_next = group_aborted_reg;
     group_started_next = group_started_reg | start_set;
-    run_error_next     = run_error_reg;
+    run_error_next     = run_error_reg | (|error_set);
 
     if (invoke_accept) begin
       pending_next       = {NG{1'b0}};
@@ -599,15 +632,17 @@ module smb_scheduler #(
       run_error_next   = |(cfg_group_enable & over_budget);
     end
 
-    group_done_next = group_done_next | done_set;
+    group_done_next  = group_done_next | done_set;
+    group_error_next = group_error_next | error_set;
 
     if (abort_act) begin
       pending_next       = {NG{1'b0}};
-      group_aborted_next = cfg_group_enable & ~group_done_next & ~group_error_reg;
+      group_aborted_next = cfg_group_enable & ~group_done_next & ~group_error_next;
     end
 
-    // Fails follow every started group until it is done or the run ends.
-    fail_track      = {NG{in_run | in_drain}} & group_started_reg & ~group_done_reg;
+    // Fails follow every started group until it is done or the run ends. A
+    // group that broke a transparent rule compares nothing and never fails.
+    fail_track      = {NG{in_run | in_drain}} & group_started_reg & ~group_done_reg & ~error_set;
     group_fail_next = group_fail_reg | (group_fail_live_reg & fail_track);
     run_fail_next   = (in_run | in_drain) ? |group_fail_next : run_fail_reg;
 
@@ -618,19 +653,44 @@ module smb_scheduler #(
   end
 
   // ==========================================================================
+  // Deferred abort
+  // ==========================================================================
+  // A controller defers the abort when it shows defer in the cycle the
+  // abort acts here, one cycle before it sees the abort, and keeps its busy
+  // until its deferred lanes have stopped. Its members stay in test until
+  // then, and every other group is freed as a standard one.
+  always @(*) begin : deferral
+    if (abort_act) begin
+      defer_next = ctrl_run_reg & ctl_tp_reg & ~done_valid & ctl_defer;
+    end else begin
+      defer_next = defer_reg & ctl_busy;
+    end
+  end
+
+  // ==========================================================================
   // Collar selects
   // ==========================================================================
+  // test_active follows the group from its start to its done. The collars
+  // take the lane bus one cycle later and give it back in the same cycle, so
+  // functional requests are dropped only while test_active is high.
   always @(*) begin : collar_select
     integer i;
 
     for (i = 0; i < NI; i = i + 1) begin
       inst_ctrl_next[i*CW+:CW] = group_ctrl[inst_group[i]];
-      test_sel_next[i]         = (test_sel_reg[i] & ~done_valid[inst_ctrl_reg[i*CW+:SLOT_W]])
+      inst_tp_next[i]          = group_tp[inst_group[i]];
+      test_active_next[i]      = (test_active_reg[i] & ~done_valid[inst_ctrl_reg[i*CW+:SLOT_W]])
                                | (cand_member_reg[i] & win[inst_ctrl_reg[i*CW+:SLOT_W]]);
+      if (abort_act | in_drain) begin
+        test_active_next[i] = test_active_reg[i] & defer_next[inst_ctrl_reg[i*CW+:SLOT_W]];
+      end
     end
-    if (abort_act | run_end) begin
-      test_sel_next = {NI{1'b0}};
+    if (run_end) begin
+      test_active_next = {NI{1'b0}};
     end
+
+    test_sel_next = test_active_next & test_active_reg;
+    restored_next = test_active_reg & ~test_active_next & inst_tp_reg;
   end
 
   // ==========================================================================
@@ -671,6 +731,7 @@ module smb_scheduler #(
       cand_group_reg      <= {(NC * GW) {1'b0}};
       cand_weight_reg     <= {(NC * BW) {1'b0}};
       cand_prog_reg       <= {(NC * PW) {1'b0}};
+      cand_tp_reg         <= {NC{1'b0}};
       cand_lanes_reg      <= {(NC * NS) {1'b0}};
       cand_member_reg     <= {NI{1'b0}};
       headroom_reg        <= {BW{1'b0}};
@@ -678,13 +739,18 @@ module smb_scheduler #(
       start_reg           <= {NC{1'b0}};
       ctl_group_reg       <= {(NC * GW) {1'b0}};
       ctl_prog_reg        <= {(NC * PW) {1'b0}};
+      ctl_tp_reg          <= {NC{1'b0}};
       ctl_lanes_reg       <= {(NC * NS) {1'b0}};
       ctrl_weight_reg     <= {(NC * BW) {1'b0}};
       ctrl_run_reg        <= {NC{1'b0}};
       ctrl_hold_reg       <= {NC{1'b0}};
       release_reg         <= {NC{1'b0}};
+      defer_reg           <= {NC{1'b0}};
+      test_active_reg     <= {NI{1'b0}};
       test_sel_reg        <= {NI{1'b0}};
       inst_ctrl_reg       <= {(NI * CW) {1'b0}};
+      inst_tp_reg         <= {NI{1'b0}};
+      restored_reg        <= {NI{1'b0}};
     end else begin
       state_reg           <= state_next;
       drain_count_reg     <= drain_count_next;
@@ -719,6 +785,7 @@ module smb_scheduler #(
       cand_group_reg      <= cand_group_next;
       cand_weight_reg     <= cand_weight_next;
       cand_prog_reg       <= cand_prog_next;
+      cand_tp_reg         <= cand_tp_next;
       cand_lanes_reg      <= cand_lanes_next;
       cand_member_reg     <= cand_member_next;
       headroom_reg        <= headroom_next;
@@ -726,13 +793,18 @@ module smb_scheduler #(
       start_reg           <= start_next;
       ctl_group_reg       <= ctl_group_next;
       ctl_prog_reg        <= ctl_prog_next;
+      ctl_tp_reg          <= ctl_tp_next;
       ctl_lanes_reg       <= ctl_lanes_next;
       ctrl_weight_reg     <= ctrl_weight_next;
       ctrl_run_reg        <= ctrl_run_next;
       ctrl_hold_reg       <= ctrl_hold_next;
       release_reg         <= release_next;
+      defer_reg           <= defer_next;
+      test_active_reg     <= test_active_next;
       test_sel_reg        <= test_sel_next;
       inst_ctrl_reg       <= inst_ctrl_next;
+      inst_tp_reg         <= inst_tp_next;
+      restored_reg        <= restored_next;
     end
   end
 
@@ -742,12 +814,15 @@ module smb_scheduler #(
   assign ctl_start   = start_reg;
   assign ctl_group   = ctl_group_reg;
   assign ctl_prog    = ctl_prog_reg;
+  assign ctl_tp      = ctl_tp_reg;
   assign ctl_lane_en = ctl_lanes_reg;
   assign ctl_abort   = ctl_abort_reg;
 
-  assign inst_test_sel = test_sel_reg;
-  assign inst_ctrl_sel = inst_ctrl_reg;
-  assign clear_fail    = clear_fail_reg;
+  assign inst_test_active = test_active_reg;
+  assign inst_test_sel    = test_sel_reg;
+  assign inst_ctrl_sel    = inst_ctrl_reg;
+  assign inst_restored    = restored_reg;
+  assign clear_fail       = clear_fail_reg;
 
   assign run_busy       = run_busy_reg;
   assign run_done       = run_done_reg;

@@ -12,7 +12,9 @@ module smb_sequencer #(
     // run control
     input  wire                      init,
     input  wire                      lane_en,
+    input  wire                      transparent,
     input  wire                      abort,
+    input  wire                      defer,
     input  wire                      stall,
     input  wire                      go,
     input  wire                      release_go,
@@ -42,6 +44,12 @@ module smb_sequencer #(
     output wire                      loop_step,
     output wire                      pass_end,
     output wire                      main_end,
+    // transparent run
+    output wire                      tp,
+    output wire                      flush,
+    output wire                      in_test,
+    output wire                      deferred,
+    output wire                      rule_error,
     // state
     output wire                      waiting,
     output wire                      finished
@@ -80,7 +88,8 @@ module smb_sequencer #(
   localparam E_PAUSE = E_LOOP + 1;
   localparam E_WAIT = E_PAUSE + 1;
   localparam E_END = E_WAIT + 1;
-  localparam E_W = E_END + 1;
+  localparam E_PRED = E_END + 1;
+  localparam E_W = E_PRED + 1;
 
   // --------------------------------------------------------------------------
   // Registers
@@ -88,11 +97,16 @@ module smb_sequencer #(
   reg active_reg;
   reg run_reg;
   reg finished_reg;
+  reg tp_reg;
+  reg test_reg;
+  reg defer_reg;
+  reg rule_error_reg;
 
   reg [2:0] fetch_mode_reg;
   reg [PW-1:0] fetch_pc_reg;
   reg [BW-1:0] fetch_bg_reg;
   reg fetch_pass_reg;
+  reg fetch_pred_reg;
   reg mark_none_reg;
   reg [PW-1:0] mark_pc_reg;
   reg [UW-1:0] mark_word_reg;
@@ -107,6 +121,18 @@ module smb_sequencer #(
   reg [E_W-1:0] queue2_reg;
 
   wire enable = active_reg & ~stall;
+  wire tp_start = transparent & lane_en;
+
+  // --------------------------------------------------------------------------
+  // Abort
+  // --------------------------------------------------------------------------
+  // A deferred abort that finds the lane in its test pass lets it run on to
+  // the next LOOP or END, where every word holds its content again. The lane
+  // then keeps draining, so a later abort must not flush it either.
+  wire defer_set = abort & defer & in_test;
+  wire defer_now = defer_reg | defer_set;
+
+  assign flush = abort & ~defer_now;
 
   // --------------------------------------------------------------------------
   // Fetch request
@@ -125,16 +151,17 @@ module smb_sequencer #(
   wire [UW-1:0] rom_word;
 
   smb_march_rom u_rom (
-      .prog(prog),
-      .addr(fetch_addr),
-      .word(rom_word)
+      .prog       (prog),
+      .transparent(tp_reg),
+      .addr       (fetch_addr),
+      .word       (rom_word)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       resp_valid_reg <= 1'b0;
       resp_pc_reg    <= {PW{1'b0}};
-    end else if (abort | init) begin
+    end else if (flush | init) begin
       resp_valid_reg <= 1'b0;
     end else if (enable) begin
       resp_valid_reg <= fetch_req & fetch_grant;
@@ -197,6 +224,7 @@ module smb_sequencer #(
   wire loop_taken = src_loop & (fetch_bg_reg != LAST_BG) & (bg_after < {1'b0, bg_count});
 
   wire [E_W-1:0] src_entry = {
+    fetch_pred_reg,
     src_end,
     src_wait,
     src_pause,
@@ -218,15 +246,17 @@ module smb_sequencer #(
       fetch_pc_reg   <= {PW{1'b0}};
       fetch_bg_reg   <= {BW{1'b0}};
       fetch_pass_reg <= PASS_FIRST;
+      fetch_pred_reg <= 1'b0;
       mark_none_reg  <= 1'b1;
       mark_pc_reg    <= {PW{1'b0}};
-    end else if (abort) begin
+    end else if (flush) begin
       fetch_mode_reg <= F_STOP;
     end else if (init) begin
       fetch_mode_reg <= lane_en ? F_FETCH : F_STOP;
       fetch_pc_reg   <= {PW{1'b0}};
       fetch_bg_reg   <= {BW{1'b0}};
-      fetch_pass_reg <= PASS_FIRST;
+      fetch_pass_reg <= tp_start ? `SMB_PASS_MAIN : PASS_FIRST;
+      fetch_pred_reg <= tp_start;
       mark_none_reg  <= 1'b1;
     end else if (emit) begin
       if (src_mark) begin
@@ -235,9 +265,10 @@ module smb_sequencer #(
       end
 
       if (src_end) begin
-        if (fetch_pass_reg == `SMB_PASS_SPARE) begin
+        if ((fetch_pass_reg == `SMB_PASS_SPARE) | fetch_pred_reg) begin
           fetch_mode_reg <= F_START;
           fetch_pass_reg <= `SMB_PASS_MAIN;
+          fetch_pred_reg <= 1'b0;
           fetch_bg_reg   <= {BW{1'b0}};
           mark_none_reg  <= 1'b1;
         end else begin
@@ -271,7 +302,9 @@ module smb_sequencer #(
   localparam NOPS_W = `SMB_UC_NOPS_HI - `SMB_UC_NOPS_LO + 1;
   localparam OPS_W = `SMB_UC_OPS_HI - `SMB_UC_OPS_LO + 1;
   localparam PAUSE_W = `SMB_UC_PAUSE_HI - `SMB_UC_PAUSE_LO + 1;
-  localparam [OW-1:0] OP_ONE = 1;
+  localparam MO = `SMB_MAX_OPS;
+  localparam [MO-1:0] OP_FIRST = 1;
+  localparam [MO-1:0] OPS_ALL = {MO{1'b1}};
   localparam [PAUSE_W-1:0] PAUSE_ONE = 1;
   localparam [PAUSE_W-1:0] PAUSE_TWO = 2;
 
@@ -279,6 +312,10 @@ module smb_sequencer #(
   reg [E_W-1:0] cur_reg;
   reg [OW-1:0] op_index_reg;
   reg last_op_reg;
+  reg [MO-1:0] issue_mask_reg;
+  reg [MO-1:0] bubble_mask_reg;
+  reg [MO-1:0] pending_reg;
+  reg bubble_reg;
   reg [ADDR_W-1:0] word_reg;
   reg [ADDR_W-1:0] word_ahead_reg;
   reg last_word_reg;
@@ -291,56 +328,148 @@ module smb_sequencer #(
   wire cur_pause = cur_reg[E_PAUSE];
   wire cur_wait = cur_reg[E_WAIT];
   wire cur_end = cur_reg[E_END];
-  wire [NOPS_W-1:0] cur_nops = cur_reg[E_WORD_LO+`SMB_UC_NOPS_LO+:NOPS_W];
+  wire cur_pred = cur_reg[E_PRED];
+  wire last_pass = (cur_pass == `SMB_PASS_MAIN) & ~cur_pred;
   wire [OPS_W-1:0] cur_ops = cur_reg[E_WORD_LO+`SMB_UC_OPS_LO+:OPS_W];
   wire [`SMB_ORDER_W-1:0] cur_order = cur_reg[E_WORD_LO+`SMB_UC_ORDER_LO+:`SMB_ORDER_W];
   wire cur_dir = cur_reg[E_WORD_LO+`SMB_UC_DIR];
   wire cur_conc = cur_reg[E_WORD_LO+`SMB_UC_CONC];
   wire cur_cpol = cur_reg[E_WORD_LO+`SMB_UC_CPOL];
 
+  // The prediction pass and a deferred abort take one cycle for PAUSE and
+  // WAIT, and a deferred lane stops at its LOOP or END instead of running it.
+  wire quick = cur_pred | defer_now;
+  wire restore = cur_valid_reg & (cur_loop | cur_end) & defer_now;
+
   wire finish = cur_valid_reg & ((cur_elem & last_op_reg & last_word_reg) | cur_loop | cur_end |
-                                 (cur_pause & pause_last_reg) | (cur_wait & release_go));
+                                 (cur_pause & (pause_last_reg | quick)) |
+                                 (cur_wait & (release_go | quick)));
 
   wire load = enable & queue_valid_reg[0] & (go | (run_reg & (finish | ~cur_valid_reg)));
 
   wire [NOPS_W-1:0] queue0_nops = queue0_reg[E_WORD_LO+`SMB_UC_NOPS_LO+:NOPS_W];
+  wire [OPS_W-1:0] queue0_ops = queue0_reg[E_WORD_LO+`SMB_UC_OPS_LO+:OPS_W];
   wire [PAUSE_W-1:0] queue0_pause = queue0_reg[E_WORD_LO+`SMB_UC_PAUSE_LO+:PAUSE_W];
+  wire queue0_pred = queue0_reg[E_PRED];
 
   wire [ADDR_W-1:0] word_last = (cur_pass == `SMB_PASS_MAIN) ? word_last_main : word_last_spare;
   localparam [ADDR_W-1:0] WORD_ONE = 1;
 
   wire [ADDR_W-1:0] word_next = word_reg + {{(ADDR_W - 1) {1'b0}}, 1'b1};
-  wire [OW-1:0] op_index_next = op_index_reg + OP_ONE;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      active_reg    <= 1'b0;
-      run_reg       <= 1'b0;
-      finished_reg  <= 1'b0;
-      cur_valid_reg <= 1'b0;
-    end else if (abort) begin
-      active_reg    <= 1'b0;
-      run_reg       <= 1'b0;
-      cur_valid_reg <= 1'b0;
-    end else if (init) begin
-      active_reg    <= lane_en;
-      run_reg       <= 1'b0;
-      finished_reg  <= 1'b0;
-      cur_valid_reg <= 1'b0;
-    end else if (enable) begin
-      if (go) begin
-        run_reg <= 1'b1;
-      end
-      if (cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_MAIN)) begin
-        finished_reg <= 1'b1;
-      end
-      if (load) begin
-        cur_valid_reg <= 1'b1;
-      end else if (finish) begin
-        cur_valid_reg <= 1'b0;
+  // --------------------------------------------------------------------------
+  // Operation slots
+  // --------------------------------------------------------------------------
+  // The prediction pass issues only the reads of an element. The test pass
+  // puts an idle cycle before a write that follows a read, because the
+  // collar needs the read data to form the written word. The idle cycle
+  // holds the read's slot, which is never the last of its word.
+  wire [MO-1:0] queue0_writes;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < MO; slot = slot + 1) begin : g_slot
+      assign queue0_writes[slot] = queue0_ops[2*slot+`SMB_OP_WRITE_BIT];
+    end
+  endgenerate
+
+  wire [MO-1:0] queue0_used = ~({OPS_ALL[MO-2:0], 1'b0} << queue0_nops);
+  wire [MO-1:0] queue0_issue = queue0_pred ? (queue0_used & ~queue0_writes) : queue0_used;
+  wire [MO-1:0] queue0_bubble = (tp_reg & ~queue0_pred) ?
+      (queue0_used & queue0_writes & ~{queue0_writes[MO-2:0], 1'b1}) : {MO{1'b0}};
+
+  // next slot of the word: lowest pending op
+  wire [MO-1:0] pending_rest = pending_reg & (pending_reg - OP_FIRST);
+  wire [MO-1:0] pending_low = pending_reg & ~pending_rest;
+  reg [OW-1:0] pending_index;
+
+  integer op;
+
+  always @* begin
+    pending_index = {OW{1'b0}};
+    for (op = 0; op < MO; op = op + 1) begin
+      if (pending_low[op]) begin
+        pending_index = pending_index | op[OW-1:0];
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Program rules
+  // --------------------------------------------------------------------------
+  wire queue0_broken;
+
+  smb_tp_rules u_rules (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .init  (init),
+      .load  (load),
+      .pred  (queue0_pred),
+      .elem  (queue0_reg[E_ELEM]),
+      .loop  (queue0_reg[E_LOOP]),
+      .last  (queue0_reg[E_END]),
+      .taken (queue0_reg[E_TAKEN]),
+      .nops  (queue0_nops),
+      .ops   (queue0_ops),
+      .broken(queue0_broken)
+  );
+
+  // --------------------------------------------------------------------------
+  // Run state
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg     <= 1'b0;
+      run_reg        <= 1'b0;
+      finished_reg   <= 1'b0;
+      cur_valid_reg  <= 1'b0;
+      tp_reg         <= 1'b0;
+      test_reg       <= 1'b0;
+      defer_reg      <= 1'b0;
+      rule_error_reg <= 1'b0;
+    end else if (flush) begin
+      active_reg     <= 1'b0;
+      run_reg        <= 1'b0;
+      cur_valid_reg  <= 1'b0;
+      rule_error_reg <= 1'b0;
+    end else if (init) begin
+      active_reg     <= lane_en;
+      run_reg        <= 1'b0;
+      finished_reg   <= 1'b0;
+      cur_valid_reg  <= 1'b0;
+      tp_reg         <= tp_start;
+      test_reg       <= 1'b0;
+      defer_reg      <= 1'b0;
+      rule_error_reg <= 1'b0;
+    end else begin
+      defer_reg      <= defer_now;
+      rule_error_reg <= load & queue0_broken;
+      if (enable) begin
+        if (go) begin
+          run_reg <= 1'b1;
+        end
+        if (cur_valid_reg & cur_end & last_pass & ~defer_now) begin
+          finished_reg <= 1'b1;
+        end
+        if (cur_valid_reg & cur_end & cur_pred) begin
+          test_reg <= 1'b1;
+        end
+        if (restore | (load & queue0_broken)) begin
+          active_reg    <= 1'b0;
+          cur_valid_reg <= 1'b0;
+        end else if (load) begin
+          cur_valid_reg <= 1'b1;
+        end else if (finish) begin
+          cur_valid_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign tp         = tp_reg;
+  assign in_test    = active_reg & test_reg & ~finished_reg;
+  assign deferred   = defer_reg;
+  assign rule_error = rule_error_reg;
 
   always @(posedge clk) begin
     if (load) begin
@@ -352,6 +481,10 @@ module smb_sequencer #(
     if (!rst_n) begin
       op_index_reg    <= {OW{1'b0}};
       last_op_reg     <= 1'b0;
+      issue_mask_reg  <= OP_FIRST;
+      bubble_mask_reg <= {MO{1'b0}};
+      pending_reg     <= {MO{1'b0}};
+      bubble_reg      <= 1'b0;
       word_reg        <= {ADDR_W{1'b0}};
       word_ahead_reg  <= WORD_ONE;
       last_word_reg   <= 1'b0;
@@ -359,7 +492,11 @@ module smb_sequencer #(
       pause_last_reg  <= 1'b0;
     end else if (load) begin
       op_index_reg    <= {OW{1'b0}};
-      last_op_reg     <= (queue0_nops == {NOPS_W{1'b0}});
+      last_op_reg     <= (queue0_issue[MO-1:1] == {(MO - 1) {1'b0}});
+      issue_mask_reg  <= queue0_issue;
+      bubble_mask_reg <= queue0_bubble;
+      pending_reg     <= queue0_issue & ~OP_FIRST;
+      bubble_reg      <= 1'b0;
       word_reg        <= {ADDR_W{1'b0}};
       word_ahead_reg  <= WORD_ONE;
       last_word_reg   <= 1'b0;
@@ -369,13 +506,18 @@ module smb_sequencer #(
       if (cur_elem) begin
         if (last_op_reg) begin
           op_index_reg   <= {OW{1'b0}};
-          last_op_reg    <= (cur_nops == {NOPS_W{1'b0}});
+          last_op_reg    <= (issue_mask_reg[MO-1:1] == {(MO - 1) {1'b0}});
+          pending_reg    <= issue_mask_reg & ~OP_FIRST;
           word_reg       <= word_next;
           word_ahead_reg <= word_ahead_reg + WORD_ONE;
           last_word_reg  <= (word_next == word_last);
+        end else if (~bubble_reg & (|(pending_low & bubble_mask_reg))) begin
+          bubble_reg <= 1'b1;
         end else begin
-          op_index_reg <= op_index_next;
-          last_op_reg  <= (op_index_next == cur_nops);
+          op_index_reg <= pending_index;
+          last_op_reg  <= (pending_rest == {MO{1'b0}});
+          pending_reg  <= pending_rest;
+          bubble_reg   <= 1'b0;
         end
       end
       if (cur_pause) begin
@@ -395,7 +537,7 @@ module smb_sequencer #(
   always @(posedge clk) begin
     if (!rst_n) begin
       queue_valid_reg <= {QD{1'b0}};
-    end else if (abort | init) begin
+    end else if (flush | init) begin
       queue_valid_reg <= {QD{1'b0}};
     end else if (enable) begin
       queue_valid_reg <= queue_valid_next;
@@ -420,17 +562,18 @@ module smb_sequencer #(
 
   // observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire queue_overrun = emit & ~load & queue_valid_reg[QD-1];
+  wire       queue_overrun = emit & ~load & queue_valid_reg[QD-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   wire [1:0] op_code = cur_ops[{op_index_reg, 1'b0}+:2];
+  wire       cur_live = active_reg & cur_valid_reg;
 
-  assign op_valid  = active_reg & cur_valid_reg & cur_elem;
+  assign op_valid  = cur_live & cur_elem & ~bubble_reg;
   assign op_we     = op_code[`SMB_OP_WRITE_BIT];
-  assign op_invert = op_code[`SMB_OP_INVERT_BIT];
+  assign op_invert = op_code[`SMB_OP_INVERT_BIT] & ~cur_pred;
   assign op_index  = op_index_reg;
   assign op_word   = word_reg;
 
@@ -439,19 +582,20 @@ module smb_sequencer #(
   assign op_pass   = cur_pass;
   assign op_bg     = cur_reg[E_BG_LO+:BW];
   assign op_instr  = cur_reg[E_PC_LO+:PW];
-  assign loop_step = active_reg & cur_valid_reg & cur_loop & cur_reg[E_TAKEN];
-  assign pass_end  = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_SPARE);
-  assign main_end  = active_reg & cur_valid_reg & cur_end & (cur_pass == `SMB_PASS_MAIN);
-  assign waiting   = active_reg & cur_valid_reg & cur_wait;
+  assign loop_step = cur_live & cur_loop & cur_reg[E_TAKEN];
+  assign pass_end  = cur_live & cur_end & ~last_pass;
+  assign main_end  = cur_live & cur_end & last_pass & ~defer_now;
+  assign waiting   = cur_live & cur_wait & ~quick;
   assign finished  = finished_reg;
 
   // --------------------------------------------------------------------------
   // Concurrent read
   // --------------------------------------------------------------------------
   // The next word of the element's order is read with each write of a
-  // concurrent element, except on the last word of the pass.
+  // concurrent element, except on the last word of the pass. A transparent
+  // lane ignores CONC, because the prediction pass has no writes to pair.
   assign op_next   = word_ahead_reg;
-  assign op_conc   = cur_conc & op_code[`SMB_OP_WRITE_BIT] & ~last_word_reg;
+  assign op_conc   = cur_conc & op_code[`SMB_OP_WRITE_BIT] & ~last_word_reg & ~tp_reg;
   assign op_cpol   = cur_cpol;
 
 endmodule

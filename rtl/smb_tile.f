@@ -31,7 +31,9 @@ rtl/smb_rom_sig_regs.v
 rtl/smb_scan_iso.v
 rtl/smb_scheduler.v
 rtl/smb_sequencer.v
+rtl/smb_tp_rules.v
 rtl/smb_sync.v
 rtl/smb_tap.v
 rtl/smb_tap_cdc.v
 rtl/smb_top.v
+rtl/smb_tp_sig.v

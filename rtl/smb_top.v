@@ -43,6 +43,8 @@ module smb_top #(
     output wire                               mbist_busy,
     output wire [               NUM_CTRL-1:0] mbist_paused,
     output wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] mbist_dyn_fail,
+    output wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] mbist_test_active,
+    output wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] mbist_restored,
     output wire                               repair_ready,
     output wire                               repair_error,
     input  wire                               scan_mode,
@@ -410,6 +412,7 @@ module smb_top #(
   wire [            `SMB_NUM_GROUPS-1:0] cfg_group_enable;
   wire [`SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl;
   wire [`SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog;
+  wire [            `SMB_NUM_GROUPS-1:0] cfg_group_tp;
   wire [                         NI-1:0] cfg_inst_en;
   wire [            NI*`SMB_GROUP_W-1:0] cfg_inst_group;
   wire [           NI*`SMB_WEIGHT_W-1:0] cfg_inst_weight;
@@ -494,6 +497,8 @@ module smb_top #(
 
   wire [      NUM_CTRL-1:0] ctrl_busy;
   wire [      NUM_CTRL-1:0] ctrl_done;
+  wire [      NUM_CTRL-1:0] ctrl_error;
+  wire [      NUM_CTRL-1:0] ctrl_defer;
   wire [      NUM_CTRL-1:0] ctrl_paused;
   wire [NUM_CTRL*CST_W-1:0] ctrl_status;
 
@@ -524,6 +529,7 @@ module smb_top #(
       .cfg_group_enable  (cfg_group_enable),
       .cfg_group_ctrl    (cfg_group_ctrl),
       .cfg_group_prog    (cfg_group_prog),
+      .cfg_group_tp      (cfg_group_tp),
       .cfg_inst_en       (cfg_inst_en),
       .cfg_inst_group    (cfg_inst_group),
       .cfg_inst_weight   (cfg_inst_weight),
@@ -580,10 +586,13 @@ module smb_top #(
   wire [                NUM_CTRL-1:0] ctl_start;
   wire [   NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group;
   wire [    NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog;
+  wire [                NUM_CTRL-1:0] ctl_tp;
   wire [NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en;
   wire                                ctl_abort;
+  wire [                      NI-1:0] inst_test_active;
   wire [                      NI-1:0] inst_test_sel;
   wire [          NI*`SMB_CTRL_W-1:0] inst_ctrl_sel;
+  wire [                      NI-1:0] inst_restored;
   wire                                clear_fail;
 
   smb_scheduler #(
@@ -599,6 +608,7 @@ module smb_top #(
       .cfg_group_enable(cfg_group_enable),
       .cfg_group_ctrl  (cfg_group_ctrl),
       .cfg_group_prog  (cfg_group_prog),
+      .cfg_group_tp    (cfg_group_tp),
       .cfg_inst_en     (cfg_inst_en),
       .cfg_inst_group  (cfg_inst_group),
       .cfg_inst_weight (cfg_inst_weight),
@@ -611,12 +621,17 @@ module smb_top #(
       .ctl_start       (ctl_start),
       .ctl_group       (ctl_group),
       .ctl_prog        (ctl_prog),
+      .ctl_tp          (ctl_tp),
       .ctl_lane_en     (ctl_lane_en),
       .ctl_abort       (ctl_abort),
       .ctl_busy        (ctrl_busy),
       .ctl_done        (ctrl_done),
+      .ctl_error       (ctrl_error),
+      .ctl_defer       (ctrl_defer),
+      .inst_test_active(inst_test_active),
       .inst_test_sel   (inst_test_sel),
       .inst_ctrl_sel   (inst_ctrl_sel),
+      .inst_restored   (inst_restored),
       .clear_fail      (clear_fail),
       .run_busy        (run_busy),
       .run_done        (run_done),
@@ -633,6 +648,10 @@ module smb_top #(
       .group_started   (group_started)
   );
 
+  // Only the collars take inst_test_sel. The RA slices, the ROM signature
+  // registers and the log follow inst_test_active, which starts with the
+  // group's start pulse.
+
   // ctl_abort is raised in the cycle after the scheduler has dropped the
   // selection, so the RA slices take the selection of the cycle before.
   reg  [NI-1:0] abort_sel_reg;
@@ -642,11 +661,26 @@ module smb_top #(
     if (!rst_n_sync) begin
       abort_sel_reg <= {NI{1'b0}};
     end else begin
-      abort_sel_reg <= inst_test_sel;
+      abort_sel_reg <= inst_test_active;
     end
   end
 
   assign inst_abort = {NI{ctl_abort}} & abort_sel_reg;
+
+  // The log sees the members only up to the abort, so a deferred transparent
+  // lane that keeps test_active is never held by a credit or a stop.
+  reg           log_abort_reg;
+  wire [NI-1:0] log_test_sel;
+
+  always @(posedge clk) begin
+    if (!rst_n_sync) begin
+      log_abort_reg <= 1'b0;
+    end else begin
+      log_abort_reg <= (log_abort_reg | ctl_abort) & ~cmd_invoke;
+    end
+  end
+
+  assign log_test_sel = inst_test_active & ~{NI{ctl_abort | log_abort_reg}};
 
   // STATUS.PAUSED and mbist_paused also show controllers stopped by the log
   assign paused         = ctrl_paused | log_stopped;
@@ -656,6 +690,9 @@ module smb_top #(
   assign mbist_busy     = run_busy;
   assign mbist_paused   = paused;
   assign mbist_dyn_fail = inst_dyn_fail;
+
+  assign mbist_test_active = inst_test_active;
+  assign mbist_restored    = inst_restored;
 
   // ==========================================================================
   // Controllers
@@ -669,6 +706,9 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_a_x_even;
   wire [       NUM_CTRL-1:0] lane_a_x_odd;
   wire [NUM_CTRL*LFSR_W-1:0] lane_a_lfsr;
+  wire [       NUM_CTRL-1:0] lane_a_tp;
+  wire [       NUM_CTRL-1:0] lane_a_sig_load;
+  wire [       NUM_CTRL-1:0] lane_a_sig_check;
 
   wire [       NUM_CTRL-1:0] lane_b_valid;
   wire [       NUM_CTRL-1:0] lane_b_we;
@@ -678,6 +718,9 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_b_x_even;
   wire [       NUM_CTRL-1:0] lane_b_x_odd;
   wire [NUM_CTRL*LFSR_W-1:0] lane_b_lfsr;
+  wire [       NUM_CTRL-1:0] lane_b_tp;
+  wire [       NUM_CTRL-1:0] lane_b_sig_load;
+  wire [       NUM_CTRL-1:0] lane_b_sig_check;
 
   wire [       NUM_CTRL-1:0] lane_c_valid;
   wire [       NUM_CTRL-1:0] lane_c_we;
@@ -691,6 +734,9 @@ module smb_top #(
   wire [  NUM_CTRL*AW_C-1:0] lane_c_rd_addr;
   wire [       NUM_CTRL-1:0] lane_c_rd_x_even;
   wire [       NUM_CTRL-1:0] lane_c_rd_x_odd;
+  wire [       NUM_CTRL-1:0] lane_c_tp;
+  wire [       NUM_CTRL-1:0] lane_c_sig_load;
+  wire [       NUM_CTRL-1:0] lane_c_sig_check;
 
   wire [     NUM_CTRL-1:0] lane_d_valid;
   wire [     NUM_CTRL-1:0] lane_d_we;
@@ -747,6 +793,7 @@ module smb_top #(
           .start            (ctl_start[c]),
           .start_group      (ctl_group[c*`SMB_GROUP_W+:`SMB_GROUP_W]),
           .start_prog       (ctl_prog[c*`SMB_PROG_W+:`SMB_PROG_W]),
+          .start_tp         (ctl_tp[c]),
           .start_lane_en    (ctl_lane_en[c*`SMB_NUM_SHAPES+:`SMB_NUM_SHAPES]),
           .abort            (ctl_abort),
           .hold_pin         (mbist_hold[c]),
@@ -766,6 +813,8 @@ module smb_top #(
           .ucode_rd_data    (ucode_rd_data[c*UC_W+:UC_W]),
           .busy             (ctrl_busy[c]),
           .done             (ctrl_done[c]),
+          .error            (ctrl_error[c]),
+          .defer            (ctrl_defer[c]),
           .lanes_end        (lanes_end[c]),
           .paused           (ctrl_paused[c]),
           .frozen           (ctrl_frozen[c]),
@@ -778,6 +827,9 @@ module smb_top #(
           .m_lane_a_x_even  (lane_a_x_even[c]),
           .m_lane_a_x_odd   (lane_a_x_odd[c]),
           .m_lane_a_lfsr    (lane_a_lfsr[c*LFSR_W+:LFSR_W]),
+          .m_lane_a_tp       (lane_a_tp[c]),
+          .m_lane_a_sig_load (lane_a_sig_load[c]),
+          .m_lane_a_sig_check(lane_a_sig_check[c]),
           .m_lane_b_valid   (lane_b_valid[c]),
           .m_lane_b_we      (lane_b_we[c]),
           .m_lane_b_spare   (lane_b_spare[c]),
@@ -786,6 +838,9 @@ module smb_top #(
           .m_lane_b_x_even  (lane_b_x_even[c]),
           .m_lane_b_x_odd   (lane_b_x_odd[c]),
           .m_lane_b_lfsr    (lane_b_lfsr[c*LFSR_W+:LFSR_W]),
+          .m_lane_b_tp       (lane_b_tp[c]),
+          .m_lane_b_sig_load (lane_b_sig_load[c]),
+          .m_lane_b_sig_check(lane_b_sig_check[c]),
           .m_lane_c_valid   (lane_c_valid[c]),
           .m_lane_c_we      (lane_c_we[c]),
           .m_lane_c_spare   (lane_c_spare[c]),
@@ -798,6 +853,9 @@ module smb_top #(
           .m_lane_c_rd_addr  (lane_c_rd_addr[c*AW_C+:AW_C]),
           .m_lane_c_rd_x_even(lane_c_rd_x_even[c]),
           .m_lane_c_rd_x_odd (lane_c_rd_x_odd[c]),
+          .m_lane_c_tp       (lane_c_tp[c]),
+          .m_lane_c_sig_load (lane_c_sig_load[c]),
+          .m_lane_c_sig_check(lane_c_sig_check[c]),
           .m_lane_d_valid   (lane_d_valid[c]),
           .m_lane_d_we      (lane_d_we[c]),
           .m_lane_d_spare   (lane_d_spare[c]),
@@ -884,6 +942,9 @@ module smb_top #(
           .s_lane_x_even    (lane_a_x_even),
           .s_lane_x_odd     (lane_a_x_odd),
           .s_lane_lfsr      (lane_a_lfsr),
+          .s_lane_tp        (lane_a_tp),
+          .s_lane_sig_load  (lane_a_sig_load),
+          .s_lane_sig_check (lane_a_sig_check),
           .s_func_ce        (s_func_a_ce[i]),
           .s_func_we        (s_func_a_we[i]),
           .s_func_wmask     (s_func_a_wmask[i*DW_A+:DW_A]),
@@ -944,7 +1005,7 @@ module smb_top #(
           .clk          (clk),
           .rst_n        (rst_n_sync),
           .clear        (ra_clear),
-          .group_end    (lanes_end[owner] & inst_test_sel[i]),
+          .group_end    (lanes_end[owner] & inst_test_active[i]),
           .abort        (inst_abort[i]),
           .rep_row_en   (rep_row_en),
           .rep_row      (m_mem_a_rep_row[i*SR_A*RB_A+:SR_A*RB_A]),
@@ -1051,6 +1112,9 @@ module smb_top #(
           .s_lane_x_even    (lane_b_x_even),
           .s_lane_x_odd     (lane_b_x_odd),
           .s_lane_lfsr      (lane_b_lfsr),
+          .s_lane_tp        (lane_b_tp),
+          .s_lane_sig_load  (lane_b_sig_load),
+          .s_lane_sig_check (lane_b_sig_check),
           .s_func_ce        (s_func_b_ce[i]),
           .s_func_we        (s_func_b_we[i]),
           .s_func_wmask     (s_func_b_wmask[i*DW_B+:DW_B]),
@@ -1111,7 +1175,7 @@ module smb_top #(
           .clk          (clk),
           .rst_n        (rst_n_sync),
           .clear        (ra_clear),
-          .group_end    (lanes_end[owner] & inst_test_sel[(BASE_B+i)]),
+          .group_end    (lanes_end[owner] & inst_test_active[(BASE_B+i)]),
           .abort        (inst_abort[BASE_B+i]),
           .rep_row_en   (rep_row_en),
           .rep_row      (m_mem_b_rep_row[i*SR_B*RB_B+:SR_B*RB_B]),
@@ -1209,6 +1273,9 @@ module smb_top #(
           .s_lane_rd_addr (lane_c_rd_addr),
           .s_lane_rd_x_even(lane_c_rd_x_even),
           .s_lane_rd_x_odd(lane_c_rd_x_odd),
+          .s_lane_tp      (lane_c_tp),
+          .s_lane_sig_load(lane_c_sig_load),
+          .s_lane_sig_check(lane_c_sig_check),
           .s_func_wen     (s_func_c_wen[i]),
           .s_func_waddr   (s_func_c_waddr[i*AW_C+:AW_C]),
           .s_func_wmask   (s_func_c_wmask[i*DW_C+:DW_C]),
@@ -1302,7 +1369,7 @@ module smb_top #(
         ) u_misr (
             .clk        (clk),
             .rst_n      (rst_n_sync),
-            .test_sel   (inst_test_sel[BASE_D+i]),
+            .test_sel   (inst_test_active[BASE_D+i]),
             .ctrl_sel   (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
             .lanes_end  (lanes_end),
             .abort      (ctl_abort),
@@ -1354,13 +1421,13 @@ module smb_top #(
       .run_invoke     (cmd_invoke),
       .run_abort      (ctl_abort),
       .cmd_resume     (cmd_resume),
-      .inst_test_sel  (inst_test_sel),
+      .inst_test_sel  (log_test_sel),
       .inst_ctrl_sel  (inst_ctrl_sel),
       .lane_rd        ({
         lane_d_valid & ~lane_d_we,
-        lane_c_valid & (~lane_c_we | lane_c_rd_en),
-        lane_b_valid & ~lane_b_we,
-        lane_a_valid & ~lane_a_we
+        (lane_c_valid & (~lane_c_we | lane_c_rd_en)) | lane_c_sig_check,
+        (lane_b_valid & ~lane_b_we) | lane_b_sig_check,
+        (lane_a_valid & ~lane_a_we) | lane_a_sig_check
       }),
       .inst_dyn_fail  (inst_dyn_fail),
       .fail_vec_a     (fail_vec_a),
@@ -1404,7 +1471,7 @@ module smb_top #(
       ra_busy_ctrl[n] = 1'b0;
       for (k = 0; k < NAB; k = k + 1) begin
         if (inst_ctrl_sel[k*`SMB_CTRL_W+:`SMB_CTRL_W] == n[`SMB_CTRL_W-1:0]) begin
-          ra_busy_ctrl[n] = ra_busy_ctrl[n] | (inst_test_sel[k] & ra_busy[k]);
+          ra_busy_ctrl[n] = ra_busy_ctrl[n] | (inst_test_active[k] & ra_busy[k]);
         end
       end
     end

@@ -82,6 +82,8 @@
 #define SMB_PROG_ROM_READ       1u
 #define SMB_PROG_USER           2u
 #define SMB_PROG_TWO_PORT       3u
+/* transparent in-field test, refused with SMB_PROG_TWO_PORT */
+#define SMB_GCFG_TRANSPARENT    (1u << 8)
 
 #define SMB_ICFG(group, weight) (1u | (((uint32_t)(group) & 0xFu) << 4) | \
                                  (((uint32_t)(weight) & 0xFFu) << 8))

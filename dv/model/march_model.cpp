@@ -186,6 +186,18 @@ std::vector<uint32_t> two_port_program() {
           encode_end()};
 }
 
+// March C+ without its initializing element, MARK on the first read element
+std::vector<uint32_t> transparent_march_cp_program() {
+  const AddrOrder col = AddrOrder::ColumnFast;
+  return {encode_element(col, false, parse_ops("r0,w1,r1"), true),
+          encode_element(col, false, parse_ops("r1,w0,r0")),
+          encode_element(col, true, parse_ops("r0,w1,r1")),
+          encode_element(col, true, parse_ops("r1,w0,r0")),
+          encode_element(col, true, parse_ops("r0")),
+          encode_loop(),
+          encode_end()};
+}
+
 // ----------------------------------------------------------------------------
 // Passes and address orders
 // ----------------------------------------------------------------------------
@@ -285,6 +297,31 @@ Bits expand_code(const LaneCode& code, int width) {
   return word;
 }
 
+// P acts on pin values, so neither the scramble nor the physical background
+// of section 9.3 enters it
+LaneCode transparent_code(const Topo& topo, const PassGeom& pass, uint32_t addr, int kind,
+                          uint32_t lfsr, bool invert) {
+  LaneCode code = {false, false, false, lfsr};
+  if (!invert) return code;
+  if (kind == 4) {
+    code.lfsr_sel = true;
+    return code;
+  }
+  auto pattern_bit = [&](int bit) {
+    const CellParity cell = cell_parity(topo, pass, addr, bit);
+    return kind == 0 ? 1 : background_bit(kind, cell, 0, bit);
+  };
+  code.x_even = pattern_bit(0) != 0;
+  code.x_odd = pattern_bit(1) != 0;
+  return code;
+}
+
+Bits transparent_pattern(Shape shape, const Topo& topo, const PassGeom& pass, uint32_t addr,
+                         int kind, uint32_t lfsr) {
+  return expand_code(transparent_code(topo, pass, addr, kind, lfsr, true),
+                     shape_macro_width(shape));
+}
+
 // ----------------------------------------------------------------------------
 // Lane interpreter
 // ----------------------------------------------------------------------------
@@ -314,6 +351,22 @@ class FreezeMap {
       ++next_;
     }
     return unfrozen + skipped_;
+  }
+
+  // single look-ups that leave the running state alone
+  uint64_t pin_of(uint64_t unfrozen) const {
+    uint64_t skipped = 0;
+    for (uint64_t cycle : frozen_) {
+      if (cycle > unfrozen + skipped) break;
+      ++skipped;
+    }
+    return unfrozen + skipped;
+  }
+
+  // unfrozen time of the first unfrozen pin cycle at or after `pin`
+  uint64_t unfrozen_of(uint64_t pin) const {
+    const auto below = std::lower_bound(frozen_.begin(), frozen_.end(), pin);
+    return pin - static_cast<uint64_t>(below - frozen_.begin());
   }
 
  private:
@@ -402,6 +455,269 @@ void check_cfg(const LaneCfg& cfg) {
     throw std::invalid_argument("row bits out of range");
 }
 
+// ----------------------------------------------------------------------------
+// Transparent passes
+// ----------------------------------------------------------------------------
+bool runs_transparent(const LaneCfg& cfg) { return cfg.transparent && cfg.shape != Shape::D; }
+
+int element_reads(const Instr& instr) {
+  int reads = 0;
+  for (int j = 0; j < instr.nops; ++j) reads += instr.write[j] ? 0 : 1;
+  return reads;
+}
+
+// Rules R1 to R3 as the instruction starts. `inverted` is the state of every
+// word, which stays uniform because every word sees the same operations.
+int rule_broken(const Instr& instr, bool& inverted) {
+  switch (instr.kind) {
+    case InstrKind::Element: {
+      if (instr.write[0]) return 1;
+      bool state = inverted;
+      for (int j = 0; j < instr.nops; ++j) {
+        if (instr.write[j])
+          state = instr.invert[j];
+        else if (instr.invert[j] != state)
+          return 2;
+      }
+      inverted = state;
+      return 0;
+    }
+    case InstrKind::Loop:
+    case InstrKind::End:
+      return inverted ? 3 : 0;
+    default:
+      return 0;
+  }
+}
+
+struct TransparentEnd {
+  uint64_t time = 0;                // unfrozen cycles run
+  uint64_t error_time = 0;
+  int      rule = 0;
+  int      error_instr = -1;
+  bool     aborted = false;
+  bool     at_once = false;         // stopped in the prediction pass
+};
+
+// Walks the prediction pass and then the test pass over the main array.
+// visit() sees every executed instruction with its unfrozen start and cost.
+// `abort_at` is the abort edge in unfrozen time.
+template <class Visit>
+TransparentEnd walk_transparent(const LaneCfg& cfg, const std::vector<uint32_t>& words,
+                                const PassGeom& pass, uint64_t abort_at, Visit&& visit) {
+  TransparentEnd end;
+  uint64_t time = 0;
+  size_t wait_index = 0;
+  for (const bool predict : {true, false}) {
+    int pc = 0;
+    int bg = 0;
+    int loop_start = 0;
+    uint32_t lfsr = lfsr_seed_value(cfg.seed);
+    bool inverted = false;
+    for (;;) {
+      const bool past_end = pc >= kUcodeDepth;
+      const Instr instr = past_end ? Instr{} : decode_instr(words[pc]);
+      const int index = past_end ? -1 : pc;
+      if (instr.mark && !past_end) loop_start = pc;
+
+      if (predict && time >= abort_at) {
+        end.aborted = end.at_once = true;
+        end.time = time;
+        return end;
+      }
+      if (predict) {
+        const int rule = rule_broken(instr, inverted);
+        if (rule) {
+          end.rule = rule;
+          end.error_instr = index;
+          end.error_time = time;
+          end.time = time;
+          return end;
+        }
+      }
+
+      // after the abort the test pass runs on to its next LOOP or END
+      const bool deferred = !predict && time >= abort_at;
+      uint64_t cost = 1;
+      switch (instr.kind) {
+        case InstrKind::Element:
+          cost = predict ? static_cast<uint64_t>(element_reads(instr)) * pass.words
+                         : static_cast<uint64_t>(instr.nops + transparent_bubbles(instr)) *
+                               pass.words;
+          break;
+        case InstrKind::Pause:
+          if (!predict && !deferred) cost = instr.cycles;
+          break;
+        case InstrKind::Wait:
+          if (!predict && !deferred) {
+            cost = wait_index < cfg.wait_cycles.size() ? cfg.wait_cycles[wait_index] : 1;
+            ++wait_index;
+          }
+          break;
+        default:
+          break;
+      }
+      // a PAUSE or WAIT under way when the abort arrives ends there
+      const bool idle_kind = instr.kind == InstrKind::Pause || instr.kind == InstrKind::Wait;
+      if (!predict && !deferred && idle_kind && time + cost > abort_at) cost = abort_at - time;
+
+      visit(predict, index, instr, bg, lfsr, time, cost);
+      if (predict && time + cost > abort_at) {
+        end.aborted = end.at_once = true;
+        end.time = abort_at;
+        return end;
+      }
+      time += cost;
+
+      if (instr.kind == InstrKind::End) {
+        end.aborted = deferred;
+        break;
+      }
+      if (instr.kind == InstrKind::Loop) {
+        if (deferred) {
+          end.aborted = true;
+          end.time = time;
+          return end;
+        }
+        if (bg + 1 < cfg.bg_count) {
+          ++bg;
+          lfsr = lfsr_step(lfsr);
+          pc = loop_start;
+          continue;
+        }
+      }
+      ++pc;
+    }
+  }
+  end.time = time;
+  return end;
+}
+
+LaneResult run_transparent(const LaneCfg& cfg, MacroModel* mem,
+                           const std::vector<uint64_t>& frozen) {
+  const std::vector<uint32_t> words = padded_program(cfg.program);
+  const int data_w = shape_data_width(cfg.shape);
+  const Bits data_mask = Bits::ones(data_w);
+  const PassGeom pass = lane_passes(cfg.shape, cfg.topo).back();
+
+  LaneResult result;
+  result.transparent = true;
+  FreezeMap freeze(frozen);
+  const uint64_t abort_at =
+      cfg.abort_offset == UINT64_MAX ? UINT64_MAX : freeze.unfrozen_of(cfg.abort_offset);
+  uint64_t signature = 0;
+
+  auto visit = [&](bool predict, int pc, const Instr& instr, int bg, uint32_t lfsr,
+                   uint64_t first, uint64_t cost) {
+    ModelStep step;
+    step.start = freeze.pin_cycle(first);
+    step.pass = 1;
+    step.bg = bg;
+    step.instr = pc;
+    step.kind = instr.kind;
+    step.predict = predict;
+    if (instr.kind != InstrKind::Element) {
+      step.cost = freeze.pin_cycle(first + cost) - step.start;
+      result.steps.push_back(step);
+      // lane_sig_load: the predicted register takes the signature, which restarts
+      if (predict && instr.kind == InstrKind::End) {
+        result.predicted = signature;
+        signature = 0;
+      }
+      return;
+    }
+
+    const int kind_code = cfg.bg_kind[bg];
+    uint64_t unfrozen = first;
+    bool cut = false;
+    for (uint32_t k = 0; k < pass.words && !cut; ++k) {
+      const uint32_t index = instr.down ? pass.words - 1 - k : k;
+      const uint32_t addr = order_address(pass, instr.order, index);
+      const Bits pattern = transparent_pattern(cfg.shape, cfg.topo, pass, addr, kind_code, lfsr);
+      // the read data XOR its pattern, which is d on a good memory
+      Bits held;
+      for (int j = 0; j < instr.nops; ++j) {
+        const bool write = instr.write[j];
+        if (predict && write) continue;
+        // the held value arrives a cycle after the read
+        if (write && j > 0 && !instr.write[j - 1]) ++unfrozen;
+        if (predict && unfrozen >= abort_at) {
+          cut = true;
+          break;
+        }
+
+        // every prediction read sends the all-zero code
+        const Bits own = instr.invert[j] && !predict ? pattern : Bits();
+        ModelOp op;
+        op.offset = freeze.pin_cycle(unfrozen);
+        op.we = write;
+        op.spare = false;
+        op.addr = addr;
+        op.data = write ? (held ^ own) & data_mask : own;
+        op.pass = 1;
+        op.bg = bg;
+        op.instr = pc;
+        op.op = j;
+        op.predict = predict;
+        result.ops.push_back(op);
+        ++unfrozen;
+
+        const uint64_t cycle = cfg.base_cycle + op.offset;
+        if (write) {
+          if (mem) mem->write(cycle, addr, false, op.data, data_mask);
+          continue;
+        }
+        const Bits seen = mem ? mem->read(cycle, addr, false) : Bits();
+        const Bits value = predict ? seen : seen ^ own;
+        signature = transparent_misr_step(signature, value, data_w);
+        held = value & data_mask;
+      }
+    }
+    step.cost = freeze.pin_cycle(cut ? abort_at : first + cost) - step.start;
+    result.steps.push_back(step);
+  };
+
+  const TransparentEnd end = walk_transparent(cfg, words, pass, abort_at, visit);
+  result.cost = end.time;
+  for (const ModelStep& step : result.steps)
+    if (!step.predict) {
+      result.test_start = step.start;
+      result.signature = signature;
+      break;
+    }
+
+  if (end.rule) {
+    result.rule_error = true;
+    result.rule = end.rule;
+    result.error_instr = end.error_instr;
+    result.error_offset = freeze.pin_of(end.error_time);
+    result.end_offset = result.error_offset;
+  } else if (end.aborted) {
+    result.aborted = true;
+    if (end.at_once)
+      result.stop_offset = cfg.abort_offset > 0 ? cfg.abort_offset - 1 : 0;
+    else
+      result.stop_offset = result.steps.back().start;
+    result.end_offset = result.stop_offset;
+  } else {
+    // lane_sig_check at the test END
+    result.end_offset = result.steps.back().start;
+    if (signature != result.predicted) {
+      ModelFail fail;
+      fail.offset = result.end_offset;
+      fail.failing_bits = Bits(signature ^ result.predicted);
+      fail.spare_fail = false;
+      fail.pass = 1;
+      fail.bg = 0;
+      fail.instr = kTransparentSigInstr;
+      fail.op = kTransparentSigOp;
+      fail.addr = (1u << shape_addr_width(cfg.shape)) - 1;
+      result.fails.push_back(fail);
+    }
+  }
+  return result;
+}
+
 }  // namespace
 
 bool LaneResult::inst_fail() const {
@@ -427,6 +743,7 @@ bool op_visible(Shape shape, const ModelOp& op) { return shape != Shape::D || !o
 LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uint64_t>& frozen) {
   const LaneCfg cfg = effective_cfg(given);
   check_cfg(cfg);
+  if (runs_transparent(cfg)) return run_transparent(cfg, mem, frozen);
   const std::vector<uint32_t> words = padded_program(cfg.program);
   const int data_w = shape_data_width(cfg.shape);
   const int macro_w = shape_macro_width(cfg.shape);
@@ -443,6 +760,9 @@ LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uin
   FreezeMap freeze(frozen);
   PassWalker walker{cfg, words};
   uint64_t time = 0;
+  // nothing from the abort's edge on reaches the pins or the macro
+  const uint64_t abort = cfg.abort_offset;
+  uint64_t last_start = 0;
 
   for (const PassGeom& pass : lane_passes(cfg.shape, cfg.topo)) {
     const int pass_index = pass.spare ? 0 : 1;
@@ -454,9 +774,10 @@ LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uin
       step.bg = bg;
       step.instr = pc;
       step.kind = kind;
+      last_start = step.start;
       if (kind != InstrKind::Element) {
         step.cost = freeze.pin_cycle(first + cost) - step.start;
-        result.steps.push_back(step);
+        if (step.start < abort) result.steps.push_back(step);
         return;
       }
 
@@ -509,6 +830,7 @@ LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uin
           op.bg = bg;
           op.instr = pc;
           op.op = j;
+          if (op.offset >= abort) continue;
 
           // the concurrent read shares the write's slot and is listed first
           const bool paired = op.we && has_next;
@@ -538,13 +860,19 @@ LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uin
         }
       }
       step.cost = freeze.pin_cycle(unfrozen) - step.start;
-      result.steps.push_back(step);
+      if (step.start < abort) result.steps.push_back(step);
     };
     time += walker.walk(pass, time, visit);
   }
 
   result.cost = time;
-  result.end_offset = result.steps.back().start;
+  result.end_offset = last_start;
+  if (abort <= last_start) {
+    result.aborted = true;
+    result.stop_offset = abort > 0 ? abort - 1 : 0;
+    result.end_offset = result.stop_offset;
+    result.cost = freeze.unfrozen_of(abort);
+  }
   return result;
 }
 
@@ -555,6 +883,11 @@ uint64_t lane_cost(const LaneCfg& given) {
   const LaneCfg cfg = effective_cfg(given);
   check_cfg(cfg);
   const std::vector<uint32_t> words = padded_program(cfg.program);
+  if (runs_transparent(cfg)) {
+    auto skip = [](bool, int, const Instr&, int, uint32_t, uint64_t, uint64_t) {};
+    return walk_transparent(cfg, words, lane_passes(cfg.shape, cfg.topo).back(), UINT64_MAX, skip)
+        .time;
+  }
   PassWalker walker{cfg, words};
   uint64_t total = 0;
   auto ignore = [](const PassGeom&, int, InstrKind, const Instr&, int, uint32_t, uint64_t,
@@ -570,6 +903,24 @@ uint64_t march_cp_closed_form(uint64_t words, int backgrounds) {
 
 uint64_t two_port_closed_form(uint64_t words) { return 18 * words + 1; }
 
+uint64_t transparent_march_cp_closed_form(uint64_t words, int backgrounds) {
+  return static_cast<uint64_t>(backgrounds) * (26 * words + 2) + 2;
+}
+
+uint64_t transparent_misr_step(uint64_t misr, const Bits& data, int data_width) {
+  const Bits word = data.masked(data_width);
+  for (int k = 0; k * 64 < data_width; ++k)
+    misr = (misr << 1) ^ ((misr >> 63) ? 0x1Bull : 0ull) ^ word.w[k];
+  return misr;
+}
+
+int transparent_bubbles(const Instr& instr) {
+  if (instr.kind != InstrKind::Element) return 0;
+  int bubbles = 0;
+  for (int j = 1; j < instr.nops; ++j) bubbles += instr.write[j] && !instr.write[j - 1] ? 1 : 0;
+  return bubbles;
+}
+
 uint64_t march_cp_lane_closed_form(Shape shape, const Topo& topo, int backgrounds) {
   uint64_t total = 0;
   for (const PassGeom& pass : lane_passes(shape, topo))
@@ -581,6 +932,7 @@ bool fetch_exact(const LaneCfg& cfg) {
   if (cfg.program == march_cp_program() || cfg.program == rom_read_program() ||
       cfg.program == two_port_program())
     return true;
+  if (cfg.transparent && cfg.program == transparent_march_cp_program()) return true;
   const LaneResult result = run_lane(cfg, nullptr);
   for (size_t k = 1; k < result.steps.size(); ++k)
     if (result.steps[k - 1].cost + result.steps[k].cost < kFetchWindow) return false;
@@ -588,6 +940,8 @@ bool fetch_exact(const LaneCfg& cfg) {
 }
 
 bool ra_final_work(Shape shape, const LaneResult& result) {
+  // a transparent member's RA slice takes no input
+  if (result.transparent) return false;
   if (shape != Shape::A && shape != Shape::B) return false;
   const int data_w = shape_geom(shape).data_w;
   for (const ModelFail& fail : result.fails)

@@ -67,6 +67,8 @@ std::vector<OpSpec> parse_ops(const std::string& text);
 std::vector<uint32_t> march_cp_program();
 std::vector<uint32_t> rom_read_program();
 std::vector<uint32_t> two_port_program();
+// built-in transparent March C+ (PROG 0 with TRANSPARENT)
+std::vector<uint32_t> transparent_march_cp_program();
 
 // ----------------------------------------------------------------------------
 // Addresses and data
@@ -109,6 +111,12 @@ LaneCode lane_code(const Topo& topo, const PassGeom& pass, uint32_t addr, int ki
                    uint32_t lfsr, bool invert);
 Bits expand_code(const LaneCode& code, int width);
 
+// transparent pattern P of section 22.2 as a lane code; a true operation sends zero
+LaneCode transparent_code(const Topo& topo, const PassGeom& pass, uint32_t addr, int kind,
+                          uint32_t lfsr, bool invert);
+Bits transparent_pattern(Shape shape, const Topo& topo, const PassGeom& pass, uint32_t addr,
+                         int kind, uint32_t lfsr);
+
 // ----------------------------------------------------------------------------
 // Lane interpreter
 // ----------------------------------------------------------------------------
@@ -122,6 +130,15 @@ struct LaneCfg {
   uint64_t base_cycle = 0;          // absolute cycle of s, handed to the macro model
   std::vector<uint64_t> wait_cycles; // cost of each executed WAIT in turn, 1 when absent
   bool     solid_only = false;      // built-in two-port program: solid, index 0, one pass
+  // Transparent group (section 22). Shapes A, B and C run a prediction pass
+  // and a test pass over the main array; shape D ignores it.
+  bool     transparent = false;
+  // Deferred abort: the abort's edge as a pin offset relative to s. A lane
+  // still in its prediction pass stops at once; a lane in its test pass runs
+  // on to its next restore point. UINT64_MAX means no abort.
+  // A lane that stops at once issues the ops at offsets below abort_offset.
+  // Standard lanes and shape D always stop at once.
+  uint64_t abort_offset = UINT64_MAX;
 };
 
 struct ModelOp {
@@ -138,6 +155,10 @@ struct ModelOp {
   // address and expected word, and the write's op index. It is listed just
   // before its write.
   bool     concurrent = false;
+  // A read of a transparent prediction pass. Transparent ops have pass 1. A
+  // transparent read carries its pattern word, and a write the value written
+  // over the data bits only.
+  bool     predict = false;
 };
 
 struct ModelFail {
@@ -160,6 +181,7 @@ struct ModelStep {
   int      bg;
   int      instr;
   InstrKind kind;
+  bool     predict = false;         // transparent prediction pass
 };
 
 struct LaneResult {
@@ -168,6 +190,19 @@ struct LaneResult {
   std::vector<ModelStep> steps;
   uint64_t cost = 0;                // unfrozen cost C
   uint64_t end_offset = 0;          // cycle of the main-pass END, frozen cycles included
+  // transparent lanes: the rule check, the two signatures and the passes
+  bool     transparent = false;     // ran as a transparent lane
+  bool     rule_error = false;      // a rule of section 22.3 broke; no write was issued
+  uint64_t error_offset = 0;        // cycle in which the breaking instruction would start
+  int      rule = 0;                // the rule that broke, 1 to 3
+  int      error_instr = -1;        // instruction that broke it, -1 past word 63
+  uint64_t predicted = 0;           // signature at the end of the prediction pass
+  uint64_t signature = 0;           // signature at the end of the test pass
+  uint64_t test_start = 0;          // first cycle of the test pass
+  bool     aborted = false;         // stopped by abort_offset (at once or at a restore point)
+  uint64_t stop_offset = 0;         // last cycle of an aborted lane (its last op or restore point)
+  // An aborted lane has the cost up to its stop and ends at stop_offset, and a
+  // lane that broke a rule ends at error_offset.
   bool inst_fail() const;
   bool spare_fail() const;
   std::vector<uint64_t> dyn_offsets() const;
@@ -178,7 +213,9 @@ struct LaneResult {
 LaneResult run_lane(const LaneCfg& cfg, MacroModel* mem,
                     const std::vector<uint64_t>& frozen_cycles = {});
 
-// section 10.3 cost summed per instruction without expanding operations
+// section 10.3 cost summed per instruction without expanding operations,
+// section 22.6 for a transparent lane (up to the break of a rule); abort_offset
+// is ignored
 uint64_t lane_cost(const LaneCfg& cfg);
 
 // built-in March C+ in closed form
@@ -187,6 +224,19 @@ uint64_t march_cp_lane_closed_form(Shape shape, const Topo& topo, int background
 
 // built-in two-port program, 18N + 1 per pass
 uint64_t two_port_closed_form(uint64_t words);
+
+// transparent March C+, B x (26N + 2) + 2 for both passes
+uint64_t transparent_march_cp_closed_form(uint64_t words, int backgrounds);
+
+// transparent signature step of section 22.5 over the data bits of `data`
+uint64_t transparent_misr_step(uint64_t misr, const Bits& data, int data_width);
+
+// writes of an element that follow a read and so take a bubble (K of section 22.6)
+int transparent_bubbles(const Instr& instr);
+
+// fixed tag of the transparent signature fail
+constexpr int kTransparentSigInstr = 63;
+constexpr int kTransparentSigOp    = 7;
 
 // whether a user program runs without fetch stalls on this lane
 bool fetch_exact(const LaneCfg& cfg);

@@ -217,6 +217,9 @@ void MacroModel::add_fault(const Fault& f) {
             if (f.col < 0 || f.col >= mux_ || f.col2 < 0 || f.col2 >= mux_)
                 throw std::out_of_range("add_fault: column decode outside the macro");
             break;
+        case Fault::DeadWrite:
+            dead_write_ = true;
+            break;
         case Fault::PortInteraction:
             // acts only through read_concurrent, so it stays out of cell_faults_
             if (shape_ != Shape::C)
@@ -235,6 +238,7 @@ void MacroModel::add_fault(const Fault& f) {
 
 void MacroModel::clear_faults() {
     faults_.clear();
+    dead_write_ = false;
     last_write_.clear();
     cell_faults_.clear();
 }
@@ -298,7 +302,7 @@ void MacroModel::store(int prow, int pcol, bool v, uint64_t cyc, bool from_write
 // Pin operations
 // ============================================================================
 void MacroModel::write(uint64_t cyc, uint32_t addr, bool spare, const Bits& data, const Bits& mask) {
-    if (shape_ == Shape::D) return;
+    if (shape_ == Shape::D || dead_write_) return;
     Site s = decode(addr, spare, true);
 
     struct Change {
@@ -366,9 +370,10 @@ Bits MacroModel::read_concurrent(uint64_t cyc, uint32_t raddr, uint32_t waddr, c
     if (shape_ != Shape::C)
         throw std::logic_error("read_concurrent: only the register file reads while it writes");
     Bits r = read(cyc, raddr, false);
+    // a dead write port drives nothing that could disturb the read
     bool any = false;
     for (const Fault& f : faults_) any |= f.kind == Fault::PortInteraction;
-    if (!any) return r;
+    if (!any || dead_write_) return r;
 
     const Site ws = decode(waddr, false, true);
     const Site rs = decode(raddr, false, true);

@@ -59,6 +59,8 @@ Topo default_topo(Shape s);
 //   ColDecode   column select `col` reaches column `col2` (main and spare rows)
 //   Retention   a cell not written for `hold_cycles` reads `value` from then
 //               on until its next write
+//   DeadWrite   every write of the macro is lost (a dead write port); the
+//               contents stay as they are
 //   PortInteraction  a write-port write of physical `value` to aggressor
 //               (prow2, pcol2), in the same cycle as a read-port read of the
 //               word holding victim (prow, pcol), makes that victim bit read
@@ -75,7 +77,8 @@ struct Fault {
         RowDecode,
         ColDecode,
         Retention,
-        PortInteraction
+        PortInteraction,
+        DeadWrite
     } kind = StuckAt;
     int prow = 0, pcol = 0;
     int prow2 = 0, pcol2 = 0;
@@ -186,6 +189,7 @@ class MacroModel {
     std::vector<int> rep_col_;
 
     std::vector<Fault> faults_;
+    bool dead_write_ = false;
     std::vector<uint64_t> last_write_;                      // per fault, retention only
     std::unordered_map<size_t, std::vector<int>> cell_faults_;  // cell -> fault indices
 };

@@ -260,6 +260,8 @@ void Tb::clear_monitors() {
     for (Inst& inst : inst_) {
         inst.ops.clear();
         inst.dyn_fail_cycles.clear();
+        inst.active_edges.clear();
+        inst.restored_cycles.clear();
     }
     done_rise_ = 0;
 }
@@ -375,13 +377,9 @@ uint64_t Tb::test_candidates() const {
     return mask;
 }
 
-// An instance may be under test from the start of an invoke write until
-// mbist_busy has dropped again. The harness does not know the exact cycles
-// in which the collar switches, so the functional path is only checked
-// outside this window.
 bool Tb::in_test_window(int inst) const {
-    if (!busy_window_) return false;
-    return (window_mask_ >> inst) & 1u;
+    const Inst& target = inst_.at(inst);
+    return target.test_active && target.prev_active;
 }
 
 // ============================================================================
@@ -398,10 +396,8 @@ void Tb::apb_start(bool write, uint16_t addr, uint32_t data, uint8_t strb) {
     apb_.saw_reset = false;
     apb_.expect_error_free = false;
     if (write && (addr & 0xFFFC) == reg::CMD && (data & reg::CMD_INVOKE) && (strb & 1u)) {
-        invoke_guard_ = -1;
+        invoke_in_flight_ = true;
         invoke_start_cycle_ = cycle_;
-        window_mask_ = test_candidates();
-        busy_window_ = true;
     }
 }
 
@@ -487,13 +483,9 @@ void Tb::apb_sample() {
     if (pslverr && apb_.expect_error_free) error("unexpected PSLVERR on " + what);
 
     if (apb_.write && !pslverr) snoop_write(apb_.addr, apb_.wdata, apb_.strb);
-    if (apb_.write && (apb_.addr & 0xFFFC) == reg::CMD && invoke_guard_ < 0) {
-        if (!pslverr && (apb_.wdata & reg::CMD_INVOKE)) {
-            invoke_seen_ = true;
-            invoke_guard_ = 4;
-        } else {
-            invoke_guard_ = 0;
-        }
+    if (apb_.write && (apb_.addr & 0xFFFC) == reg::CMD && invoke_in_flight_) {
+        if (!pslverr && (apb_.wdata & reg::CMD_INVOKE)) invoke_seen_ = true;
+        invoke_in_flight_ = false;
     }
 }
 
@@ -592,30 +584,39 @@ void Tb::sample_outputs() {
 
     apb_sample();
 
-    // A run invoked through the TAP shows only as mbist_busy, and the harness
-    // does not know its members, so no instance is checked until it ends.
-    if (out_.busy && !busy_window_) {
-        busy_window_ = true;
-        window_mask_ = NUM_INST >= 64 ? ~0ull : (1ull << NUM_INST) - 1;
-    }
-
     for (int i = 0; i < NUM_INST; ++i) {
+        sample_test_active(inst_[i], i);
         sample_pins(inst_[i], i);
         check_func_path(inst_[i], i);
     }
-
-    // window bookkeeping for the next cycle
-    if (invoke_guard_ > 0) --invoke_guard_;
-    if (busy_window_ && !out_.busy && invoke_guard_ == 0) busy_window_ = false;
+    levels_armed_ = checks_armed_;
 
     // a reset edge returns every register, and so the configuration, to zero
     if (internal_reset_low(cycle_)) {
         shadow_group_enable_ = 0;
         for (uint32_t& cfg : shadow_inst_cfg_) cfg = 0;
-        busy_window_ = false;
-        invoke_guard_ = 0;
+        invoke_in_flight_ = false;
         ra_dirty_ = 0;
     }
+}
+
+// Edges are kept once the previous sample was armed too, so the random
+// levels before the first reset never show as an edge.
+void Tb::sample_test_active(Inst& inst, int index) {
+    const bool active = port_bit(top_->mbist_test_active, index);
+    const bool restored = port_bit(top_->mbist_restored, index);
+    if (levels_armed_) {
+        if (active != inst.test_active) inst.active_edges.push_back({cycle_, active});
+        if (restored) {
+            inst.restored_cycles.push_back(cycle_);
+            if (active || !inst.test_active)
+                error("instance " + std::to_string(index) +
+                      " mbist_restored high outside the first cycle after mbist_test_active fell");
+        }
+    }
+    inst.prev_active = inst.test_active;
+    inst.test_active = active;
+    inst.restored = restored;
 }
 
 void Tb::sample_pins(Inst& inst, int index) {
@@ -737,9 +738,11 @@ void Tb::check_func_path(Inst& inst, int index) {
         }
     }
 
-    // functional read data follows the macro read data in the same cycle
+    // The collar takes the request of this cycle unless mbist_test_active was
+    // high in this cycle and the one before. Functional read data follows the
+    // macro read data while mbist_test_active is low.
     bool checked_now = checks_armed_ && !internal_reset_low(cycle_) && !in_test_window(index) && !scan_mode_;
-    if (checked_now && out_.repair_ready) {
+    if (checked_now && !inst.test_active && out_.repair_ready) {
         Bits seen;
         int n = inst.local;
         switch (inst.shape) {

@@ -8,6 +8,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "bitmap_sink.h"
@@ -190,6 +191,8 @@ class Tb {
     unsigned paused() const { return out_.paused; }
     bool repair_ready() const { return out_.repair_ready; }
     bool dyn_fail(int inst) const { return out_.dyn_fail[inst]; }
+    bool test_active(int inst) const { return inst_[inst].test_active; }
+    bool restored(int inst) const { return inst_[inst].restored; }
     Vsmb_top& dut() { return *top_; }
 
     // macro models. Their repair inputs follow the m_mem_*_rep_* pins every
@@ -202,6 +205,11 @@ class Tb {
     // monitors
     const std::vector<PinOp>& pin_ops(int inst) const { return inst_[inst].ops; }
     const std::vector<uint64_t>& dyn_fail_cycles(int inst) const { return inst_[inst].dyn_fail_cycles; }
+    // mbist_test_active changes as (cycle, new level), and the cycles of mbist_restored
+    const std::vector<std::pair<uint64_t, bool>>& test_active_edges(int inst) const {
+        return inst_[inst].active_edges;
+    }
+    const std::vector<uint64_t>& restored_cycles(int inst) const { return inst_[inst].restored_cycles; }
     uint64_t done_rise_cycle() const { return done_rise_; }
     void clear_monitors();
 
@@ -217,6 +225,8 @@ class Tb {
     void func_request(int inst, const FuncReq& req);
     // instances that the configuration puts in an enabled group, as written over APB
     uint64_t test_candidates() const;
+    // the collar drops the functional request of the current cycle: the
+    // second and later cycles of mbist_test_active (section 22.8)
     bool in_test_window(int inst) const;
 
     // instances whose RA slice has held a fail cell since the last reset; a
@@ -275,6 +285,9 @@ class Tb {
         std::unique_ptr<MacroModel> model;
         std::vector<PinOp> ops;
         std::vector<uint64_t> dyn_fail_cycles;
+        bool test_active = false, prev_active = false, restored = false;
+        std::vector<std::pair<uint64_t, bool>> active_edges;
+        std::vector<uint64_t> restored_cycles;
         FuncReq req, prev_req;
         bool traffic = false;
         bool prev_checked = false;
@@ -287,6 +300,7 @@ class Tb {
     void drive_func(Inst& inst, int index);
     void sample_outputs();
     void sample_pins(Inst& inst, int index);
+    void sample_test_active(Inst& inst, int index);
     void check_func_path(Inst& inst, int index);
     void apply_macro_ops();
     void apb_drive();
@@ -309,6 +323,7 @@ class Tb {
     std::vector<bool> rst_history_;        // rst_n pin per cycle
     uint64_t reset_exit_ = 0;
     bool checks_armed_ = false;
+    bool levels_armed_ = false;            // the previous sample was taken armed
     unsigned hold_ = 0;
     bool scan_mode_ = false;
     int scan_iso_ = 0;
@@ -328,9 +343,7 @@ class Tb {
     std::vector<uint32_t> shadow_inst_cfg_;
     uint64_t invoke_start_cycle_ = 0;
     bool invoke_seen_ = false;
-    int invoke_guard_ = 0;
-    bool busy_window_ = false;
-    uint64_t window_mask_ = 0;
+    bool invoke_in_flight_ = false;
     uint64_t pending_request_mask_ = 0;
 
     std::vector<std::shared_ptr<PinAgent>> agents_;

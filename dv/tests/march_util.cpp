@@ -7,6 +7,7 @@
 #include <set>
 
 #include "../../sw/smb_regs.h"
+#include "log_util.h"
 
 namespace {
 
@@ -55,6 +56,7 @@ std::vector<int> march_members_of(const Tb& tb, Shape shape) {
 }
 
 std::vector<uint32_t> march_program_words(const MarchGroup& plan) {
+  if (plan.prog == reg::PROG_MARCH_CP && plan.transparent) return transparent_march_cp_program();
   if (plan.prog == reg::PROG_MARCH_CP) return march_cp_program();
   if (plan.prog == reg::PROG_ROM_READ) return rom_read_program();
   if (plan.prog == reg::PROG_TWO_PORT) return two_port_program();
@@ -68,9 +70,13 @@ LaneCfg march_lane_cfg(const MarchGroup& plan, Shape shape) {
   cfg.bg_count = plan.bg_count;
   for (int k = 0; k < kMaxBg; ++k) cfg.bg_kind[k] = plan.bg_kind[k];
   cfg.seed = plan.seed;
-  cfg.program = march_program_words(plan);
+  // lane D ignores TRANSPARENT, so PROG 0 stays the standard March C+ there
+  MarchGroup lane_plan = plan;
+  lane_plan.transparent = plan.transparent && shape != Shape::D;
+  cfg.program = march_program_words(lane_plan);
   // the two-port program runs the solid background whatever BG_COUNT and BG_LIST hold
   cfg.solid_only = plan.prog == reg::PROG_TWO_PORT;
+  cfg.transparent = plan.transparent;
   return cfg;
 }
 
@@ -87,7 +93,9 @@ void march_program(Tb& tb, TestCtx& ctx, const MarchGroup& plan) {
     apb_write_ok(tb, ctx, reg::inst_cfg(inst),
              members.count(inst) ? reg::inst_cfg_value(true, plan.group, 1) : 0u);
 
-  apb_write_ok(tb, ctx, reg::group_cfg(plan.group), reg::group_cfg_value(plan.ctrl, plan.prog));
+  apb_write_ok(tb, ctx, reg::group_cfg(plan.group),
+               reg::group_cfg_value(plan.ctrl, plan.prog) |
+                   (plan.transparent ? SMB_GCFG_TRANSPARENT : 0u));
   apb_write_ok(tb, ctx, reg::GROUP_ENABLE, 1u << plan.group);
 
   uint32_t bg_list = 0;
@@ -115,6 +123,7 @@ void march_program(Tb& tb, TestCtx& ctx, const MarchGroup& plan) {
 void march_invoke(Tb& tb, TestCtx& ctx, MarchRun& run) {
   run.before.clear();
   run.result.clear();
+  run.after.clear();
   run.lane.clear();
   run.exp_sig.clear();
   run.signature.clear();
@@ -177,11 +186,13 @@ bool march_finish(Tb& tb, TestCtx& ctx, MarchRun& run, uint64_t max_cycles) {
   tb.tick(4);
 
   uint64_t end = 0;
+  run.after.clear();
   for (int inst : run.plan.members) {
     LaneCfg cfg = march_lane_cfg(run.plan, tb.shape_of(inst));
     cfg.base_cycle = run.s;
     MacroModel mem = run.before.at(inst);
     run.result[inst] = run_lane(cfg, &mem, run.frozen);
+    run.after.emplace(inst, std::move(mem));
     end = std::max(end, run.result[inst].end_offset);
     if (tb.shape_of(inst) == Shape::D)
       run.signature[inst] = march_rom_signature(run.result[inst], run.before.at(inst), run.s);
@@ -214,11 +225,17 @@ std::string march_cycles_text(const std::vector<uint64_t>& cycles, size_t limit)
   return text.empty() ? "none" : text;
 }
 
-void march_check_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst) {
+namespace {
+
+// The pins against the model's visible ops in order. With `prefix` the pins
+// may stop early. A transparent write drives the data bits only.
+void check_pin_ops(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst,
+                   const std::vector<ModelOp>& model, bool prefix) {
   const Shape shape = tb.shape_of(inst);
   const int width = shape_macro_width(shape);
   const Bits mask = Bits::ones(width);
-  const std::vector<ModelOp> model = visible_ops(shape, run.result.at(inst));
+  const Bits data_mask = Bits::ones(shape_data_width(shape));
+  const bool transparent = run.result.at(inst).transparent;
   const std::vector<PinOp> pins = march_test_ops(tb, inst);
 
   const size_t count = std::min(model.size(), pins.size());
@@ -236,25 +253,35 @@ void march_check_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst) {
       return;
     }
     const bool data_seen = want.we || shape == Shape::A || shape == Shape::B;
-    if (data_seen && shape != Shape::D && (seen.wdata & mask) != want.data) {
+    const Bits& compared = want.we && transparent ? data_mask : mask;
+    if (data_seen && shape != Shape::D && (seen.wdata & compared) != (want.data & compared)) {
       ctx.fail("inst %d op %zu %s: wdata %s, expected %s", inst, k,
                op_text(cycle, want.we, want.spare, want.addr).c_str(),
-               (seen.wdata & mask).to_hex(width).c_str(), want.data.to_hex(width).c_str());
+               (seen.wdata & compared).to_hex(width).c_str(),
+               (want.data & compared).to_hex(width).c_str());
       return;
     }
-    if (want.we && (seen.wmask & mask) != mask) {
-      ctx.fail("inst %d op %zu %s: wmask %s is not every bit", inst, k,
+    if (want.we && (seen.wmask & mask) != compared) {
+      ctx.fail("inst %d op %zu %s: wmask %s is not %s", inst, k,
                op_text(cycle, want.we, want.spare, want.addr).c_str(),
-               (seen.wmask & mask).to_hex(width).c_str());
+               (seen.wmask & mask).to_hex(width).c_str(),
+               transparent ? "the data bits" : "every bit");
       return;
     }
   }
+  if (prefix && pins.size() <= model.size()) return;
   ctx.check(model.size() == pins.size(), "inst %d: %zu test ops at the pins, model has %zu%s",
             inst, pins.size(), model.size(),
             pins.size() > model.size()
                 ? (", first extra " + op_text(pins[count].cycle, pins[count].we,
                                               pins[count].spare, pins[count].addr)).c_str()
                 : "");
+}
+
+}  // namespace
+
+void march_check_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst) {
+  check_pin_ops(tb, ctx, run, inst, visible_ops(tb.shape_of(inst), run.result.at(inst)), false);
 }
 
 void march_check_gaps(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst, uint64_t max_idle) {
@@ -265,6 +292,35 @@ void march_check_gaps(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst, uint6
   if (model.size() != pins.size()) return;
   const bool built_in =
       run.plan.prog == reg::PROG_MARCH_CP || run.plan.prog == reg::PROG_TWO_PORT;
+
+  // transparent lanes: the bubbles inside an element, and for the built-in
+  // program every gap, as the model has them
+  if (run.result.at(inst).transparent) {
+    uint64_t worst = 0;
+    for (size_t k = 1; k < pins.size(); ++k) {
+      const ModelOp& last = model[k - 1];
+      const ModelOp& next = model[k];
+      const uint64_t idle = pins[k].cycle - pins[k - 1].cycle - 1;
+      const uint64_t model_idle = next.offset - last.offset - 1;
+      const bool same_element =
+          last.predict == next.predict && last.bg == next.bg && last.instr == next.instr;
+      if (same_element || built_in) {
+        if (!ctx.check(idle == model_idle,
+                       "inst %d: %llu idle cycles before cycle %llu (%s pass, bg %d instr %d op "
+                       "%d), model %llu",
+                       inst, static_cast<unsigned long long>(idle),
+                       static_cast<unsigned long long>(pins[k].cycle),
+                       next.predict ? "prediction" : "test", next.bg, next.instr, next.op,
+                       static_cast<unsigned long long>(model_idle)))
+          return;
+      }
+      if (!same_element) worst = std::max(worst, idle);
+    }
+    if (built_in)
+      ctx.check(worst <= max_idle, "inst %d: %llu idle cycles between elements, limit %llu", inst,
+                static_cast<unsigned long long>(worst), static_cast<unsigned long long>(max_idle));
+    return;
+  }
   // the two-port program has no LOOP, so only END lies between the passes
   const uint64_t pass_idle = run.plan.prog == reg::PROG_TWO_PORT ? 1 : 2;
 
@@ -448,6 +504,14 @@ void march_check_fails(Tb& tb, TestCtx& ctx, const MarchRun& run) {
   const uint32_t group_bit = 1u << run.plan.group;
   ctx.check(group_fail == (inst_fail ? group_bit : 0u), "GROUP_FAIL 0x%04x", group_fail);
   ctx.check(group_done == group_bit, "GROUP_DONE 0x%04x", group_done);
+
+  if (!run.plan.transparent) return;
+  const uint32_t group_error = apb_read_ok(tb, ctx, reg::GROUP_ERROR);
+  const uint32_t group_aborted = apb_read_ok(tb, ctx, reg::GROUP_ABORTED);
+  ctx.check(group_error == 0 && group_aborted == 0, "GROUP_ERROR 0x%04x GROUP_ABORTED 0x%04x",
+            group_error, group_aborted);
+  ctx.check((status & (reg::ST_ERROR | reg::ST_ABORTED)) == 0, "STATUS 0x%08x, ERROR or ABORTED set",
+            status);
 }
 
 void march_check_done(Tb& tb, TestCtx& ctx, const MarchRun& run) {
@@ -469,16 +533,230 @@ void march_check_done(Tb& tb, TestCtx& ctx, const MarchRun& run) {
 }
 
 void march_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& checks) {
+  if (run.plan.transparent && march_rule_error(run)) {
+    march_check_rule_error(tb, ctx, run);
+    if (checks.contents) march_check_model_contents(tb, ctx, run);
+    return;
+  }
   for (int inst : run.plan.members) {
+    const bool transparent = run.result.at(inst).transparent;
     if (checks.pins) march_check_pins(tb, ctx, run, inst);
     if (checks.gaps) march_check_gaps(tb, ctx, run, inst, 4);
-    if (checks.march && run.plan.prog == reg::PROG_MARCH_CP)
+    if (checks.march && run.plan.prog == reg::PROG_MARCH_CP && !transparent)
       march_check_march_pins(tb, ctx, run, inst);
+    if (checks.march && run.plan.prog == reg::PROG_MARCH_CP && transparent)
+      march_check_transparent_pins(tb, ctx, run, inst);
     if (checks.march && run.plan.prog == reg::PROG_TWO_PORT)
       march_check_two_port_pins(tb, ctx, run, inst);
   }
   if (checks.fails) march_check_fails(tb, ctx, run);
   if (checks.done) march_check_done(tb, ctx, run);
+  if (!run.plan.transparent) return;
+  if (checks.log) march_check_log(tb, ctx, run);
+  if (checks.contents) march_check_model_contents(tb, ctx, run);
+}
+
+// ============================================================================
+// Transparent runs
+// ============================================================================
+namespace {
+
+// first differing cell of two macros, spare rows and spare I/O included
+bool same_cells(TestCtx& ctx, int inst, const MacroModel& seen, const MacroModel& want,
+                const char* what) {
+  uint64_t differ = 0;
+  int first_row = -1;
+  int first_col = -1;
+  for (int row = 0; row < seen.phys_rows(); ++row)
+    for (int col = 0; col < seen.phys_cols(); ++col)
+      if (seen.cell(row, col) != want.cell(row, col)) {
+        if (differ++ == 0) {
+          first_row = row;
+          first_col = col;
+        }
+      }
+  return ctx.check(differ == 0, "inst %d: %llu cells differ from %s, first at row %d column %d "
+                   "(I/O %d, column position %d)", inst, static_cast<unsigned long long>(differ),
+                   what, first_row, first_col, first_col / std::max(1, seen.mux()),
+                   first_col % std::max(1, seen.mux()));
+}
+
+}  // namespace
+
+const LaneResult* march_rule_error(const MarchRun& run) {
+  const LaneResult* first = nullptr;
+  for (const auto& entry : run.result)
+    if (entry.second.rule_error && (!first || entry.second.error_offset < first->error_offset))
+      first = &entry.second;
+  return first;
+}
+
+void march_check_transparent_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst) {
+  const Shape shape = tb.shape_of(inst);
+  if (shape == Shape::D) return;
+  const std::vector<PinOp> pins = march_test_ops(tb, inst);
+  const uint64_t words = 1ull << (run.plan.topo[static_cast<int>(shape)].row_bits +
+                                  shape_full_col_bits(shape));
+  const uint64_t backgrounds = static_cast<uint64_t>(run.plan.bg_count);
+
+  // 9 prediction reads, then 9 reads and 4 writes, per word and background
+  std::map<uint32_t, int> per_word;
+  bool spare = false;
+  for (const PinOp& op : pins) {
+    ++per_word[op.addr];
+    spare |= op.spare;
+  }
+  bool exact = per_word.size() == words && !spare;
+  for (const auto& entry : per_word) exact &= entry.second == static_cast<int>(22 * backgrounds);
+  ctx.check(exact, "inst %d: not %llu main-array ops on each of %llu words at the pins", inst,
+            static_cast<unsigned long long>(22 * backgrounds),
+            static_cast<unsigned long long>(words));
+
+  // the prediction pass writes nothing, and the test pass starts with a read
+  const uint64_t reads = 9 * words * backgrounds + 1;
+  size_t first_write = 0;
+  while (first_write < pins.size() && !pins[first_write].we) ++first_write;
+  ctx.check(first_write == reads, "inst %d: first write is op %zu at the pins, expected op %llu",
+            inst, first_write, static_cast<unsigned long long>(reads));
+
+  // r, bubble, w, r on one word, and never a write right after a read of its word
+  uint64_t triples = 0;
+  uint64_t tight = 0;
+  for (size_t k = 1; k < pins.size(); ++k) {
+    const PinOp& last = pins[k - 1];
+    const PinOp& next = pins[k];
+    if (!last.we && next.we && next.addr == last.addr && next.cycle == last.cycle + 1) ++tight;
+    if (k + 1 >= pins.size()) continue;
+    const PinOp& after = pins[k + 1];
+    if (!last.we && next.we && !after.we && next.cycle == last.cycle + 2 &&
+        after.cycle == last.cycle + 3 && last.addr == next.addr && next.addr == after.addr)
+      ++triples;
+  }
+  ctx.check(triples == 4 * words * backgrounds,
+            "inst %d: %llu read-bubble-write-read sequences at the pins, expected %llu", inst,
+            static_cast<unsigned long long>(triples),
+            static_cast<unsigned long long>(4 * words * backgrounds));
+  ctx.check(tight == 0, "inst %d: %llu writes in the cycle after a read of their word", inst,
+            static_cast<unsigned long long>(tight));
+}
+
+void march_check_rule_error(Tb& tb, TestCtx& ctx, const MarchRun& run) {
+  const LaneResult* broken = march_rule_error(run);
+  if (!ctx.check(broken != nullptr, "no lane of the model breaks a rule")) return;
+  const uint64_t error = run.s + broken->error_offset;
+
+  // every lane stops as on an abort at the first break
+  for (int inst : run.plan.members) {
+    const Shape shape = tb.shape_of(inst);
+    std::vector<ModelOp> model = visible_ops(shape, run.result.at(inst));
+    size_t needed = 0;
+    while (needed < model.size() && run.s + model[needed].offset < error) ++needed;
+    size_t allowed = needed;
+    while (allowed < model.size() && run.s + model[allowed].offset < error + 3) ++allowed;
+    model.resize(allowed);
+    const size_t seen = march_test_ops(tb, inst).size();
+    ctx.check(seen >= needed && seen <= allowed,
+              "inst %d: %zu test ops at the pins, %zu before the rule break in cycle %llu and %zu "
+              "before cycle %llu", inst, seen, needed, static_cast<unsigned long long>(error),
+              allowed, static_cast<unsigned long long>(error + 3));
+    check_pin_ops(tb, ctx, run, inst, model, true);
+    ctx.check(tb.dyn_fail_cycles(inst).empty(), "inst %d: dyn_fail in cycles %s after a rule break",
+              inst, march_cycles_text(tb.dyn_fail_cycles(inst)).c_str());
+  }
+
+  // the group is done in error, neither failed nor aborted
+  const uint32_t group_bit = 1u << run.plan.group;
+  const uint32_t group_done = apb_read_ok(tb, ctx, reg::GROUP_DONE);
+  const uint32_t group_error = apb_read_ok(tb, ctx, reg::GROUP_ERROR);
+  const uint32_t group_fail = apb_read_ok(tb, ctx, reg::GROUP_FAIL);
+  const uint32_t group_aborted = apb_read_ok(tb, ctx, reg::GROUP_ABORTED);
+  ctx.check(group_done == group_bit && group_error == group_bit && group_fail == 0 &&
+                group_aborted == 0,
+            "GROUP_DONE 0x%04x GROUP_ERROR 0x%04x GROUP_FAIL 0x%04x GROUP_ABORTED 0x%04x after a "
+            "rule break of group %d", group_done, group_error, group_fail, group_aborted,
+            run.plan.group);
+  const uint32_t status = apb_read_ok(tb, ctx, reg::STATUS);
+  ctx.check((status & (reg::ST_DONE | reg::ST_BUSY | reg::ST_ERROR | reg::ST_FAIL |
+                       reg::ST_ABORTED)) == (reg::ST_DONE | reg::ST_ERROR),
+            "STATUS 0x%08x after a rule break", status);
+  const uint64_t inst_fail = apb_read_ok(tb, ctx, reg::INST_FAIL_LO) |
+                             (static_cast<uint64_t>(apb_read_ok(tb, ctx, reg::INST_FAIL_HI)) << 32);
+  ctx.check(inst_fail == 0 && !tb.fail(), "INST_FAIL 0x%llx mbist_fail %d after a rule break",
+            static_cast<unsigned long long>(inst_fail), tb.fail());
+
+  const uint64_t done = tb.done_rise_cycle();
+  ctx.check(done > error && done <= error + 16,
+            "mbist_done rose in cycle %llu, rule %d broken by instruction %d in cycle %llu", 
+            static_cast<unsigned long long>(done), broken->rule, broken->error_instr,
+            static_cast<unsigned long long>(error));
+}
+
+void march_check_log(Tb& tb, TestCtx& ctx, const MarchRun& run) {
+  const uint32_t mode = apb_read_ok(tb, ctx, SMB_LOG_MODE, "LOG_MODE") & 3u;
+  if (mode != static_cast<uint32_t>(LogMode::Count)) {
+    ctx.note("log check left out, LOG_MODE %u", mode);
+    return;
+  }
+
+  std::vector<LogRecord> fails;
+  for (const auto& entry : run.result) {
+    for (const ModelFail& fail : entry.second.fails) {
+      LogRecord record;
+      record.inst = entry.first;
+      record.ctrl = run.plan.ctrl;
+      record.pass = fail.pass;
+      record.bg = fail.bg;
+      record.instr = fail.instr;
+      record.op = fail.op;
+      record.addr = fail.addr;
+      record.bits = fail.failing_bits;
+      record.read_cycle = run.s + fail.offset;
+      record.cycle = run.s + fail.dyn_offset();
+      fails.push_back(record);
+    }
+  }
+  for (const auto& entry : run.signature) {
+    const uint64_t exp_sig = run.exp_sig.at(entry.first);
+    if (entry.second != exp_sig)
+      fails.push_back(signature_record(entry.first, run.plan.ctrl, entry.second, exp_sig,
+                                       run.end_cycle));
+  }
+
+  LogConfig cfg;
+  cfg.diag_inst = static_cast<int>(apb_read_ok(tb, ctx, SMB_DIAG_INST, "DIAG_INST") & 0x3Fu);
+  const LogOutcome outcome = fail_tree(fails, cfg);
+  const uint32_t status = log_status(tb, ctx);
+  const uint32_t overflow = apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW");
+  ctx.check(SMB_LST_COUNT(status) == outcome.logged.size(), "LOG_STATUS 0x%08x, %zu records expected",
+            status, outcome.logged.size());
+  ctx.check(overflow == outcome.overflow, "OVERFLOW %u, model %llu", overflow,
+            static_cast<unsigned long long>(outcome.overflow));
+  if (outcome.logged.empty() || SMB_LST_COUNT(status) == 0) return;
+  log_check_records(ctx, "oldest log", {log_read_entry(tb, ctx)}, {outcome.logged.front()});
+}
+
+bool march_check_model_contents(Tb& tb, TestCtx& ctx, const MarchRun& run) {
+  bool same = true;
+  for (int inst : run.plan.members) {
+    if (tb.shape_of(inst) == Shape::D) continue;
+    const auto found = run.after.find(inst);
+    if (!ctx.check(found != run.after.end(), "inst %d: no model macro after the run", inst))
+      return false;
+    same &= same_cells(ctx, inst, tb.mem(inst), found->second, "the model after the run");
+  }
+  return same;
+}
+
+bool march_check_contents(Tb& tb, TestCtx& ctx, const MarchRun& run) {
+  bool same = true;
+  for (int inst : run.plan.members) {
+    if (tb.shape_of(inst) == Shape::D) continue;
+    const auto found = run.before.find(inst);
+    if (!ctx.check(found != run.before.end(), "inst %d: no contents from the invoke", inst))
+      return false;
+    same &= same_cells(ctx, inst, tb.mem(inst), found->second, "the contents at the invoke");
+  }
+  return same;
 }
 
 // ============================================================================

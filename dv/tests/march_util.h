@@ -29,6 +29,7 @@ struct MarchGroup {
   int      bg_kind[kMaxBg] = {};
   uint32_t seed = 1;
   std::vector<uint32_t> ucode;      // user program for PROG_USER
+  bool     transparent = false;     // GROUP_CFG.TRANSPARENT
 };
 
 // TOPO reset values with ROW_BITS cut to `row_bits` (0 keeps the full depth)
@@ -49,6 +50,7 @@ struct MarchRun {
   bool     started = false;
   std::vector<uint64_t> frozen;        // frozen pin cycles, relative to s
   std::map<int, LaneResult> result;    // per member instance
+  std::map<int, MacroModel> after;     // per member, the model's macro after the run
   std::map<int, LaneResult> lane;      // per active shape, ops only
   uint64_t cmax = 0;
   std::map<int, uint64_t> exp_sig;     // per ROM member, as programmed
@@ -84,6 +86,10 @@ struct MarchChecks {
                           // 18 ops per word and the concurrent pairs (built-in two-port)
   bool fails  = true;     // dyn_fail cycles, fail registers and ROM signatures
   bool done   = true;     // mbist_done at s + Cmax - 1 + 8 + frozen cycles
+  // transparent runs: the member macros against the model's, and the log
+  // against the fail tree (count mode only)
+  bool contents = true;
+  bool log      = true;
 };
 
 void march_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& checks = {});
@@ -97,6 +103,27 @@ void march_check_march_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst)
 void march_check_two_port_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst);
 void march_check_fails(Tb& tb, TestCtx& ctx, const MarchRun& run);
 void march_check_done(Tb& tb, TestCtx& ctx, const MarchRun& run);
+
+// ----------------------------------------------------------------------------
+// Transparent runs
+// ----------------------------------------------------------------------------
+// the lane that broke a rule first, or null when none did
+const LaneResult* march_rule_error(const MarchRun& run);
+
+// built-in transparent March C+: 22 ops per word per background, no write in
+// the prediction pass, and r, bubble, w, r on one word four times per background
+void march_check_transparent_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst);
+// GROUP_ERROR, STATUS.ERROR and the group's end after a rule error: the pins
+// stop within 3 cycles of the first break and done follows within 16
+void march_check_rule_error(Tb& tb, TestCtx& ctx, const MarchRun& run);
+// the log and OVERFLOW against the fail tree over the run's fails, count mode
+void march_check_log(Tb& tb, TestCtx& ctx, const MarchRun& run);
+// every cell of each member's macro, spare rows and spare I/O included,
+// against the model's macro after the run
+bool march_check_model_contents(Tb& tb, TestCtx& ctx, const MarchRun& run);
+// every cell of each member's macro against its content at the invoke, as a
+// fault-free transparent run must leave it; ROM members are left out
+bool march_check_contents(Tb& tb, TestCtx& ctx, const MarchRun& run);
 
 // test ops of an instance at the pins, functional ones left out
 std::vector<PinOp> march_test_ops(const Tb& tb, int inst);

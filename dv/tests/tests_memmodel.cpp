@@ -1,6 +1,7 @@
 // ============================================================================
 // tests_memmodel.cpp : macro model placement, repair and faults
 // ============================================================================
+#include <algorithm>
 #include <random>
 #include <stdexcept>
 #include <string>
@@ -291,6 +292,79 @@ SMB_TEST(memmodel_rom_and_seeds, CFG_BOTH) {
     }
     ctx.check(same, "one seed gives one content");
     ctx.check(differ, "another seed gives other content");
+}
+
+// A dead write port loses every write, masked or not, on every shape that
+// can be written, and clear_faults() brings it back.
+SMB_TEST(memmodel_dead_write, CFG_BOTH) {
+    std::mt19937_64 random(ctx.seed);
+    for (Shape shape : {Shape::A, Shape::B, Shape::C}) {
+        MacroModel m(shape, default_topo(shape), 81);
+        const MacroModel before = m;
+        Fault f;
+        f.kind = Fault::DeadWrite;
+        m.add_fault(f);
+        bool lost = true;
+        for (uint64_t cyc = 1; cyc < 400 && lost; ++cyc) {
+            const uint32_t addr = uint32_t(random() % (uint64_t(m.rows()) * m.mux()));
+            const bool spare = shape != Shape::C && cyc % 5 == 0;
+            Bits data, mask = m.full_mask();
+            for (int w = 0; w < Bits::kWords; ++w) data.w[w] = random();
+            if (cyc % 2) mask = data ^ m.full_mask();
+            m.write(cyc, addr, spare, data.masked(m.macro_w()), mask.masked(m.macro_w()));
+            lost = m.read(cyc + 1, addr, spare) == before.peek(addr, spare);
+        }
+        bool cells = true;
+        for (int row = 0; row < m.phys_rows() && cells; ++row)
+            for (int col = 0; col < m.phys_cols(); ++col) cells &= m.cell(row, col) == before.cell(row, col);
+        ctx.check(lost && cells, "shape %s: a write reached the macro with a dead write port", shape_name(shape));
+
+        m.clear_faults();
+        const Bits word = word_with({0, 5, shape == Shape::A ? 71 : 127});
+        m.write(500, 3, false, word, m.full_mask());
+        ctx.check(m.read(501, 3, false) == word, "shape %s: writes still lost after clear_faults",
+                  shape_name(shape));
+    }
+
+    // the register file read port keeps reading next to a dead write port
+    MacroModel rf(Shape::C, default_topo(Shape::C), 83);
+    Fault f;
+    f.kind = Fault::DeadWrite;
+    rf.add_fault(f);
+    const Bits old = rf.peek(17, false);
+    ctx.check(rf.read_concurrent(1, 17, 17, Bits::ones(128), rf.full_mask()) == old, "concurrent read");
+    rf.write(1, 17, false, Bits::ones(128), rf.full_mask());
+    ctx.check(rf.read(2, 17, false) == old, "register file write not lost");
+}
+
+// A transparent test needs live data, so every instance of the harness
+// starts from its own random contents.
+SMB_TEST(memmodel_instance_contents, CFG_BOTH) {
+    std::vector<int> ones(tb.num_inst(), 0);
+    bool distinct = true;
+    for (int i = 0; i < tb.num_inst(); ++i) {
+        const MacroModel& a = tb.mem(i);
+        const uint32_t words = uint32_t(a.rows()) * uint32_t(a.mux());
+        for (uint32_t addr = 0; addr < words; addr += 7) ones[i] += a.peek(addr, false).popcount();
+        for (int j = 0; j < i; ++j) {
+            const MacroModel& b = tb.mem(j);
+            if (a.shape() != b.shape()) continue;
+            bool differ = false;
+            for (uint32_t addr = 0; addr < words && !differ; ++addr)
+                differ = a.peek(addr, false) != b.peek(addr, false);
+            if (!ctx.check(differ, "instances %d and %d hold the same contents", j, i)) distinct = false;
+        }
+        if (a.shape() == Shape::D) continue;
+        // about half of the sampled bits are ones
+        const double sampled = double((words + 6) / 7) * a.macro_w();
+        ctx.check(ones[i] > 0.45 * sampled && ones[i] < 0.55 * sampled,
+                  "instance %d: %d ones in %.0f sampled bits", i, ones[i], sampled);
+    }
+    std::vector<uint64_t> seeds;
+    for (int i = 0; i < tb.num_inst(); ++i) seeds.push_back(tb.mem(i).init_seed());
+    std::sort(seeds.begin(), seeds.end());
+    ctx.check(distinct && std::adjacent_find(seeds.begin(), seeds.end()) == seeds.end(),
+              "instances share a content seed");
 }
 
 // ============================================================================

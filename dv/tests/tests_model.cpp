@@ -867,3 +867,707 @@ SMB_TEST(model_port_interaction_detect, CFG_BOTH) {
   }
   ctx.check(variants == 16, "%d variants", variants);
 }
+
+// ============================================================================
+// Transparent test (section 22)
+// ============================================================================
+namespace {
+
+LaneCfg transparent_lane(Shape shape, const Topo& topo, int backgrounds,
+                         std::vector<uint32_t> program = transparent_march_cp_program()) {
+  LaneCfg cfg;
+  cfg.shape = shape;
+  cfg.topo = topo;
+  cfg.bg_count = backgrounds;
+  cfg.program = std::move(program);
+  cfg.transparent = true;
+  return cfg;
+}
+
+Topo random_topo(Shape shape, std::mt19937_64& random, int max_rows) {
+  Topo topo = plain_topo(shape, 1 + static_cast<int>(random() % max_rows));
+  topo.twist = random() & 1;
+  topo.mirror = random() & 1;
+  topo.scr_row = random() & 1;
+  topo.scr_col = random() & 1;
+  return topo;
+}
+
+// cells that differ between two macros, spare rows and spare I/O included
+uint64_t cells_changed(const MacroModel& a, const MacroModel& b) {
+  uint64_t changed = 0;
+  for (int row = 0; row < a.phys_rows(); ++row)
+    for (int col = 0; col < a.phys_cols(); ++col) changed += a.cell(row, col) != b.cell(row, col);
+  return changed;
+}
+
+// A program that keeps R1 to R3: every element starts with a read of the
+// state, and the state is true again at LOOP and END.
+std::vector<uint32_t> random_transparent_program(std::mt19937_64& random) {
+  std::vector<uint32_t> words;
+  const int elements = 1 + static_cast<int>(random() % 4);
+  bool state = false;
+  for (int e = 0; e < elements; ++e) {
+    // a loop start must begin with the true state, as a taken LOOP does
+    const bool mark = !state && random() % 2;
+    std::vector<OpSpec> ops = {{false, state}};
+    const int count = 1 + static_cast<int>(random() % kMaxOps);
+    while (static_cast<int>(ops.size()) < count) {
+      if (random() % 2) {
+        state = random() & 1;
+        ops.push_back({true, state});
+      } else {
+        ops.push_back({false, state});
+      }
+    }
+    if (e + 1 == elements && state) {
+      if (ops.size() == static_cast<size_t>(kMaxOps)) ops.pop_back();
+      ops.push_back({true, false});
+      state = false;
+    }
+    const AddrOrder order = static_cast<AddrOrder>(random() % 3);
+    words.push_back(encode_element(order, random() & 1, ops, mark));
+    if (random() % 4 == 0) words.push_back(encode_pause(1 + random() % 20));
+    if (random() % 5 == 0) words.push_back(encode_wait());
+  }
+  if (random() % 3) words.push_back(encode_loop());
+  words.push_back(encode_end());
+  return words;
+}
+
+// P of section 22.2 bit by bit from the cell parities
+Bits spec_pattern(Shape shape, const Topo& topo, const PassGeom& pass, uint32_t addr, int kind,
+                  uint32_t lfsr) {
+  Bits word;
+  for (int bit = 0; bit < shape_macro_width(shape); ++bit) {
+    const CellParity cell = cell_parity(topo, pass, addr, bit);
+    int value = 0;
+    switch (kind) {
+      case 0: value = 1; break;
+      case 1: value = cell.prow ^ cell.pcol; break;
+      case 2: value = cell.prow; break;
+      case 3: value = cell.pcol; break;
+      default: value = static_cast<int>((lfsr >> (bit % 32)) & 1); break;
+    }
+    word.set(bit, value != 0);
+  }
+  return word;
+}
+
+std::string fail_text(const LaneResult& result) {
+  return "signature " + Bits(result.signature).to_hex(64) + " predicted " +
+         Bits(result.predicted).to_hex(64) + ", " + std::to_string(result.fails.size()) +
+         " fails";
+}
+
+}  // namespace
+
+SMB_TEST(model_transparent_encoding, CFG_BOTH) {
+  // the encodings of the table in section 8.2
+  const std::vector<uint32_t> expected_words = {0x1080002Cu, 0x00800006u, 0x0280002Cu,
+                                                0x02800006u, 0x02000000u, 0x20000000u,
+                                                0x80000000u};
+  const std::vector<std::string> expected_text = {
+      "up/col (r0,w1,r1) MARK", "up/col (r1,w0,r0)", "down/col (r0,w1,r1)",
+      "down/col (r1,w0,r0)",    "down/col (r0)",     "LOOP",
+      "END"};
+  const std::vector<uint32_t> program = transparent_march_cp_program();
+  ctx.check(program == expected_words, "transparent March C+ words differ from the table");
+  int ops_per_word = 0;
+  int bubbles = 0;
+  for (size_t k = 0; k < program.size() && k < expected_text.size(); ++k) {
+    const Instr instr = decode_instr(program[k]);
+    ctx.check(instr_text(instr) == expected_text[k], "word %zu decodes as '%s'", k,
+              instr_text(instr).c_str());
+    if (instr.kind == InstrKind::Element) ops_per_word += instr.nops;
+    bubbles += transparent_bubbles(instr);
+  }
+  ctx.check(ops_per_word == 13 && bubbles == 4, "%d ops per word and %d bubbles", ops_per_word,
+            bubbles);
+  ctx.check(transparent_bubbles(decode_instr(encode_element(
+                AddrOrder::ColumnFast, false, parse_ops("r0,w1,w0,r0,r0,w1,r1,w0")))) == 3,
+            "a write after a write takes no bubble");
+
+  LaneCfg cfg = transparent_lane(Shape::C, plain_topo(Shape::C, 1), 2);
+  ctx.check(fetch_exact(cfg), "built-in transparent program is exact");
+}
+
+SMB_TEST(model_transparent_cost, CFG_BOTH) {
+  // section 22.6 worked by hand at full depth with one background
+  const uint64_t full[3] = {212996, 53252, 13316};
+  for (Shape shape : {Shape::A, Shape::B, Shape::C}) {
+    const LaneCfg cfg = transparent_lane(shape, default_topo(shape), 1);
+    const uint64_t hand = full[static_cast<int>(shape)];
+    ctx.check(lane_cost(cfg) == hand && run_lane(cfg, nullptr).cost == hand,
+              "%s at full depth: walk %llu, expected %llu", shape_name(shape),
+              static_cast<unsigned long long>(lane_cost(cfg)),
+              static_cast<unsigned long long>(hand));
+  }
+
+  for (Shape shape : {Shape::A, Shape::B, Shape::C}) {
+    for (int row_bits : {1, 2, 4, shape_full_row_bits(shape)}) {
+      for (int backgrounds : {1, 3, 8}) {
+        LaneCfg cfg = transparent_lane(shape, plain_topo(shape, row_bits), backgrounds);
+        for (int k = 0; k < backgrounds; ++k) cfg.bg_kind[k] = k % 5;
+        const uint64_t words = 1ull << (row_bits + shape_full_col_bits(shape));
+        const LaneResult result = run_lane(cfg, nullptr);
+        const uint64_t closed = transparent_march_cp_closed_form(words, backgrounds);
+        const uint64_t predict = static_cast<uint64_t>(backgrounds) * (9 * words + 1) + 1;
+        ctx.check(result.cost == closed && lane_cost(cfg) == closed,
+                  "%s rows %d bg %d: interpreter %llu, walk %llu, closed form %llu",
+                  shape_name(shape), row_bits, backgrounds,
+                  static_cast<unsigned long long>(result.cost),
+                  static_cast<unsigned long long>(lane_cost(cfg)),
+                  static_cast<unsigned long long>(closed));
+        ctx.check(result.end_offset == closed - 1 && result.test_start == predict,
+                  "%s rows %d bg %d: test pass from %llu, END in %llu", shape_name(shape),
+                  row_bits, backgrounds, static_cast<unsigned long long>(result.test_start),
+                  static_cast<unsigned long long>(result.end_offset));
+
+        // 9 prediction reads, 13 test ops, main array only
+        std::map<uint32_t, int> per_word;
+        bool main_only = true;
+        for (const ModelOp& op : result.ops) {
+          ++per_word[op.addr];
+          main_only &= !op.spare && op.pass == 1 && op.predict == (op.offset < predict);
+        }
+        bool counts = per_word.size() == words;
+        for (const auto& entry : per_word) counts &= entry.second == 22 * backgrounds;
+        ctx.check(counts && main_only, "%s rows %d bg %d: not 22 main ops per word and background",
+                  shape_name(shape), row_bits, backgrounds);
+
+        // every op inside its step
+        size_t op = 0;
+        bool inside = true;
+        for (const ModelStep& step : result.steps)
+          while (op < result.ops.size() && result.ops[op].offset < step.start + step.cost) {
+            inside &= result.ops[op].offset >= step.start && result.ops[op].instr == step.instr;
+            ++op;
+          }
+        ctx.check(inside && op == result.ops.size(), "%s: ops outside their steps",
+                  shape_name(shape));
+      }
+    }
+  }
+
+  // hand-worked user program on eight words, two backgrounds, waits of 9 and 4:
+  // prediction 2 x (24 + 1 + 1 + 16 + 1) + 1, test 2 x (56 + 5 + 16 + 1) + 9 + 4 + 1
+  LaneCfg user = transparent_lane(
+      Shape::C, plain_topo(Shape::C, 1), 2,
+      {encode_element(AddrOrder::ColumnFast, false, parse_ops("r0,w1,r1,w0,r0")),
+       encode_pause(5), encode_wait(),
+       encode_element(AddrOrder::ColumnFast, true, parse_ops("r0,r0")), encode_loop(),
+       encode_end()});
+  user.wait_cycles = {9, 4};
+  const LaneResult result = run_lane(user, nullptr);
+  ctx.check(result.cost == 257 && lane_cost(user) == 257 && result.test_start == 87,
+            "user program: cost %llu, walk %llu, test pass from %llu",
+            static_cast<unsigned long long>(result.cost),
+            static_cast<unsigned long long>(lane_cost(user)),
+            static_cast<unsigned long long>(result.test_start));
+  std::vector<uint64_t> costs;
+  for (const ModelStep& step : result.steps) costs.push_back(step.cost);
+  ctx.check(list_text64(costs) ==
+                "24,1,1,16,1,24,1,1,16,1,1,56,5,9,16,1,56,5,4,16,1,1",
+            "step costs %s", list_text64(costs).c_str());
+
+  // shape D ignores TRANSPARENT
+  LaneCfg rom = transparent_lane(Shape::D, plain_topo(Shape::D, 2), 2, rom_read_program());
+  LaneCfg plain_rom = rom;
+  plain_rom.transparent = false;
+  const LaneResult with = run_lane(rom, nullptr);
+  const LaneResult without = run_lane(plain_rom, nullptr);
+  bool same = !with.transparent && with.cost == without.cost &&
+              with.ops.size() == without.ops.size();
+  for (size_t k = 0; same && k < with.ops.size(); ++k)
+    same = with.ops[k].offset == without.ops[k].offset && with.ops[k].addr == without.ops[k].addr;
+  ctx.check(same, "shape D does not ignore TRANSPARENT");
+}
+
+SMB_TEST(model_transparent_patterns, CFG_BOTH) {
+  // the lane code of an inverted operation expands to P bit by bit; a true
+  // operation sends zero
+  std::mt19937_64 random(ctx.seed);
+  for (int trial = 0; trial < 2000; ++trial) {
+    const Shape shape = static_cast<Shape>(random() % 3);
+    const Topo topo = random_topo(shape, random, shape_full_row_bits(shape));
+    const PassGeom pass = lane_passes(shape, topo).back();
+    const uint32_t addr = static_cast<uint32_t>(random() % pass.words);
+    const int kind = static_cast<int>(random() % 5);
+    const uint32_t lfsr = static_cast<uint32_t>(random());
+    const Bits want = spec_pattern(shape, topo, pass, addr, kind, lfsr);
+    const Bits seen = transparent_pattern(shape, topo, pass, addr, kind, lfsr);
+    const LaneCode quiet = transparent_code(topo, pass, addr, kind, lfsr, false);
+    if (!ctx.check(seen == want && !quiet.lfsr_sel && !quiet.x_even && !quiet.x_odd &&
+                       expand_code(quiet, shape_macro_width(shape)) == Bits(),
+                   "shape %s addr %u kind %d: pattern %s, expected %s", shape_name(shape), addr,
+                   kind, seen.to_hex(shape_macro_width(shape)).c_str(),
+                   want.to_hex(shape_macro_width(shape)).c_str()))
+      break;
+  }
+
+  // solid complements every bit whatever the scramble
+  const Topo topo_a = default_topo(Shape::A);
+  const PassGeom main_a = lane_passes(Shape::A, topo_a).back();
+  ctx.check(transparent_pattern(Shape::A, topo_a, main_a, 9, 0, 1) == Bits::ones(74),
+            "solid pattern on shape A");
+
+  // the signature steps once per 64 data bits, bits at W and above taken as
+  // zero: worked by hand, step 0 loads word 0 and step 1 shifts bit 63 out
+  Bits data;
+  data.w[0] = 0x8000000000000001ull;
+  data.w[1] = 0xF00FFull;
+  data.w[2] = 0x10005ull;
+  ctx.check(transparent_misr_step(0, data, 72) == 0xE6ull, "72-bit step");
+  ctx.check(transparent_misr_step(0, data, 128) == 0xF00E6ull, "128-bit step");
+  ctx.check(transparent_misr_step(0, data, 144) == 0x1E01C9ull, "144-bit step");
+  ctx.check(transparent_misr_step(1ull << 63, Bits(), 64) == 0x1Bull, "feedback polynomial");
+  Bits high;
+  high.set(100, true);
+  ctx.check(transparent_misr_step(0, high, 72) == 0, "bits at W and above are ignored");
+}
+
+SMB_TEST(model_transparent_sequence, CFG_BOTH) {
+  // shape C with eight words (rows 0 and 1 of four columns), one solid
+  // background: the ops of each word in cycle order, with '.' for a bubble
+  const Topo topo = plain_topo(Shape::C, 1);
+  LaneCfg cfg = transparent_lane(
+      Shape::C, topo, 1,
+      {encode_element(AddrOrder::ColumnFast, false, parse_ops("r0,w1,r1,w0,r0")),
+       encode_element(AddrOrder::ColumnFast, true, parse_ops("r0,w1,w0,r0")), encode_end()});
+  MacroModel mem(Shape::C, topo, 71);
+  const MacroModel before = mem;
+  const LaneResult result = run_lane(cfg, &mem);
+
+  // prediction element 0 at 0..23, element 1 at 24..39, END 40; test from 41
+  auto element_map = [&](bool predict, int instr) {
+    std::string map;
+    uint64_t first = 0;
+    bool started = false;
+    for (const ModelOp& op : result.ops) {
+      if (op.predict != predict || op.instr != instr) continue;
+      if (!started) first = op.offset;
+      started = true;
+      while (first + map.size() < op.offset) map += '.';
+      map += op.we ? 'w' : 'r';
+    }
+    return map;
+  };
+  ctx.check(result.test_start == 41, "test pass from %llu",
+            static_cast<unsigned long long>(result.test_start));
+  const std::string predict0 = element_map(true, 0);
+  const std::string predict1 = element_map(true, 1);
+  const std::string test0 = element_map(false, 0);
+  const std::string test1 = element_map(false, 1);
+  std::string want0, want1;
+  for (int k = 0; k < 8; ++k) {
+    want0 += "r.wr.wr";
+    want1 += "r.wwr";
+  }
+  ctx.check(predict0 == std::string(24, 'r') && predict1 == std::string(16, 'r'),
+            "prediction elements: %s and %s", predict0.c_str(), predict1.c_str());
+  ctx.check(test0 == want0, "test element 0: %s", test0.c_str());
+  ctx.check(test1 == want1, "test element 1: %s", test1.c_str());
+
+  // word by word: addresses, op indices, offsets and pin data
+  const Bits ones = Bits::ones(128);
+  bool ok = true;
+  std::string why;
+  for (const ModelOp& op : result.ops) {
+    if (op.predict) {
+      ok = op.data == Bits() && !op.we;
+      if (!ok) why = "prediction op at " + std::to_string(op.offset);
+    } else {
+      const bool first = op.instr == 0;
+      const uint64_t start = result.test_start + (first ? 0 : 56);
+      const uint32_t step = static_cast<uint32_t>((op.offset - start) / (first ? 7 : 5));
+      const uint32_t addr = first ? step : 7 - step;
+      const Bits d = before.peek(addr, false);
+      static const int kSlot0[] = {0, 2, 3, 5, 6};
+      static const int kSlot1[] = {0, 2, 3, 4};
+      const uint64_t slot = (op.offset - start) % (first ? 7 : 5);
+      const Instr instr = decode_instr(cfg.program[op.instr]);
+      const bool inverted = instr.invert[op.op];
+      const Bits want = op.we ? (inverted ? d ^ ones : d) : (inverted ? ones : Bits());
+      ok = op.addr == addr && static_cast<int>(slot) == (first ? kSlot0 : kSlot1)[op.op] &&
+           op.data == want;
+      if (!ok)
+        why = "test op " + std::to_string(op.op) + " of instruction " + std::to_string(op.instr) +
+              " at " + std::to_string(op.offset) + " addr " + std::to_string(op.addr);
+    }
+    if (!ok) break;
+  }
+  ctx.check(ok, "%s", why.c_str());
+  ctx.check(result.fails.empty() && result.signature == result.predicted &&
+                cells_changed(mem, before) == 0,
+            "fault-free run: %s", fail_text(result).c_str());
+}
+
+SMB_TEST(model_transparent_fault_free, CFG_BOTH) {
+  // every background list, random contents and topologies, the built-in and
+  // random rule-keeping programs: signature == predicted and the contents
+  // unchanged bit for bit
+  std::mt19937_64 random(ctx.seed);
+  int runs = 0;
+  for (int list = 0; list < 16; ++list) {
+    LaneCfg base;
+    base.bg_count = list < 5 ? 1 : list == 5 ? 5 : 1 + static_cast<int>(random() % kMaxBg);
+    for (int k = 0; k < kMaxBg; ++k)
+      base.bg_kind[k] = list < 5 ? list : list == 5 ? k % 5 : static_cast<int>(random() % 5);
+    base.seed = static_cast<uint32_t>(random());
+    for (Shape shape : {Shape::A, Shape::B, Shape::C}) {
+      for (int variant = 0; variant < 2; ++variant) {
+        LaneCfg cfg = base;
+        cfg.shape = shape;
+        cfg.topo = random_topo(shape, random, 3);
+        cfg.transparent = true;
+        cfg.program =
+            variant == 0 ? transparent_march_cp_program() : random_transparent_program(random);
+        for (int k = 0; k < 4; ++k) cfg.wait_cycles.push_back(1 + random() % 30);
+        MacroModel mem(shape, cfg.topo, random());
+        const MacroModel before = mem;
+        const LaneResult result = run_lane(cfg, &mem);
+        ++runs;
+
+        // write data is d XOR the write's pattern, data bits only
+        const PassGeom pass = lane_passes(shape, cfg.topo).back();
+        const Bits data_mask = Bits::ones(shape_data_width(shape));
+        size_t predict_reads = 0, test_reads = 0;
+        bool writes_ok = true;
+        uint32_t lfsr = lfsr_seed_value(cfg.seed);
+        int bg = 0;
+        for (const ModelOp& op : result.ops) {
+          if (op.bg != bg) {
+            lfsr = op.bg == 0 ? lfsr_seed_value(cfg.seed) : lfsr_step(lfsr);
+            bg = op.bg;
+          }
+          if (op.predict) {
+            writes_ok &= !op.we;
+            ++predict_reads;
+            continue;
+          }
+          if (!op.we) {
+            ++test_reads;
+            continue;
+          }
+          const bool inverted = decode_instr(cfg.program[op.instr]).invert[op.op];
+          const Bits pattern =
+              inverted ? spec_pattern(shape, cfg.topo, pass, op.addr, cfg.bg_kind[op.bg], lfsr)
+                       : Bits();
+          writes_ok &= op.data == ((before.peek(op.addr, false) ^ pattern) & data_mask);
+        }
+        const uint64_t changed = cells_changed(mem, before);
+        if (!ctx.check(!result.rule_error && result.fails.empty() &&
+                           result.signature == result.predicted && result.predicted != 0 &&
+                           changed == 0 && writes_ok && predict_reads == test_reads &&
+                           predict_reads > 0,
+                       "list %d shape %s variant %d: %s, %llu cells changed, writes %s, reads "
+                       "%zu and %zu, rule %d",
+                       list, shape_name(shape), variant, fail_text(result).c_str(),
+                       static_cast<unsigned long long>(changed), writes_ok ? "ok" : "wrong",
+                       predict_reads, test_reads, result.rule))
+          return;
+      }
+    }
+  }
+  ctx.note("%d fault-free transparent runs", runs);
+}
+
+SMB_TEST(model_transparent_rules, CFG_BOTH) {
+  // each rule broken at a known instruction: the lane stops there, in the
+  // prediction pass, before any write
+  const AddrOrder col = AddrOrder::ColumnFast;
+  struct Case {
+    const char* name;
+    std::vector<uint32_t> program;
+    int rule;
+    int instr;
+    uint64_t words_before;    // prediction reads ahead of the break, in words
+    uint64_t cycles_before;   // and other instructions
+  };
+  std::vector<uint32_t> past_end = {encode_element(col, false, parse_ops("r0,w1"))};
+  for (int k = 1; k < kUcodeDepth; ++k) past_end.push_back(encode_element(col, false, parse_ops("r1")));
+  const std::vector<Case> cases = {
+      {"R1 first element", {encode_element(col, false, parse_ops("w0")), encode_end()}, 1, 0, 0, 0},
+      {"R1 later element",
+       {encode_element(col, false, parse_ops("r0")), encode_element(col, true, parse_ops("w1,r1")),
+        encode_end()}, 1, 1, 1, 0},
+      {"R2 inside an element", {encode_element(col, false, parse_ops("r0,w1,r0")), encode_end()},
+       2, 0, 0, 0},
+      {"R2 across elements",
+       {encode_element(col, false, parse_ops("r0,w1")), encode_pause(40),
+        encode_element(col, false, parse_ops("r0,w0")), encode_end()}, 2, 2, 1, 1},
+      {"R3 at LOOP",
+       {encode_element(col, false, parse_ops("r0,w1"), true), encode_wait(), encode_loop(),
+        encode_end()}, 3, 2, 1, 1},
+      {"R3 at END", {encode_element(col, false, parse_ops("r0,w1,r1")), encode_end()}, 3, 1, 2, 0},
+      {"R3 past word 63", past_end, 3, -1, 64, 0},
+  };
+
+  std::mt19937_64 random(ctx.seed);
+  for (const Case& test : cases) {
+    for (Shape shape : {Shape::A, Shape::B, Shape::C}) {
+      const Topo topo = random_topo(shape, random, 2);
+      const uint64_t words = 1ull << (topo.row_bits + topo.col_bits);
+      LaneCfg cfg = transparent_lane(shape, topo, 2, test.program);
+      cfg.bg_kind[1] = 4;
+      MacroModel mem(shape, topo, random());
+      const MacroModel before = mem;
+      const LaneResult result = run_lane(cfg, &mem);
+      const uint64_t at = test.words_before * words + test.cycles_before;
+      bool reads_only = true;
+      for (const ModelOp& op : result.ops) reads_only &= op.predict && !op.we && op.offset < at;
+      ctx.check(result.rule_error && result.rule == test.rule && result.error_instr == test.instr &&
+                    result.error_offset == at && result.end_offset == at && result.cost == at &&
+                    reads_only && result.ops.size() == test.words_before * words &&
+                    result.fails.empty() && !result.aborted && cells_changed(mem, before) == 0,
+                "%s on shape %s: rule %d instr %d at %llu with %zu ops, expected rule %d instr %d "
+                "at %llu",
+                test.name, shape_name(shape), result.rule, result.error_instr,
+                static_cast<unsigned long long>(result.error_offset), result.ops.size(), test.rule,
+                test.instr, static_cast<unsigned long long>(at));
+      ctx.check(lane_cost(cfg) == at, "%s on shape %s: walk stops at %llu", test.name,
+                shape_name(shape), static_cast<unsigned long long>(lane_cost(cfg)));
+
+      // frozen cycles ahead of the break delay it
+      const LaneResult frozen = run_lane(cfg, nullptr, {0, 1, 2});
+      ctx.check(frozen.rule_error && frozen.error_offset == at + 3,
+                "%s on shape %s: break at %llu with three frozen cycles", test.name,
+                shape_name(shape), static_cast<unsigned long long>(frozen.error_offset));
+    }
+  }
+
+  // the ROM lane keeps no rules, and a standard lane ignores them
+  LaneCfg rom = transparent_lane(Shape::D, plain_topo(Shape::D, 1), 1,
+                                 {encode_element(col, false, parse_ops("w0")), encode_end()});
+  ctx.check(!run_lane(rom, nullptr).rule_error, "shape D checked the rules");
+  LaneCfg standard = transparent_lane(Shape::A, plain_topo(Shape::A, 1), 1,
+                                      {encode_element(col, false, parse_ops("w0")), encode_end()});
+  standard.transparent = false;
+  ctx.check(!run_lane(standard, nullptr).rule_error, "a standard lane checked the rules");
+}
+
+SMB_TEST(model_transparent_faults, CFG_BOTH) {
+  // with the solid background in the list a stuck cell, a stuck word and a
+  // dead write port all give signature != predicted, as one fail at the END
+  std::mt19937_64 random(ctx.seed);
+  const int lists[3][3] = {{0, 0, 0}, {1, 0, 4}, {4, 2, 0}};
+  const int counts[3] = {1, 2, 3};
+  int caught = 0;
+  for (Shape shape : {Shape::A, Shape::B, Shape::C}) {
+    for (int list = 0; list < 3; ++list) {
+      for (int kind = 0; kind < 3; ++kind) {
+        Topo topo = default_topo(shape);
+        topo.row_bits = 2;
+        LaneCfg cfg = transparent_lane(shape, topo, counts[list]);
+        for (int k = 0; k < 3; ++k) cfg.bg_kind[k] = lists[list][k];
+        cfg.seed = static_cast<uint32_t>(random());
+        MacroModel mem(shape, topo, random());
+        const uint32_t words = 1u << (topo.row_bits + topo.col_bits);
+        const uint32_t addr = static_cast<uint32_t>(random() % words);
+        Fault fault;
+        const char* name = "";
+        if (kind == 0) {
+          name = "stuck cell";
+          fault.kind = Fault::StuckAt;
+          fault.prow = mem.prow_of(addr, false);
+          fault.pcol = mem.pcol_of(addr, static_cast<int>(random() % shape_data_width(shape)));
+          fault.value = random() & 1;
+        } else if (kind == 1) {
+          name = "stuck word";
+          fault.kind = Fault::StuckWord;
+          fault.addr = addr;
+          for (int w = 0; w < Bits::kWords; ++w) fault.word.w[w] = random();
+          fault.word = fault.word.masked(shape_macro_width(shape));
+        } else {
+          name = "dead write";
+          fault.kind = Fault::DeadWrite;
+        }
+        mem.add_fault(fault);
+        const LaneResult result = run_lane(cfg, &mem);
+
+        bool tag = result.fails.size() == 1;
+        if (tag) {
+          const ModelFail& fail = result.fails[0];
+          tag = fail.offset == result.end_offset && result.end_offset + 1 == result.cost &&
+                fail.dyn_offset() == result.end_offset + 3 &&
+                fail.failing_bits == Bits(result.signature ^ result.predicted) &&
+                fail.pass == 1 && fail.bg == 0 && fail.instr == 63 && fail.op == 7 &&
+                fail.addr == (1u << shape_addr_width(shape)) - 1 && !fail.spare_fail &&
+                result.inst_fail() && !result.spare_fail() && !ra_final_work(shape, result);
+        }
+        if (ctx.check(result.signature != result.predicted && tag,
+                      "%s on shape %s, list %d: %s", name, shape_name(shape), list,
+                      fail_text(result).c_str()))
+          ++caught;
+      }
+    }
+  }
+  ctx.check(caught == 27, "%d of 27 faults caught", caught);
+
+  // a checkerboard alone complements half of the cells, so a stuck cell with
+  // P = 0 escapes, and the spare rows and spare I/O are not tested at all
+  Topo topo = default_topo(Shape::A);
+  topo.row_bits = 2;
+  LaneCfg checker = transparent_lane(Shape::A, topo, 1);
+  checker.bg_kind[0] = 1;
+  const PassGeom pass = lane_passes(Shape::A, topo).back();
+  for (int p : {0, 1}) {
+    MacroModel mem(Shape::A, topo, 90 + p);
+    uint32_t addr = 0;
+    int bit = 0;
+    for (uint32_t a = 0; a < pass.words; ++a)
+      for (int b = 0; b < 72; ++b)
+        if (spec_pattern(Shape::A, topo, pass, a, 1, 1).get(b) == (p != 0)) {
+          addr = a;
+          bit = b;
+        }
+    Fault fault;
+    fault.kind = Fault::StuckAt;
+    fault.prow = mem.prow_of(addr, false);
+    fault.pcol = mem.pcol_of(addr, bit);
+    fault.value = random() & 1;
+    mem.add_fault(fault);
+    const LaneResult result = run_lane(checker, &mem);
+    ctx.check(result.fails.empty() == (p == 0), "checkerboard, stuck cell with P = %d: %s", p,
+              fail_text(result).c_str());
+  }
+  for (bool spare_row : {true, false}) {
+    MacroModel mem(Shape::A, topo, 95);
+    Fault fault;
+    fault.kind = Fault::StuckAt;
+    fault.prow = spare_row ? mem.prow_of(8, true) : mem.prow_of(5, false);
+    fault.pcol = spare_row ? mem.pcol_of(8, 3) : mem.pcol_of(5, 73);
+    fault.value = !mem.cell(fault.prow, fault.pcol);
+    mem.add_fault(fault);
+    const LaneResult result = run_lane(transparent_lane(Shape::A, topo, 1), &mem);
+    ctx.check(result.fails.empty(), "stuck cell in a spare %s: %s", spare_row ? "row" : "I/O",
+              fail_text(result).c_str());
+  }
+}
+
+SMB_TEST(model_transparent_abort, CFG_BOTH) {
+  // shape C on eight words, solid then checkerboard: prediction 0..146, test
+  // pass from 147, its LOOPs at 283 and 420 and its END at 421
+  const Topo topo = plain_topo(Shape::C, 1);
+  LaneCfg cfg = transparent_lane(Shape::C, topo, 2);
+  cfg.bg_kind[1] = 1;
+  MacroModel fresh(Shape::C, topo, 33);
+  Fault dead;
+  dead.kind = Fault::DeadWrite;
+  fresh.add_fault(dead);
+  MacroModel nominal_mem = fresh;
+  const LaneResult nominal = run_lane(cfg, &nominal_mem);
+  ctx.check(nominal.test_start == 147 && nominal.cost == 422 && nominal.fails.size() == 1,
+            "nominal run: test pass from %llu, cost %llu, %s",
+            static_cast<unsigned long long>(nominal.test_start),
+            static_cast<unsigned long long>(nominal.cost), fail_text(nominal).c_str());
+  std::vector<uint64_t> loops;
+  for (const ModelStep& step : nominal.steps)
+    if (!step.predict && step.kind != InstrKind::Element) loops.push_back(step.start);
+  ctx.check(list_text64(loops) == "283,420,421", "test LOOP, LOOP and END at %s",
+            list_text64(loops).c_str());
+
+  // the ops of an aborted run are the nominal ones before `limit`
+  auto nominal_prefix = [&](const LaneResult& result, uint64_t limit) {
+    size_t count = 0;
+    while (count < nominal.ops.size() && nominal.ops[count].offset < limit) ++count;
+    bool same = result.ops.size() == count;
+    for (size_t k = 0; same && k < count; ++k)
+      same = result.ops[k].offset == nominal.ops[k].offset &&
+             result.ops[k].addr == nominal.ops[k].addr && result.ops[k].we == nominal.ops[k].we &&
+             result.ops[k].data == nominal.ops[k].data;
+    return same;
+  };
+
+  struct Case {
+    uint64_t abort;
+    uint64_t stop;
+    bool at_once;
+  };
+  const std::vector<Case> cases = {{0, 0, true},       {10, 9, true},       {146, 145, true},
+                                   {147, 283, false},  {152, 283, false},   {282, 283, false},
+                                   {283, 283, false},  {284, 420, false},   {421, 421, false}};
+  for (const Case& test : cases) {
+    LaneCfg aborted = cfg;
+    aborted.abort_offset = test.abort;
+    MacroModel mem = fresh;
+    MacroModel good(Shape::C, topo, 33);
+    const MacroModel before = good;
+    const LaneResult result = run_lane(aborted, &mem);
+    const LaneResult good_result = run_lane(aborted, &good);
+    const uint64_t limit = test.at_once ? test.abort : test.stop + 1;
+    bool writes = false;
+    for (const ModelOp& op : result.ops) writes |= op.we;
+    ctx.check(result.aborted && result.stop_offset == test.stop && result.end_offset == test.stop &&
+                  result.fails.empty() && nominal_prefix(result, limit) &&
+                  writes == !test.at_once,
+              "abort at %llu: stop %llu (expected %llu), %zu ops, %zu fails",
+              static_cast<unsigned long long>(test.abort),
+              static_cast<unsigned long long>(result.stop_offset),
+              static_cast<unsigned long long>(test.stop), result.ops.size(), result.fails.size());
+    ctx.check(cells_changed(good, before) == 0 && good_result.fails.empty() && good_result.aborted,
+              "abort at %llu: contents not back to d at the stop",
+              static_cast<unsigned long long>(test.abort));
+  }
+  LaneCfg late = cfg;
+  late.abort_offset = 422;
+  MacroModel late_mem = fresh;
+  const LaneResult done = run_lane(late, &late_mem);
+  ctx.check(!done.aborted && done.fails.size() == 1, "abort after the END: %s",
+            fail_text(done).c_str());
+
+  // After the abort PAUSE and WAIT take one cycle, and one under way ends at
+  // the abort. Prediction 0..70; test element 0 at 71..102, PAUSE 103..152,
+  // element 1 at 153..184, WAIT 185..214, LOOP 215.
+  LaneCfg idle = transparent_lane(
+      Shape::C, topo, 2,
+      {encode_element(AddrOrder::ColumnFast, false, parse_ops("r0,w1,r1"), true),
+       encode_pause(50), encode_element(AddrOrder::ColumnFast, false, parse_ops("r1,w0,r0")),
+       encode_wait(), encode_loop(), encode_end()});
+  idle.wait_cycles = {30, 30};
+  const LaneResult idle_nominal = run_lane(idle, nullptr);
+  ctx.check(idle_nominal.test_start == 71 && idle_nominal.cost == 362,
+            "PAUSE and WAIT program: test from %llu, cost %llu",
+            static_cast<unsigned long long>(idle_nominal.test_start),
+            static_cast<unsigned long long>(idle_nominal.cost));
+  auto test_costs = [](const LaneResult& result) {
+    std::vector<uint64_t> costs;
+    for (const ModelStep& step : result.steps)
+      if (!step.predict) costs.push_back(step.cost);
+    return costs;
+  };
+  const std::vector<std::pair<uint64_t, std::string>> idle_cases = {
+      {80, "32,1,32,1,1"}, {113, "32,10,32,1,1"}, {160, "32,50,32,1,1"}, {190, "32,50,32,5,1"}};
+  for (const auto& test : idle_cases) {
+    LaneCfg aborted = idle;
+    aborted.abort_offset = test.first;
+    MacroModel mem(Shape::C, topo, 35);
+    const MacroModel before = mem;
+    const LaneResult result = run_lane(aborted, &mem);
+    const std::string seen = list_text64(test_costs(result));
+    ctx.check(result.aborted && seen == test.second && cells_changed(mem, before) == 0 &&
+                  result.stop_offset == result.steps.back().start &&
+                  result.steps.back().kind == InstrKind::Loop,
+              "abort at %llu: test step costs %s, expected %s",
+              static_cast<unsigned long long>(test.first), seen.c_str(), test.second.c_str());
+  }
+
+  // frozen cycles after the abort delay the restore point
+  LaneCfg frozen_cfg = cfg;
+  frozen_cfg.abort_offset = 152;
+  const LaneResult frozen = run_lane(frozen_cfg, nullptr, {200, 201, 202, 203});
+  ctx.check(frozen.aborted && frozen.stop_offset == 287, "frozen restore point at %llu",
+            static_cast<unsigned long long>(frozen.stop_offset));
+
+  // a standard lane stops at once
+  LaneCfg standard = march_lane(Shape::C, topo, 1);
+  standard.abort_offset = 20;
+  MacroModel standard_mem(Shape::C, topo, 37);
+  const LaneResult cut = run_lane(standard, &standard_mem);
+  bool before_abort = !cut.ops.empty();
+  for (const ModelOp& op : cut.ops) before_abort &= op.offset < 20;
+  ctx.check(cut.aborted && before_abort && cut.ops.back().offset == 19 && cut.stop_offset == 19,
+            "standard lane aborted at 20: %zu ops, stop %llu", cut.ops.size(),
+            static_cast<unsigned long long>(cut.stop_offset));
+}

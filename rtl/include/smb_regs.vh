@@ -74,6 +74,7 @@
 `define SMB_GCFG_CTRL_HI         1
 `define SMB_GCFG_PROG_LO         4
 `define SMB_GCFG_PROG_HI         5
+`define SMB_GCFG_TP              8
 
 // INST_CFG[i] at INST_CFG + 4i
 `define SMB_ICFG_EN              0

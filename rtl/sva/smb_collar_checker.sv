@@ -9,6 +9,7 @@ module smb_collar_checker #(
     parameter WRITABLE     = 1,
     parameter DUAL_PORT    = 0,
     parameter HAS_COMPARE  = 1,
+    parameter HAS_TP       = 1,
     parameter RESULT_DELAY = `SMB_FAIL_DELAY
 ) (
     input wire              clk,
@@ -24,6 +25,12 @@ module smb_collar_checker #(
     input wire              lane_rd,
     input wire              lane_wr,
     input wire              lane_dual,
+    input wire              lane_cmp,
+    input wire              lane_tp_rd,
+    input wire              lane_tp_wr,
+    input wire              lane_sig_load,
+    input wire              lane_sig_check,
+    input wire [DATA_W-1:0] lane_data,
     input wire [ REQ_W-1:0] func_req,
     input wire              func_rd,
     input wire              func_wr,
@@ -39,27 +46,40 @@ module smb_collar_checker #(
     input wire              reg_rd,
     input wire              reg_wr,
     input wire              reg_dual,
+    input wire              reg_spare_wr,
+    input wire              reg_data_wr_all,
+    input wire              cmp_rd_valid,
     input wire              result_valid,
+    input wire              sig_dyn_fail,
     input wire              dyn_fail,
     input wire              fail_sticky
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  localparam FAIL_DELAY = `SMB_FAIL_DELAY;
+
   // ==========================================================================
   // Read history
   // ==========================================================================
   reg                     test_rd_req_reg;
+  reg                     sig_check_at_pins;
   reg  [RESULT_DELAY-1:0] rst_hist_reg;
   reg  [RESULT_DELAY-1:0] rd_hist_reg;
 
   wire                    test_rd_at_pins;
+  // the ROM collar has no fail of its own to trace back
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    fail_cause;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                    read_due;
   wire                    func_cycle;
   wire                    drop_cycle;
   wire                    test_cycle;
 
+  // a transparent read is not compared, so only lane_cmp expects a result
   always @(posedge clk) begin
-    test_rd_req_reg <= rst_n & test_sel & lane_rd;
+    test_rd_req_reg   <= rst_n & test_sel & lane_cmp;
+    sig_check_at_pins <= rst_n & test_sel & lane_sig_check;
   end
 
   generate
@@ -80,6 +100,7 @@ module smb_collar_checker #(
   // only when rst_n stayed high since the read. In scan mode a test read
   // still compares, against the macro's held read data.
   assign test_rd_at_pins = test_rd_req_reg & reg_rd;
+  assign fail_cause      = test_rd_at_pins | sig_check_at_pins;
   assign read_due        = rd_hist_reg[RESULT_DELAY-1] & (&rst_hist_reg);
   assign func_cycle      = rst_n & ~test_sel & (repair_ready | scan_mode);
   assign drop_cycle      = rst_n & ~test_sel & ~repair_ready & ~scan_mode;
@@ -195,13 +216,84 @@ module smb_collar_checker #(
   generate
     if (HAS_COMPARE != 0) begin : g_compare
       a_dyn_fail_needs_read :
-      assert property (disable iff (!rst_n) dyn_fail |-> $past(test_rd_at_pins, `SMB_FAIL_DELAY));
+      assert property (disable iff (!rst_n) dyn_fail |-> $past(fail_cause, FAIL_DELAY));
 
       a_sticky_set_by_fail :
       assert property (disable iff (!rst_n) (!fail_sticky ##1 fail_sticky) |-> dyn_fail);
 
       a_sticky_holds :
       assert property ((rst_n && fail_sticky && !clear_fail) |=> fail_sticky);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Transparent test
+  // ==========================================================================
+  generate
+    if (HAS_TP != 0) begin : g_transparent
+      // The data bits of the last transparent read XOR its pattern, rebuilt
+      // here from the pins. A write on the lane while the read data is on
+      // the pins takes that data, any later write the stored word.
+      reg  [DATA_W-1:0] pattern_pins_reg;
+      reg  [DATA_W-1:0] pattern_data_reg;
+      reg               tp_rd_pins_reg;
+      reg               tp_rd_data_reg;
+      reg  [DATA_W-1:0] held_reg;
+      reg               held_known_reg;
+      reg               tp_wr_pins_reg;
+      reg  [DATA_W-1:0] tp_wdata_reg;
+
+      wire [DATA_W-1:0] held_live = mem_rdata ^ pattern_data_reg;
+      wire [DATA_W-1:0] held_now = tp_rd_data_reg ? held_live : held_reg;
+
+      initial held_known_reg = 1'b0;
+
+      always @(posedge clk) begin
+        tp_rd_pins_reg <= rst_n & test_sel & lane_tp_rd;
+        tp_rd_data_reg <= rst_n & tp_rd_pins_reg;
+        tp_wr_pins_reg <= rst_n & test_sel & lane_tp_wr;
+        pattern_pins_reg <= lane_data;
+        pattern_data_reg <= pattern_pins_reg;
+        tp_wdata_reg <= held_now ^ lane_data;
+        if (tp_rd_data_reg) begin
+          held_reg       <= held_live;
+          held_known_reg <= held_known_reg | rst_n;
+        end
+      end
+
+      a_tp_read_not_compared :
+      assert property (disable iff (!rst_n) (test_cycle && lane_tp_rd) |-> ##2 !cmp_rd_valid);
+
+      a_tp_write_after_gap :
+      assert property (disable iff (!rst_n) (test_cycle && lane_tp_rd) |=> !lane_tp_wr);
+
+      a_tp_write_keeps_spare :
+      assert property ((test_cycle && lane_tp_wr) |=> !reg_spare_wr);
+
+      a_tp_write_all_data :
+      assert property ((test_cycle && lane_tp_wr) |=> reg_data_wr_all);
+
+      a_tp_write_data :
+      assert property (disable iff (!rst_n || !held_known_reg)
+          tp_wr_pins_reg |-> reg_wdata == tp_wdata_reg);
+
+      a_marker_no_op :
+      assert property ((test_cycle && (lane_sig_load || lane_sig_check)) |-> !lane_rd && !lane_wr);
+
+      a_sig_fail_after_check :
+      assert property (disable iff (!rst_n) sig_dyn_fail |-> $past(sig_check_at_pins, FAIL_DELAY));
+
+      a_sig_fail_alone :
+      assert property (disable iff (!rst_n) sig_dyn_fail |-> !result_valid);
+
+      c_tp_write_bypass :
+      cover property (@(posedge clk) rst_n && tp_wr_pins_reg && $past(tp_rd_data_reg));
+
+      c_tp_write_held :
+      cover property (@(posedge clk) rst_n && tp_wr_pins_reg && !$past(tp_rd_data_reg));
+
+      c_sig_fail :
+      cover property (@(posedge clk) rst_n && sig_dyn_fail);
     end
   endgenerate
 
@@ -216,6 +308,7 @@ bind smb_collar_sram smb_collar_checker #(
     .WRITABLE    (1),
     .DUAL_PORT   (0),
     .HAS_COMPARE (1),
+    .HAS_TP      (1),
     .RESULT_DELAY(`SMB_FAIL_DELAY)
 ) u_collar_checker (
     .clk(clk),
@@ -228,6 +321,12 @@ bind smb_collar_sram smb_collar_checker #(
     .lane_rd(lane_valid & ~lane_we),
     .lane_wr(lane_valid & lane_we),
     .lane_dual(1'b0),
+    .lane_cmp(lane_valid & ~lane_we & ~lane_tp),
+    .lane_tp_rd(lane_valid & ~lane_we & lane_tp),
+    .lane_tp_wr(lane_valid & lane_we & lane_tp),
+    .lane_sig_load(lane_sig_load),
+    .lane_sig_check(lane_sig_check),
+    .lane_data(lane_data[DATA_W-1:0]),
     .func_req({
       s_func_ce,
       s_func_we,
@@ -252,7 +351,11 @@ bind smb_collar_sram smb_collar_checker #(
     .reg_rd(mem_ce_reg & ~mem_we_reg),
     .reg_wr(mem_ce_reg & mem_we_reg),
     .reg_dual(1'b0),
+    .reg_spare_wr(mem_we_reg & (|mem_wmask_reg[MACRO_W-1:DATA_W])),
+    .reg_data_wr_all(&mem_wmask_reg[DATA_W-1:0]),
+    .cmp_rd_valid(rd_valid_reg),
     .result_valid(fail_valid),
+    .sig_dyn_fail(sig_dyn_fail),
     .dyn_fail(dyn_fail),
     .fail_sticky(fail_sticky)
 );
@@ -263,36 +366,49 @@ bind smb_collar_rf smb_collar_checker #(
     .WRITABLE    (1),
     .DUAL_PORT   (1),
     .HAS_COMPARE (1),
+    .HAS_TP      (1),
     .RESULT_DELAY(`SMB_FAIL_DELAY)
 ) u_collar_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .test_sel     (test_sel),
-    .repair_ready (repair_ready),
-    .scan_mode    (scan_mode),
+    .clk(clk),
+    .rst_n(rst_n),
+    .test_sel(test_sel),
+    .repair_ready(repair_ready),
+    .scan_mode(scan_mode),
     .scan_iso_mode(scan_iso_mode),
-    .clear_fail   (clear_fail),
-    .lane_rd      (lane_valid & (~lane_we | lane_rd_en)),
-    .lane_wr      (lane_valid & lane_we),
-    .lane_dual    (lane_valid & lane_we & lane_rd_en),
-    .func_req     ({s_func_wen, s_func_waddr, s_func_wmask, s_func_wdata, s_func_ren, s_func_raddr}),
-    .func_rd      (s_func_ren),
-    .func_wr      (s_func_wen),
-    .func_wmask   (s_func_wmask),
-    .func_wdata   (s_func_wdata),
-    .mem_req      ({m_mem_wen, m_mem_waddr, m_mem_wmask, m_mem_wdata, m_mem_ren, m_mem_raddr}),
-    .reg_req      ({mem_wen_reg, mem_waddr_reg, mem_wmask_reg, mem_wdata_reg, mem_ren_reg, mem_raddr_reg}),
-    .reg_wdata    (mem_wdata_reg),
-    .func_rdata   (s_func_rdata),
-    .mem_rdata    (m_mem_rdata),
-    .mem_active   (m_mem_wen | m_mem_ren),
-    .reg_active   (mem_wen_reg | mem_ren_reg),
-    .reg_rd       (mem_ren_reg),
-    .reg_wr       (mem_wen_reg),
-    .reg_dual     (mem_wen_reg & mem_ren_reg),
+    .clear_fail(clear_fail),
+    .lane_rd(lane_valid & (~lane_we | (lane_rd_en & ~lane_tp))),
+    .lane_wr(lane_valid & lane_we),
+    .lane_dual(lane_valid & lane_we & lane_rd_en & ~lane_tp),
+    .lane_cmp(lane_valid & ~lane_tp & (~lane_we | lane_rd_en)),
+    .lane_tp_rd(lane_valid & ~lane_we & lane_tp),
+    .lane_tp_wr(lane_valid & lane_we & lane_tp),
+    .lane_sig_load(lane_sig_load),
+    .lane_sig_check(lane_sig_check),
+    .lane_data(lane_data),
+    .func_req({s_func_wen, s_func_waddr, s_func_wmask, s_func_wdata, s_func_ren, s_func_raddr}),
+    .func_rd(s_func_ren),
+    .func_wr(s_func_wen),
+    .func_wmask(s_func_wmask),
+    .func_wdata(s_func_wdata),
+    .mem_req({m_mem_wen, m_mem_waddr, m_mem_wmask, m_mem_wdata, m_mem_ren, m_mem_raddr}),
+    .reg_req({
+      mem_wen_reg, mem_waddr_reg, mem_wmask_reg, mem_wdata_reg, mem_ren_reg, mem_raddr_reg
+    }),
+    .reg_wdata(mem_wdata_reg),
+    .func_rdata(s_func_rdata),
+    .mem_rdata(m_mem_rdata),
+    .mem_active(m_mem_wen | m_mem_ren),
+    .reg_active(mem_wen_reg | mem_ren_reg),
+    .reg_rd(mem_ren_reg),
+    .reg_wr(mem_wen_reg),
+    .reg_dual(mem_wen_reg & mem_ren_reg),
+    .reg_spare_wr(1'b0),
+    .reg_data_wr_all(&mem_wmask_reg),
+    .cmp_rd_valid(rd_valid_reg),
     .result_valid(fail_valid),
-    .dyn_fail    (dyn_fail),
-    .fail_sticky (fail_sticky)
+    .sig_dyn_fail(sig_dyn_fail),
+    .dyn_fail(dyn_fail),
+    .fail_sticky(fail_sticky)
 );
 
 bind smb_collar_rom smb_collar_checker #(
@@ -301,34 +417,45 @@ bind smb_collar_rom smb_collar_checker #(
     .WRITABLE    (0),
     .DUAL_PORT   (0),
     .HAS_COMPARE (0),
+    .HAS_TP      (0),
     .RESULT_DELAY(1)
 ) u_collar_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .test_sel     (test_sel),
-    .repair_ready (repair_ready),
-    .scan_mode    (scan_mode),
-    .scan_iso_mode(2'd0),
-    .clear_fail   (1'b0),
-    .lane_rd      (lane_valid & ~lane_we),
-    .lane_wr      (lane_valid & lane_we),
-    .lane_dual    (1'b0),
-    .func_req     ({s_func_ce, s_func_addr}),
-    .func_rd      (s_func_ce),
-    .func_wr      (1'b0),
-    .func_wmask   ({DATA_W{1'b0}}),
-    .func_wdata   ({DATA_W{1'b0}}),
-    .mem_req      ({m_mem_ce, m_mem_addr}),
-    .reg_req      ({mem_ce_reg, mem_addr_reg}),
-    .reg_wdata    ({DATA_W{1'b0}}),
-    .func_rdata   (s_func_rdata),
-    .mem_rdata    (m_mem_rdata),
-    .mem_active   (m_mem_ce),
-    .reg_active   (mem_ce_reg),
-    .reg_rd       (mem_ce_reg),
-    .reg_wr       (1'b0),
-    .reg_dual     (1'b0),
-    .result_valid(test_rd_valid),
-    .dyn_fail    (1'b0),
-    .fail_sticky (1'b0)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .test_sel       (test_sel),
+    .repair_ready   (repair_ready),
+    .scan_mode      (scan_mode),
+    .scan_iso_mode  (2'd0),
+    .clear_fail     (1'b0),
+    .lane_rd        (lane_valid & ~lane_we),
+    .lane_wr        (lane_valid & lane_we),
+    .lane_dual      (1'b0),
+    .lane_cmp       (lane_valid & ~lane_we),
+    .lane_tp_rd     (1'b0),
+    .lane_tp_wr     (1'b0),
+    .lane_sig_load  (1'b0),
+    .lane_sig_check (1'b0),
+    .lane_data      ({DATA_W{1'b0}}),
+    .func_req       ({s_func_ce, s_func_addr}),
+    .func_rd        (s_func_ce),
+    .func_wr        (1'b0),
+    .func_wmask     ({DATA_W{1'b0}}),
+    .func_wdata     ({DATA_W{1'b0}}),
+    .mem_req        ({m_mem_ce, m_mem_addr}),
+    .reg_req        ({mem_ce_reg, mem_addr_reg}),
+    .reg_wdata      ({DATA_W{1'b0}}),
+    .func_rdata     (s_func_rdata),
+    .mem_rdata      (m_mem_rdata),
+    .mem_active     (m_mem_ce),
+    .reg_active     (mem_ce_reg),
+    .reg_rd         (mem_ce_reg),
+    .reg_wr         (1'b0),
+    .reg_dual       (1'b0),
+    .reg_spare_wr   (1'b0),
+    .reg_data_wr_all(1'b0),
+    .cmp_rd_valid   (1'b0),
+    .result_valid   (test_rd_valid),
+    .sig_dyn_fail   (1'b0),
+    .dyn_fail       (1'b0),
+    .fail_sticky    (1'b0)
 );

@@ -11,12 +11,27 @@ module smb_controller_checker #(
     input logic             clk,
     input logic             rst_n,
     input logic             freeze_reg,
+    input logic             start_accept,
+    input logic             start_tp,
+    input logic [      2:0] start_lane_en,
     input logic             busy,
     input logic             done,
-    input logic             abort,
+    input logic             error,
+    input logic             defer,
+    input logic             abort_now,
+    input logic             abort_defer,
+    input logic             deferring,
+    input logic             rule_stop,
+    input logic             tag_drop,
     input logic             prog_user,
     input logic             prime_phase,
     input logic [   NL-1:0] lane_valid,
+    input logic [      2:0] lane_we,
+    input logic [   NL-1:0] lane_deferred,
+    input logic [      2:0] lane_tp,
+    input logic [      2:0] sig_load,
+    input logic [      2:0] sig_check,
+    input logic [  3*3-1:0] lane_code,
     input logic             lane_c_we,
     input logic             lane_c_rd_en,
     input logic [   NL-1:0] tag_valid,
@@ -84,12 +99,20 @@ module smb_controller_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (lane_valid == '0));
 
   a_abort_no_op :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |=> (lane_valid == '0) && !busy);
+  assert property (@(posedge clk) disable iff (!rst_n) abort_now |=> (lane_valid == '0) && !busy);
+
+  // a deferred abort flushes every lane that is not in its test pass
+  a_abort_defer_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_defer |=> busy && ((lane_valid & ~lane_deferred) == '0));
 
   // a concurrent read rides only on a write of lane C
   a_pair_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) lane_c_rd_en |-> lane_valid[`SMB_SHAPE_C] &&
                    lane_c_we);
+
+  // lane D never sends a signature check
+  wire [NL-1:0] tag_source = lane_valid | {1'b0, sig_check};
 
   genvar lane;
   generate
@@ -99,13 +122,14 @@ module smb_controller_checker #(
           {seq_op[lane], seq_loop[lane], seq_pass_end[lane], seq_main_end[lane]}
       ));
 
-      // the lane operation of the abort cycle never reaches the pins
+      // the lane operation of a dropped cycle never reaches the pins, and a
+      // signature check is tagged like a read
       a_tag_follows_op :
       assert property (@(posedge clk) disable iff (!rst_n)
           (settled >= 3'd4) |-> (tag_valid[lane] == ($past(
-          lane_valid[lane], 4
+          tag_source[lane], 4
       ) && !$past(
-          abort, 4
+          tag_drop, 4
       ))));
     end
   endgenerate
@@ -161,6 +185,81 @@ module smb_controller_checker #(
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy ##1 (!done && !busy));
 
+  a_error_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) error |-> done);
+
+  a_defer_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) defer |-> busy);
+
+  // a deferred abort ends with busy low and no done
+  a_deferred_no_done :
+  assert property (@(posedge clk) disable iff (!rst_n) deferring |-> busy && !done);
+
+  a_deferred_no_check :
+  assert property (@(posedge clk) disable iff (!rst_n) deferring |-> (sig_check == '0));
+
+  // --------------------------------------------------------------------------
+  // Transparent lanes
+  // --------------------------------------------------------------------------
+  // The prediction pass of a lane lasts on its bus from the start to its
+  // signature load, and the group has written once any transparent lane
+  // puts a write on its bus.
+  logic       tp_group;
+  logic [2:0] predicting;
+  logic       group_wrote;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tp_group    <= 1'b0;
+      predicting  <= '0;
+      group_wrote <= 1'b0;
+    end else if (start_accept) begin
+      tp_group    <= start_tp;
+      predicting  <= start_tp ? (start_lane_en & LANES[2:0]) : '0;
+      group_wrote <= 1'b0;
+    end else begin
+      predicting <= predicting & ~sig_load;
+      if (tp_group && busy && ((lane_valid[2:0] & lane_we[2:0]) != '0)) begin
+        group_wrote <= 1'b1;
+      end
+    end
+  end
+
+  a_markers_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      freeze_reg |-> ((lane_tp | sig_load | sig_check) == '0));
+
+  a_markers_of_tp_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((lane_tp | sig_load | sig_check) != '0) |-> tp_group && busy);
+
+  a_error_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (rule_stop || error) |-> !group_wrote);
+
+  generate
+    for (lane = 0; lane < 3; lane++) begin : g_tp
+      a_marker_no_op :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (sig_load[lane] || sig_check[lane]) |-> !lane_valid[lane]);
+
+      a_tp_with_op :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_valid[lane] |-> (lane_tp[lane] == tp_group));
+
+      a_prediction_no_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (predicting[lane] && lane_valid[lane]) |-> !lane_we[lane]);
+
+      // prediction reads carry the all-zero pattern code
+      a_prediction_code :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (predicting[lane] && lane_valid[lane]) |-> (lane_code[lane*3+:3] == '0));
+
+      a_check_after_load :
+      assert property (@(posedge clk) disable iff (!rst_n) sig_check[lane] |-> !predicting[lane]);
+    end
+  endgenerate
+
 endmodule
 
 bind smb_controller smb_controller_checker #(
@@ -171,12 +270,37 @@ bind smb_controller smb_controller_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .freeze_reg(freeze_reg),
+    .start_accept(start_accept),
+    .start_tp(start_tp),
+    .start_lane_en(start_lane_en[2:0]),
     .busy(busy),
     .done(done),
-    .abort(abort),
+    .error(error),
+    .defer(defer),
+    .abort_now(abort_now),
+    .abort_defer(abort_defer),
+    .deferring(deferring_reg),
+    .rule_stop(rule_stop),
+    .tag_drop(tag_drop),
     .prog_user(prog_user),
     .prime_phase(prime_phase),
     .lane_valid({m_lane_d_valid, m_lane_c_valid, m_lane_b_valid, m_lane_a_valid}),
+    .lane_we({m_lane_c_we, m_lane_b_we, m_lane_a_we}),
+    .lane_deferred(lane_deferred),
+    .lane_tp({m_lane_c_tp, m_lane_b_tp, m_lane_a_tp}),
+    .lane_code({
+      m_lane_c_lfsr_sel,
+      m_lane_c_x_even,
+      m_lane_c_x_odd,
+      m_lane_b_lfsr_sel,
+      m_lane_b_x_even,
+      m_lane_b_x_odd,
+      m_lane_a_lfsr_sel,
+      m_lane_a_x_even,
+      m_lane_a_x_odd
+    }),
+    .sig_load({m_lane_c_sig_load, m_lane_b_sig_load, m_lane_a_sig_load}),
+    .sig_check({m_lane_c_sig_check, m_lane_b_sig_check, m_lane_a_sig_check}),
     .lane_c_we(m_lane_c_we),
     .lane_c_rd_en(m_lane_c_rd_en),
     .tag_valid({m_tag_d_valid, m_tag_c_valid, m_tag_b_valid, m_tag_a_valid}),

@@ -10,29 +10,31 @@ module smb_csr_checker #(
     parameter TOPO_W     = 12,
     parameter BG_COUNT_W = 4
 ) (
-    input wire                                clk,
-    input wire                                rst_n,
-    input wire                                s_cmd_valid,
-    input wire                                s_cmd_ready,
-    input wire                                s_cmd_write,
-    input wire                                s_cmd_rvalid,
-    input wire [                        31:0] s_cmd_rdata,
-    input wire                                s_cmd_rerr,
-    input wire                                run_lock,
-    input wire                                cmd_invoke,
-    input wire                                cmd_abort,
-    input wire [                NUM_CTRL-1:0] cmd_release,
-    input wire [                NUM_CTRL-1:0] st_paused,
-    input wire [                   CFG_W-1:0] locked_cfg,
+    input wire                                   clk,
+    input wire                                   rst_n,
+    input wire                                   s_cmd_valid,
+    input wire                                   s_cmd_ready,
+    input wire                                   s_cmd_write,
+    input wire                                   s_cmd_rvalid,
+    input wire [                           31:0] s_cmd_rdata,
+    input wire                                   s_cmd_rerr,
+    input wire                                   run_lock,
+    input wire                                   cmd_invoke,
+    input wire                                   cmd_abort,
+    input wire [                   NUM_CTRL-1:0] cmd_release,
+    input wire [                   NUM_CTRL-1:0] st_paused,
+    input wire [                      CFG_W-1:0] locked_cfg,
     // only the COL_BITS fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [  `SMB_NUM_SHAPES*TOPO_W-1:0] cfg_topo,
+    input wire [     `SMB_NUM_SHAPES*TOPO_W-1:0] cfg_topo,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [     NUM_CTRL*BG_COUNT_W-1:0] cfg_bg_count,
-    input wire [                NUM_CTRL-1:0] ucode_rd_en,
-    input wire                                ucode_merge,
-    input wire                                ucode_write_accepted,
-    input wire                                log_write_accepted
+    input wire [        NUM_CTRL*BG_COUNT_W-1:0] cfg_bg_count,
+    input wire [`SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog,
+    input wire [            `SMB_NUM_GROUPS-1:0] cfg_group_tp,
+    input wire [                   NUM_CTRL-1:0] ucode_rd_en,
+    input wire                                   ucode_merge,
+    input wire                                   ucode_write_accepted,
+    input wire                                   log_write_accepted
 );
 
   reg reset_seen;
@@ -133,6 +135,16 @@ module smb_csr_checker #(
     end
   endgenerate
 
+  // the two-port program starts with a write, so it never runs transparent
+  genvar g;
+  generate
+    for (g = 0; g < `SMB_NUM_GROUPS; g = g + 1) begin : g_group
+      a_no_transparent_two_port :
+      assert property (!(cfg_group_tp[g] &&
+                         cfg_group_prog[g*`SMB_PROG_W+:`SMB_PROG_W] == `SMB_PROG_TWO_PORT));
+    end
+  endgenerate
+
   genvar s;
   generate
     for (s = 0; s < `SMB_NUM_SHAPES; s = s + 1) begin : g_topo
@@ -149,7 +161,7 @@ endmodule
 // ============================================================================
 bind smb_csr smb_csr_checker #(
     .NUM_CTRL  (NUM_CTRL),
-    .CFG_W     (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (1 + `SMB_CTRL_W + `SMB_PROG_W) +
+    .CFG_W     (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (2 + `SMB_CTRL_W + `SMB_PROG_W) +
                 NI * (1 + `SMB_GROUP_W + `SMB_WEIGHT_W) +
                 NUM_CTRL * (BG_COUNT_W + BG_LIST_W + LFSR_W) + `SMB_NUM_SHAPES * TOPO_W),
     .TOPO_W    (TOPO_W),
@@ -173,6 +185,7 @@ bind smb_csr smb_csr_checker #(
       cfg_group_enable,
       cfg_group_ctrl,
       cfg_group_prog,
+      cfg_group_tp,
       cfg_inst_en,
       cfg_inst_group,
       cfg_inst_weight,
@@ -183,6 +196,8 @@ bind smb_csr smb_csr_checker #(
     }),
     .cfg_topo(cfg_topo),
     .cfg_bg_count(cfg_bg_count),
+    .cfg_group_prog(cfg_group_prog),
+    .cfg_group_tp(cfg_group_tp),
     .ucode_rd_en(ucode_rd_en),
     .ucode_merge(u_ucode.pend_write_reg),
     .ucode_write_accepted(s_cmd_valid & s_cmd_ready & s_cmd_write & (|ucode_rd_en)),

@@ -10,6 +10,9 @@ module smb_log_checker #(
 ) (
     input wire                        clk,
     input wire                        rst_n,
+    // run control
+    input wire                        run_invoke,
+    input wire                        run_abort,
     // fail tree input
     input wire [        NUM_INST-1:0] fail,
     input wire [        NUM_INST-1:0] elig_mask,
@@ -143,6 +146,21 @@ module smb_log_checker #(
   a_count_mode_no_credit_hold :
   assert property (disable iff (!rst_n) !diag_mode |-> !credit_hold);
 
+  // A deferred transparent lane runs on after the abort, and only a hold of
+  // its own controller may freeze it.
+  reg aborted_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aborted_reg <= 1'b0;
+    end else begin
+      aborted_reg <= (aborted_reg | run_abort) & ~run_invoke;
+    end
+  end
+
+  a_no_credit_after_abort :
+  assert property (disable iff (!rst_n) (aborted_reg || run_abort) |-> !credit_hold);
+
   // no diagnosis read of a stopped controller is still to be logged
   a_stopped_after_flight :
   assert property (disable iff (!rst_n) (stopped != '0) |-> in_flight == '0 && !issue);
@@ -233,6 +251,8 @@ bind smb_diag_log smb_log_checker #(
 ) u_log_checker (
     .clk         (clk),
     .rst_n       (rst_n),
+    .run_invoke  (run_invoke),
+    .run_abort   (run_abort),
     .fail        (inst_dyn_fail),
     .elig_mask   (elig_mask_reg),
     .diag_mode   (diag_mode),

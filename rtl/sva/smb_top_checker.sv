@@ -16,6 +16,8 @@ module smb_top_checker #(
     // scheduler to controllers
     input wire [                               NUM_CTRL-1:0] ctl_start,
     input wire [                   NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
+    input wire [                               NUM_CTRL-1:0] ctl_tp,
+    input wire [                               NUM_CTRL-1:0] ctl_defer,
     input wire [               NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
     input wire                                                ctl_abort,
     // controller state
@@ -50,6 +52,10 @@ module smb_top_checker #(
     input wire [                      `SMB_SLOTS(NUM_D)-1:0] pin_active_d,
     input wire                                                scan_mode,
     input wire [                               NUM_CTRL-1:0] lane_d_write,
+    // signature compare markers of the transparent lanes, on the lane bus
+    input wire [                               NUM_CTRL-1:0] lane_a_sig_check,
+    input wire [                               NUM_CTRL-1:0] lane_b_sig_check,
+    input wire [                               NUM_CTRL-1:0] lane_c_sig_check,
     // tag valid of shape s and controller c at bit s*NUM_CTRL+c
     input wire [               `SMB_NUM_SHAPES*NUM_CTRL-1:0] tag_valid
 );
@@ -122,6 +128,19 @@ module smb_top_checker #(
     end
   endfunction
 
+  // A transparent lane of shape A, B or C runs a prediction pass and a test
+  // pass over the main array only. The built-in transparent March C+ reads 9
+  // and issues 13 operations plus 4 bubbles per word and background, and the
+  // ROM read program one read per word in each pass.
+  function automatic [31:0] tp_lane_cost(input [PW-1:0] prog, input [3:0] backgrounds,
+                                         input [31:0] words);
+    if (prog == `SMB_PROG_ROM_READ) begin
+      tp_lane_cost = 32'd2 * words + 32'd2;
+    end else begin
+      tp_lane_cost = {28'd0, backgrounds} * (32'd26 * words + 32'd2) + 32'd2;
+    end
+  endfunction
+
   function automatic [31:0] main_words(input [3:0] row_bits, input integer col_bits);
     main_words = 32'd1 << ({28'd0, row_bits} + col_bits);
   endfunction
@@ -130,8 +149,19 @@ module smb_top_checker #(
   // Group membership
   // ==========================================================================
   // The scheduler ends an aborted group one cycle before the controller sees
-  // the abort, so the abort cycle does not count as running.
+  // the abort, so the abort cycle does not count as running. A transparent
+  // group whose controller showed defer in the cycle before keeps its members
+  // until the controller is idle.
   reg [NC*NI-1:0] running;
+  reg [   NC-1:0] defer_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      defer_q <= {NC{1'b0}};
+    end else begin
+      defer_q <= ctl_defer;
+    end
+  end
   reg [NC*NI-1:0] running_q;
   reg [   NI-1:0] test_sel_q;
   reg [NI*CW-1:0] ctrl_sel_q;
@@ -143,7 +173,7 @@ module smb_top_checker #(
 
     for (c = 0; c < NC; c = c + 1) begin
       for (i = 0; i < NI; i = i + 1) begin
-        running[c*NI+i] = ctrl_busy[c] && !ctl_abort && cfg_inst_en[i] &&
+        running[c*NI+i] = ctrl_busy[c] && (!ctl_abort || defer_q[c]) && cfg_inst_en[i] &&
                           (cfg_inst_group[i*GW+:GW] == ctrl_group[c*GW+:GW]);
       end
     end
@@ -189,13 +219,35 @@ module smb_top_checker #(
     end
   end
 
+  // A signature compare marker is at the pins one cycle after the lane bus
+  // and reaches the tag line like a read, with no macro operation.
+  reg [NS*NC-1:0] marker_op;
+
+  always @(posedge clk) begin : markers
+    integer c;
+
+    for (c = 0; c < NC; c = c + 1) begin
+      if (!rst_n) begin
+        marker_op[0*NC+c] <= 1'b0;
+        marker_op[1*NC+c] <= 1'b0;
+        marker_op[2*NC+c] <= 1'b0;
+        marker_op[3*NC+c] <= 1'b0;
+      end else begin
+        marker_op[0*NC+c] <= lane_a_sig_check[c] & |(running[c*NI+:NI] & MASK_A);
+        marker_op[1*NC+c] <= lane_b_sig_check[c] & |(running[c*NI+:NI] & MASK_B);
+        marker_op[2*NC+c] <= lane_c_sig_check[c] & |(running[c*NI+:NI] & MASK_C);
+        marker_op[3*NC+c] <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       lane_op_d1 <= {(NS * NC) {1'b0}};
       lane_op_d2 <= {(NS * NC) {1'b0}};
       lane_op_d3 <= {(NS * NC) {1'b0}};
     end else begin
-      lane_op_d1 <= lane_op;
+      lane_op_d1 <= lane_op | marker_op;
       lane_op_d2 <= lane_op_d1;
       lane_op_d3 <= lane_op_d2;
     end
@@ -214,6 +266,7 @@ module smb_top_checker #(
   end
 
   wire scan_recent = scan_mode | (|scan_q);
+
 
   default clocking cb @(posedge clk);
   endclocking
@@ -257,14 +310,19 @@ module smb_top_checker #(
       // ----------------------------------------------------------------------
       // Lane cost from the configuration sampled at the start pulse, which
       // the lock keeps stable through the run.
-      assign cost_a = pass_cost(prog, backgrounds, SPARE_WORDS_A) +
-                      pass_cost(prog, backgrounds, main_words(
-                          cfg_row_bits[`SMB_SHAPE_A*4+:4], `SMB_A_COL_BITS));
-      assign cost_b = pass_cost(prog, backgrounds, SPARE_WORDS_B) +
-                      pass_cost(prog, backgrounds, main_words(
-                          cfg_row_bits[`SMB_SHAPE_B*4+:4], `SMB_B_COL_BITS));
-      assign cost_c = pass_cost(prog, backgrounds, main_words(
-                          cfg_row_bits[`SMB_SHAPE_C*4+:4], `SMB_C_COL_BITS));
+      wire [  31:0] words_a = main_words(cfg_row_bits[`SMB_SHAPE_A*4+:4], `SMB_A_COL_BITS);
+      wire [  31:0] words_b = main_words(cfg_row_bits[`SMB_SHAPE_B*4+:4], `SMB_B_COL_BITS);
+      wire [  31:0] words_c = main_words(cfg_row_bits[`SMB_SHAPE_C*4+:4], `SMB_C_COL_BITS);
+      wire          tp = ctl_tp[gc];
+
+      assign cost_a = tp ? tp_lane_cost(prog, backgrounds, words_a) :
+                      pass_cost(prog, backgrounds, SPARE_WORDS_A) +
+                      pass_cost(prog, backgrounds, words_a);
+      assign cost_b = tp ? tp_lane_cost(prog, backgrounds, words_b) :
+                      pass_cost(prog, backgrounds, SPARE_WORDS_B) +
+                      pass_cost(prog, backgrounds, words_b);
+      assign cost_c = tp ? tp_lane_cost(prog, backgrounds, words_c) :
+                      pass_cost(prog, backgrounds, words_c);
       assign cost_d = pass_cost(prog, backgrounds, main_words(
                           cfg_row_bits[`SMB_SHAPE_D*4+:4], `SMB_D_COL_BITS));
 
@@ -399,6 +457,8 @@ bind smb_top smb_top_checker #(
     .rst_n         (rst_n_sync),
     .ctl_start     (ctl_start),
     .ctl_prog      (ctl_prog),
+    .ctl_tp        (ctl_tp),
+    .ctl_defer     (ctrl_defer),
     .ctl_lane_en   (ctl_lane_en),
     .ctl_abort     (ctl_abort),
     .ctrl_busy     (ctrl_busy),
@@ -432,5 +492,8 @@ bind smb_top smb_top_checker #(
     .pin_active_d  (m_mem_d_ce),
     .scan_mode     (scan_mode),
     .lane_d_write  (lane_d_valid & lane_d_we),
+    .lane_a_sig_check(lane_a_sig_check),
+    .lane_b_sig_check(lane_b_sig_check),
+    .lane_c_sig_check(lane_c_sig_check),
     .tag_valid     ({tag_d_valid, tag_c_valid, tag_b_valid, tag_a_valid})
 );

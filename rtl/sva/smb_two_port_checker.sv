@@ -12,6 +12,7 @@ module smb_two_port_checker #(
     input wire              lane_valid,
     input wire              lane_we,
     input wire              lane_rd_en,
+    input wire              lane_tp,
     input wire              reg_wen,
     input wire              reg_ren,
     input wire              reg_test_rd,
@@ -32,8 +33,11 @@ module smb_two_port_checker #(
   a_pair_needs_write :
   assert property ((rst_n && test_sel && lane_valid && lane_rd_en) |-> lane_we);
 
+  // a transparent write goes alone, because its prediction pass reads no pair
   a_pair_from_lane :
-  assert property ((rst_n && test_sel) |=> pair_at_pins == $past(lane_valid & lane_we & lane_rd_en));
+  assert property ((rst_n && test_sel) |=> pair_at_pins == $past(
+      lane_valid & lane_we & lane_rd_en & ~lane_tp
+  ));
 
   a_pair_other_word :
   assert property ((rst_n && pair_at_pins) |-> reg_waddr != reg_raddr);
@@ -64,6 +68,7 @@ bind smb_collar_rf smb_two_port_checker #(
     .lane_valid (lane_valid),
     .lane_we    (lane_we),
     .lane_rd_en (lane_rd_en),
+    .lane_tp    (lane_tp),
     .reg_wen    (mem_wen_reg),
     .reg_ren    (mem_ren_reg),
     .reg_test_rd(mem_test_rd_reg),

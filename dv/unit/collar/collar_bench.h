@@ -39,6 +39,9 @@ static constexpr int kLfsrW    = 32;
 static constexpr int kFailDly  = 3;
 static constexpr int kWords    = 1 << ADDR_W;
 static constexpr bool kPassMain = true;
+// signature steps per transparent read, one per 64 data bits
+static constexpr int kSigSteps = (DATA_W + 63) / 64;
+static constexpr uint64_t kMisrPoly = 0x1b;
 
 // ============================================================================
 // Bit vectors
@@ -154,6 +157,10 @@ struct LaneOp {
   uint32_t rd_addr = 0;
   bool rd_x_even = false;
   bool rd_x_odd = false;
+  // transparent test
+  bool tp = false;
+  bool sig_load = false;
+  bool sig_check = false;
 };
 
 struct FuncReq {
@@ -388,6 +395,17 @@ class Bench {
     // would pair reads with writes that never come, so the read enables
     // start low and only the shape C bench drives them.
     dut->c_s_lane_rd_en = 0;
+    // The same holds for the transparent flags and the signature markers of
+    // every collar, which only the bench of their shape drives.
+    dut->a_s_lane_tp = 0;
+    dut->a_s_lane_sig_load = 0;
+    dut->a_s_lane_sig_check = 0;
+    dut->b_s_lane_tp = 0;
+    dut->b_s_lane_sig_load = 0;
+    dut->b_s_lane_sig_check = 0;
+    dut->c_s_lane_tp = 0;
+    dut->c_s_lane_sig_load = 0;
+    dut->c_s_lane_sig_check = 0;
 #ifdef KIND_ROM
     for (auto& w : macro.cells) w = random_word(rng, DATA_W);
 #endif
@@ -415,6 +433,11 @@ class Bench {
   uint64_t fake_word_reads = 0;
   uint64_t pair_reads = 0;
   uint64_t other_lane_pairs = 0;
+  uint64_t tp_reads = 0;
+  uint64_t tp_writes = 0;
+  uint64_t tp_bypass_writes = 0;
+  uint64_t sig_checks = 0;
+  uint64_t sig_fails = 0;
 
   // fail vector of every cycle with dyn_fail high
   std::map<uint64_t, Word> fails_seen;
@@ -473,9 +496,37 @@ class Bench {
   Word fake_word_;
   Word fake_rdata_;
 
+  // transparent test: the held word, the signature and the steps, marker
+  // acts and signature results due in later cycles
+  struct Marks {
+    bool load = false;
+    bool check = false;
+  };
+  Word held_;
+  bool held_known_ = false;
+  bool sel_last_ = false;
+  uint64_t last_tp_read_ = ~0ull;
+  uint64_t misr_ = 0;
+  uint64_t predicted_ = 0;
+  std::map<uint64_t, Word> sig_steps_;
+  std::map<uint64_t, Marks> sig_marks_;
+  std::map<uint64_t, uint64_t> sig_results_;
+
   void drive(const Stim& s);
   void expect_results(const Stim& s);
+  void signature_cycle(const Stim& s);
 };
+
+#ifndef KIND_ROM
+// M = (M << 1) ^ (M[63] ? poly : 0) ^ D[64k+63:64k] for each 64-bit slice k
+static uint64_t misr_step(uint64_t m, const Word& data) {
+  for (int k = 0; k < kSigSteps; k++) {
+    uint64_t slice = (data & span(0, DATA_W)).w[k];
+    m = (m << 1) ^ ((m >> 63) ? kMisrPoly : 0) ^ slice;
+  }
+  return m;
+}
+#endif
 
 void Bench::drive(const Stim& s) {
   dut->rst_n = s.rst_n;
@@ -518,6 +569,18 @@ void Bench::drive(const Stim& s) {
   dut->PORT(s_lane_x_odd) = x_odd;
   put(dut->PORT(s_lane_lfsr), lfsr, kNumCtrl * kLfsrW);
   dut->PORT(clear_fail) = s.clear_fail;
+
+  uint8_t tp = 0;
+  uint8_t sig_load = 0;
+  uint8_t sig_check = 0;
+  for (int c = 0; c < kNumCtrl; c++) {
+    tp |= s.lane[c].tp << c;
+    sig_load |= s.lane[c].sig_load << c;
+    sig_check |= s.lane[c].sig_check << c;
+  }
+  dut->PORT(s_lane_tp) = tp;
+  dut->PORT(s_lane_sig_load) = sig_load;
+  dut->PORT(s_lane_sig_check) = sig_check;
 #endif
 
 #ifdef KIND_SRAM
@@ -597,18 +660,34 @@ void Bench::expect_results(const Stim& s) {
   }
   (void)s;
 #else
-  bool miss = present && it->second.vec.any();
+  // A signature mismatch shows its difference in fail_vec bits 63:0 and
+  // never comes with a comparator result.
+  auto sig = sig_results_.find(cycle_);
+  bool sig_miss = sig != sig_results_.end();
+  bool miss = (present && it->second.vec.any()) || sig_miss;
   check(dut->PORT(dyn_fail) == miss, "dyn_fail %d, expected %d", dut->PORT(dyn_fail), miss);
   check(dut->PORT(fail_valid) == present, "fail_valid %d, expected %d", dut->PORT(fail_valid), present);
+  check(!(present && sig_miss), "bench error: signature result meets a read result");
   if (dut->PORT(dyn_fail)) {
     dyn_fails++;
     fails_seen[cycle_] = take(dut->PORT(fail_vec));
   }
+  if (sig_miss) {
+    Word want;
+    want.w[0] = sig->second;
+    want = want & span(0, MACRO_W);
+    sig_fails++;
+    check(take(dut->PORT(fail_vec)) == want, "signature fail_vec %s, expected %s",
+          take(dut->PORT(fail_vec)).hex().c_str(), want.hex().c_str());
+    exp_fail_ = true;
+    sig_results_.erase(sig);
+  }
   if (present) {
     const Result& r = it->second;
     results++;
-    check(take(dut->PORT(fail_vec)) == r.vec, "fail_vec %s, expected %s",
-          take(dut->PORT(fail_vec)).hex().c_str(), r.vec.hex().c_str());
+    if (!sig_miss)
+      check(take(dut->PORT(fail_vec)) == r.vec, "fail_vec %s, expected %s",
+            take(dut->PORT(fail_vec)).hex().c_str(), r.vec.hex().c_str());
     check(dut->PORT(fail_addr) == r.addr, "fail_addr %x, expected %x", dut->PORT(fail_addr), r.addr);
 #ifdef KIND_SRAM
     check(dut->PORT(fail_pass) == (r.spare ? !kPassMain : kPassMain), "fail_pass %d, spare %d",
@@ -631,6 +710,42 @@ void Bench::expect_results(const Stim& s) {
 #endif
 }
 
+#ifndef KIND_ROM
+// Signature state of one cycle: marker acts read the signature first, the
+// group start clears it, then a held word steps it. A reset flushes it all.
+// The start acts in the cycle after the first cycle of test_sel.
+void Bench::signature_cycle(const Stim& s) {
+  bool sel_now = have_prev_ && prev_.rst_n && prev_.test_sel;
+  bool start = sel_now && !sel_last_;
+  sel_last_ = sel_now;
+  auto marks = sig_marks_.find(cycle_);
+  if (marks != sig_marks_.end()) {
+    if (marks->second.check && misr_ != predicted_) sig_results_[cycle_ + 1] = misr_ ^ predicted_;
+    if (marks->second.load) {
+      predicted_ = misr_;
+      misr_ = 0;
+    }
+    sig_marks_.erase(marks);
+  }
+  if (start) {
+    misr_ = 0;
+    predicted_ = 0;
+  }
+  auto step_due = sig_steps_.find(cycle_);
+  if (step_due != sig_steps_.end()) {
+    misr_ = misr_step(misr_, step_due->second);
+    sig_steps_.erase(step_due);
+  }
+  if (!s.rst_n) {
+    misr_ = 0;
+    predicted_ = 0;
+    sig_steps_.clear();
+    sig_marks_.clear();
+    sig_results_.clear();
+  }
+}
+#endif
+
 void Bench::step(const Stim& s) {
   drive(s);
   dut->clk = 0;
@@ -645,8 +760,16 @@ void Bench::step(const Stim& s) {
   const LaneOp& op = p.lane[p.ctrl_sel];
   bool test_rd = prev_test && op.valid && !op.we;
   bool test_wr = prev_test && op.valid && op.we;
+#ifdef KIND_ROM
+  bool tp_op = false;
+#else
+  bool tp_op = op.tp;
+#endif
+  // a transparent read is not compared and a transparent write has no pair
+  bool tp_rd = test_rd && tp_op;
+  bool tp_wr = test_wr && tp_op;
 #ifdef KIND_RF
-  bool test_pair = test_wr && op.rd_en;
+  bool test_pair = test_wr && op.rd_en && !tp_op;
   if (prev_test) {
     for (int c = 0; c < kNumCtrl; c++)
       if (c != p.ctrl_sel && p.lane[c].valid && p.lane[c].we && p.lane[c].rd_en) other_lane_pairs++;
@@ -654,10 +777,18 @@ void Bench::step(const Stim& s) {
 #else
   bool test_pair = false;
 #endif
-  bool test_cmp = test_rd || test_pair;
+  bool test_cmp = (test_rd && !tp_op) || test_pair;
+  bool at_pins_rd = test_cmp || tp_rd;
 #ifndef KIND_ROM
   Word expected = expand(op, MACRO_W);
   Word read_expected = test_pair ? expand_read(op, MACRO_W) : expected;
+  // A transparent write stores the held word XOR its own pattern. Before
+  // the first transparent read the held word is unknown.
+  Word tp_wdata = (held_ ^ expected) & span(0, DATA_W);
+  if (tp_wr) {
+    tp_writes++;
+    if (last_tp_read_ + 2 == cycle_) tp_bypass_writes++;
+  }
 #endif
 
   // functional read data passes straight through, or is replaced in scan mode
@@ -703,12 +834,20 @@ void Bench::step(const Stim& s) {
       if (op.valid) {
         check(spare == op.spare, "test spare %d, expected %d", spare, op.spare);
         check(addr == op.addr, "test addr %x, expected %x", addr, op.addr);
-        check(wdata == expected, "test wdata %s, expected %s", wdata.hex().c_str(),
-              expected.hex().c_str());
+        if (tp_wr) {
+          // the spare I/O bits of a transparent write are masked off
+          Word data = wdata & span(0, DATA_W);
+          check(data == tp_wdata || !held_known_, "transparent wdata %s, expected %s",
+                data.hex().c_str(), tp_wdata.hex().c_str());
+        } else {
+          check(wdata == expected, "test wdata %s, expected %s", wdata.hex().c_str(),
+                expected.hex().c_str());
+        }
       }
       if (test_wr) {
         Word mask = span(0, DATA_W);
-        for (int k = 0; k < SPARE_IO; k++) mask.set(DATA_W + k, !((rep_prev_.col_en >> k) & 1));
+        for (int k = 0; k < SPARE_IO; k++)
+          mask.set(DATA_W + k, !tp_wr && !((rep_prev_.col_en >> k) & 1));
         check(wmask == mask, "test wmask %s, expected %s", wmask.hex().c_str(),
               mask.hex().c_str());
       }
@@ -747,13 +886,14 @@ void Bench::step(const Stim& s) {
     if (!p.rst_n) {
       check(!wen && !ren, "macro op after a reset cycle");
     } else if (p.test_sel) {
-      check(wen == (test_wr && !scan) && ren == (test_cmp && !scan),
+      check(wen == (test_wr && !scan) && ren == (at_pins_rd && !scan),
             "test wen/ren %d/%d, lane %d/%d/%d", wen, ren, op.valid, op.we, op.rd_en);
       if (test_wr) {
+        Word want = tp_wr ? tp_wdata : expected;
         check(waddr == op.addr, "test waddr %x, expected %x", waddr, op.addr);
         check(wmask == span(0, DATA_W), "test wmask not all ones");
-        check(wdata == expected, "test wdata %s, expected %s", wdata.hex().c_str(),
-              expected.hex().c_str());
+        check(wdata == want || (tp_wr && !held_known_), "test wdata %s, expected %s",
+              wdata.hex().c_str(), want.hex().c_str());
       }
       if (test_rd) check(raddr == op.addr, "test raddr %x, expected %x", raddr, op.addr);
       if (test_pair)
@@ -809,7 +949,7 @@ void Bench::step(const Stim& s) {
 
   // read result due after the compare pipeline, also in scan mode where the
   // read compares against the macro's held read data
-  check(scan || !prev_test || read_at_pins == test_cmp, "test read %d at the pins %d", test_cmp,
+  check(scan || !prev_test || read_at_pins == at_pins_rd, "test read %d at the pins %d", at_pins_rd,
         read_at_pins);
   if (test_cmp) {
     test_reads++;
@@ -829,6 +969,28 @@ void Bench::step(const Stim& s) {
 #endif
   }
   if (test_wr) test_writes++;
+
+#ifndef KIND_ROM
+  // A transparent read gives the held word one cycle later and steps the
+  // signature one cycle after that. A reset in this cycle drops it.
+  if (tp_rd) {
+    tp_reads++;
+    if (s.rst_n) {
+      held_ = (macro.rdata ^ expected) & span(0, DATA_W);
+      held_known_ = true;
+      last_tp_read_ = cycle_;
+      sig_steps_[cycle_ + 2] = held_;
+    }
+  }
+  // a marker at the pins acts two cycles later
+  if (prev_test && (op.sig_load || op.sig_check)) {
+    Marks& m = sig_marks_[cycle_ + 2];
+    m.load |= op.sig_load;
+    m.check |= op.sig_check;
+    if (op.sig_check) sig_checks++;
+  }
+  signature_cycle(s);
+#endif
 
   // a reset cycle flushes every result still in the pipeline
   if (!s.rst_n) {
@@ -1619,9 +1781,399 @@ static void rom_tests() {
 }
 #endif
 
+#ifndef KIND_ROM
+// ============================================================================
+// Transparent test
+// ============================================================================
+// An element of a transparent program: each op is (write, invert). A true op
+// carries an all-zero code, an inverted one the pattern code of its word.
+struct TpElement {
+  bool down;
+  std::vector<std::pair<bool, bool>> ops;
+};
+
+// transparent March C+ without its LOOP and END
+static const std::vector<TpElement> kTpMarchCp = {
+    {false, {{false, false}, {true, true}, {false, true}}},
+    {false, {{false, true}, {true, false}, {false, false}}},
+    {true, {{false, false}, {true, true}, {false, true}}},
+    {true, {{false, true}, {true, false}, {false, false}}},
+    {true, {{false, false}}},
+};
+
+using PatternFn = std::function<LaneOp(int background, uint32_t addr)>;
+
+struct TpRun {
+  std::vector<LaneOp> ops;
+  size_t check_at = 0;
+  uint64_t reads = 0;
+};
+
+// Both passes over `words` words and `backgrounds` backgrounds. The
+// prediction pass issues the reads only, each with an all-zero code, and its
+// END carries sig_load. The test pass puts one idle cycle before a write that
+// follows a read, and its END carries sig_check. With `gaps`, frozen cycles
+// are added at random between operations.
+static TpRun tp_program(const std::vector<TpElement>& elements, int words, int backgrounds,
+                        const PatternFn& pattern, std::mt19937_64* gaps = nullptr) {
+  TpRun run;
+  auto idle = [&] { run.ops.push_back(LaneOp()); };
+  for (int pass = 0; pass < 2; pass++) {
+    for (int g = 0; g < backgrounds; g++) {
+      for (const TpElement& e : elements) {
+        for (int k = 0; k < words; k++) {
+          uint32_t a = e.down ? words - 1 - k : k;
+          bool after_read = false;
+          for (auto [we, inv] : e.ops) {
+            if (pass == 0 && we) continue;
+            if (gaps && (*gaps)() % 8 == 0)
+              for (int n = 1 + static_cast<int>((*gaps)() % 3); n > 0; n--) idle();
+            if (pass == 1 && we && after_read) idle();
+            LaneOp op;
+            if (pass == 1 && inv) op = pattern(g, a);
+            op.valid = true;
+            op.we = we;
+            op.addr = a;
+            op.tp = true;
+            run.ops.push_back(op);
+            if (!we) run.reads++;
+            after_read = !we;
+          }
+        }
+      }
+      idle();  // LOOP
+    }
+    LaneOp end;
+    end.tp = true;
+    end.sig_load = pass == 0;
+    end.sig_check = pass == 1;
+    if (pass == 1) run.check_at = run.ops.size();
+    run.ops.push_back(end);
+  }
+  return run;
+}
+
+static LaneOp random_pattern(std::mt19937_64& rng) {
+  LaneOp code;
+  code.lfsr_sel = rng() & 1;
+  code.lfsr = static_cast<uint32_t>(rng());
+  code.x_even = rng() & 1;
+  code.x_odd = rng() & 1;
+  return code;
+}
+
+// other controllers carry any mix of operations, flags and markers
+static void tp_noise(Bench& tb, Stim& s) {
+  for (int c = 0; c < kNumCtrl; c++) {
+    if (c == s.ctrl_sel) continue;
+    LaneOp& l = s.lane[c];
+    l = random_lane(tb.rng, SPARE_ROWS > 0);
+    l.tp = tb.rng() & 1;
+    l.sig_load = tb.rng() % 4 == 0;
+    l.sig_check = tb.rng() % 4 == 0;
+#ifdef KIND_RF
+    l.rd_en = l.valid && l.we && (tb.rng() & 1);
+    l.rd_addr = static_cast<uint32_t>(tb.rng() % kWords);
+#endif
+  }
+}
+
+static uint64_t run_tp(Bench& tb, const std::vector<LaneOp>& ops) {
+  uint64_t base = tb.now();
+  tb.run(static_cast<int>(ops.size()) + 8, [&](int i, Stim& s) {
+    s.test_sel = true;
+    s.ctrl_sel = kTestCtrl;
+    if (i < static_cast<int>(ops.size())) s.lane[kTestCtrl] = ops[i];
+    s.func = random_func(tb.rng, kWords);
+    tp_noise(tb, s);
+  });
+  return base;
+}
+
+// random live contents, spare I/O bits and spare rows included
+static void fill_random(Bench& tb) {
+#ifdef KIND_SRAM
+  for (auto& w : tb.macro.main_cells) w = random_word(tb.rng, MACRO_W);
+  for (auto& w : tb.macro.spare_cells) w = random_word(tb.rng, MACRO_W);
+#else
+  for (auto& w : tb.macro.cells) w = random_word(tb.rng, DATA_W);
+#endif
+}
+
+#ifdef KIND_SRAM
+using Contents = std::pair<std::vector<Word>, std::vector<Word>>;
+static Contents contents(const Bench& tb) { return {tb.macro.main_cells, tb.macro.spare_cells}; }
+#else
+using Contents = std::vector<Word>;
+static Contents contents(const Bench& tb) { return tb.macro.cells; }
+#endif
+
+// dyn_fail cycle of a sig_check given in cycle `base + index`
+static uint64_t sig_fail_cycle(uint64_t base, size_t index) { return base + index + 1 + kFailDly; }
+
+static void tp_tests() {
+  add("tp_march_restores", [](Bench& tb) {
+    tb.reset();
+    fill_random(tb);
+    Contents before = contents(tb);
+    const int words = 64;
+    const int backgrounds = 2;
+    std::vector<std::vector<LaneOp>> codes(backgrounds);
+    for (auto& list : codes)
+      for (int a = 0; a < words; a++) list.push_back(random_pattern(tb.rng));
+    TpRun run = tp_program(kTpMarchCp, words, backgrounds,
+                           [&](int g, uint32_t a) { return codes[g][a]; });
+    // cost of the two passes, B x (26N + 2) + 2
+    tb.check(run.ops.size() == static_cast<size_t>(backgrounds * (26 * words + 2) + 2),
+             "program of %zu cycles", run.ops.size());
+    run_tp(tb, run.ops);
+    tb.check(contents(tb) == before, "contents changed by the transparent test");
+    // nine reads per word and background in each pass
+    uint64_t reads = 18ull * words * backgrounds;
+    tb.check(tb.tp_reads == run.reads && tb.tp_reads == reads,
+             "%llu transparent reads, expected %llu", (unsigned long long)tb.tp_reads,
+             (unsigned long long)reads);
+    tb.check(tb.tp_bypass_writes == tb.tp_writes && tb.tp_writes == 4ull * words * backgrounds,
+             "%llu transparent writes, %llu from the bypass", (unsigned long long)tb.tp_writes,
+             (unsigned long long)tb.tp_bypass_writes);
+    tb.check(tb.sig_checks == 1 && tb.dyn_fails == 0 && tb.results == 0 && !tb.fail_sticky(),
+             "good memory gave %llu fails and %llu compares", (unsigned long long)tb.dyn_fails,
+             (unsigned long long)tb.results);
+  });
+
+  // Writes after writes and frozen cycles take the held word register.
+  add("tp_held_register", [](Bench& tb) {
+    tb.reset();
+    fill_random(tb);
+    Contents before = contents(tb);
+    const int words = 48;
+    const std::vector<TpElement> elements = {
+        {false, {{false, false}, {true, true}, {true, true}, {false, true}}},
+        {true, {{false, true}, {true, false}, {false, false}, {true, true}, {true, false}}},
+        {false, {{false, false}}},
+    };
+    std::vector<std::vector<LaneOp>> codes(3);
+    for (auto& list : codes)
+      for (int a = 0; a < words; a++) list.push_back(random_pattern(tb.rng));
+    std::mt19937_64 gaps(tb.rng());
+    TpRun run =
+        tp_program(elements, words, 3, [&](int g, uint32_t a) { return codes[g][a]; }, &gaps);
+    run_tp(tb, run.ops);
+    tb.check(contents(tb) == before, "contents changed by the transparent test");
+    tb.check(tb.tp_writes - tb.tp_bypass_writes > 100 && tb.tp_bypass_writes > 100,
+             "%llu writes, %llu from the bypass", (unsigned long long)tb.tp_writes,
+             (unsigned long long)tb.tp_bypass_writes);
+    tb.check(tb.dyn_fails == 0 && !tb.fail_sticky(), "good memory failed");
+  });
+
+  add("tp_fault_signature", [](Bench& tb) {
+    tb.reset();
+    fill_random(tb);
+    const int words = 32;
+    uint32_t word = static_cast<uint32_t>(tb.rng() % words);
+    int bit = static_cast<int>(tb.rng() % DATA_W);
+    tb.macro.stuck.push_back({false, word, bit, static_cast<bool>(tb.rng() & 1)});
+    LaneOp solid;
+    solid.x_even = true;
+    solid.x_odd = true;
+    TpRun run = tp_program(kTpMarchCp, words, 1, [&](int, uint32_t) { return solid; });
+    size_t seen_before = tb.fails_seen.size();
+    uint64_t base = run_tp(tb, run.ops);
+    auto fail = tb.fails_seen.find(sig_fail_cycle(base, run.check_at));
+    tb.check(tb.fails_seen.size() == seen_before + 1 && fail != tb.fails_seen.end(),
+             "stuck bit %d of word %u: %zu fails, none at the compare", bit, word,
+             tb.fails_seen.size() - seen_before);
+    if (fail != tb.fails_seen.end())
+      tb.check(fail->second.any() && !fail->second.any_in(64, MACRO_W),
+               "fail_vec %s outside bits 63:0", fail->second.hex().c_str());
+    tb.check(tb.sig_fails == 1 && tb.results == 0 && tb.fail_sticky(),
+             "signature fail not flagged");
+    tb.run(3, [&](int i, Stim& s) { s.clear_fail = i == 0; });
+    tb.check(!tb.fail_sticky(), "fail_sticky survived clear_fail");
+  });
+
+  // Reads with any pattern and any read data never reach the comparator.
+  add("tp_reads_not_compared", [](Bench& tb) {
+    tb.reset();
+    fill_random(tb);
+    std::vector<LaneOp> ops;
+    for (int i = 0; i < 2000; i++) {
+      LaneOp op = random_pattern(tb.rng);
+      op.valid = tb.rng() % 4 != 0;
+      op.tp = true;
+      op.addr = static_cast<uint32_t>(tb.rng() % 64);
+      ops.push_back(op);
+    }
+    run_tp(tb, ops);
+    tb.check(tb.tp_reads > 1000 && tb.results == 0 && tb.dyn_fails == 0 && !tb.fail_sticky(),
+             "%llu transparent reads gave %llu compares and %llu fails",
+             (unsigned long long)tb.tp_reads, (unsigned long long)tb.results,
+             (unsigned long long)tb.dyn_fails);
+  });
+
+  // The group start clears both the signature and the predicted register.
+  // Each case below ends with one compare, which fails only in the first.
+  add("tp_start_clears", [](Bench& tb) {
+    tb.reset();
+    fill_random(tb);
+    std::vector<LaneOp> reads;
+    for (uint32_t a = 0; a < 16; a++) {
+      LaneOp op;
+      op.valid = true;
+      op.tp = true;
+      op.addr = a;
+      reads.push_back(op);
+    }
+    LaneOp load;
+    load.sig_load = true;
+    LaneOp check;
+    check.sig_check = true;
+    auto restart = [&] { tb.run(6, [&](int, Stim& s) { s.ctrl_sel = kTestCtrl; }); };
+    for (int c = 0; c < 3; c++) {
+      uint64_t fails_before = tb.sig_fails;
+      std::vector<LaneOp> ops = reads;
+      if (c == 0) {
+        ops.push_back(load);
+        ops.push_back(check);
+        run_tp(tb, ops);
+      } else if (c == 1) {
+        ops.push_back(load);
+        run_tp(tb, ops);
+        restart();
+        run_tp(tb, {check});
+      } else {
+        run_tp(tb, ops);
+        restart();
+        ops.push_back(load);
+        ops.insert(ops.end(), reads.begin(), reads.end());
+        ops.push_back(check);
+        run_tp(tb, ops);
+      }
+      uint64_t fails = tb.sig_fails - fails_before;
+      tb.check(fails == (c == 0 ? 1u : 0u), "case %d: %llu signature fails", c,
+               (unsigned long long)fails);
+    }
+  });
+
+  // Markers count only from the selected controller while the group runs.
+  add("tp_markers_selected", [](Bench& tb) {
+    tb.reset();
+    fill_random(tb);
+    tb.run(3000, [&](int i, Stim& s) {
+      s.test_sel = (i / 250) % 2 == 0;
+      s.ctrl_sel = kTestCtrl;
+      tp_noise(tb, s);
+      LaneOp& op = s.lane[kTestCtrl];
+      op.tp = true;
+      op.valid = tb.rng() % 3 == 0;
+      op.we = false;
+      op.addr = static_cast<uint32_t>(tb.rng() % 32);
+      if (!s.test_sel && tb.rng() % 8 == 0) {
+        op.valid = false;
+        op.sig_load = tb.rng() & 1;
+        op.sig_check = !op.sig_load;
+      }
+    });
+    tb.check(tb.tp_reads > 300 && tb.sig_checks == 0 && tb.dyn_fails == 0,
+             "%llu reads, %llu checks, %llu fails", (unsigned long long)tb.tp_reads,
+             (unsigned long long)tb.sig_checks, (unsigned long long)tb.dyn_fails);
+    LaneOp read;
+    read.valid = true;
+    read.tp = true;
+    LaneOp load;
+    load.sig_load = true;
+    LaneOp check;
+    check.sig_check = true;
+    run_tp(tb, {load, read, check});
+    tb.check(tb.sig_fails == 1, "%llu signature fails from the selected lane",
+             (unsigned long long)tb.sig_fails);
+  });
+
+  add("tp_random_mix", [](Bench& tb) {
+    tb.reset();
+    fill_random(tb);
+    for (int k = 0; k < 4; k++)
+      tb.macro.stuck.push_back({false, static_cast<uint32_t>(tb.rng() % 16),
+                                static_cast<int>(tb.rng() % MACRO_W),
+                                static_cast<bool>(tb.rng() & 1)});
+    Stim last;
+    tb.run(12000, [&](int i, Stim& s) {
+      s.rst_n = (i % 3000) != 2999;
+      s.test_sel = (i / 400) % 4 != 0;
+      s.ctrl_sel = (i / 1000) % kNumCtrl;
+      s.scan_mode = (i / 700) % 7 == 6;
+      s.scan_iso_mode = (i / 1100) % 4;
+      s.clear_fail = tb.rng() % 300 == 0;
+      s.func = random_func(tb.rng, 16);
+      tp_noise(tb, s);
+      LaneOp& op = s.lane[s.ctrl_sel];
+      op = random_lane(tb.rng, SPARE_ROWS > 0);
+      op.addr %= 16;
+      op.tp = tb.rng() % 4 != 0;
+      op.sig_load = tb.rng() % 24 == 0;
+      op.sig_check = !op.sig_load && tb.rng() % 24 == 0;
+#ifdef KIND_RF
+      op.rd_en = op.valid && op.we && (tb.rng() & 1);
+      op.rd_addr = static_cast<uint32_t>(tb.rng() % 16);
+#endif
+      // a marker carries no operation, and a transparent write never
+      // follows a transparent read without an idle cycle
+      const LaneOp& before = last.lane[last.ctrl_sel];
+      bool after_tp_read = before.valid && !before.we && before.tp;
+      if (op.sig_load || op.sig_check || (after_tp_read && op.we && op.tp)) op.valid = false;
+      last = s;
+    });
+    tb.check(tb.tp_reads > 1000 && tb.tp_writes > 600 && tb.tp_bypass_writes > 50 &&
+                 tb.results > 300 && tb.sig_fails > 20,
+             "mix too thin: %llu reads, %llu writes, %llu from the bypass, %llu signature fails",
+             (unsigned long long)tb.tp_reads, (unsigned long long)tb.tp_writes,
+             (unsigned long long)tb.tp_bypass_writes, (unsigned long long)tb.sig_fails);
+  });
+
+#ifdef KIND_SRAM
+  // Spare I/O bits keep their contents, a fault in an unused one is not in
+  // the signature, and a repaired bit stays in its spare column.
+  add("tp_spare_io_kept", [](Bench& tb) {
+    tb.reset();
+    Repair rep;
+    rep.col_en = 1;
+    rep.col[0] = static_cast<uint32_t>(tb.rng() % DATA_W);
+    load_repair(tb, rep);
+    fill_random(tb);
+    const int words = 32;
+    tb.macro.stuck.push_back({false, static_cast<uint32_t>(tb.rng() % words), DATA_W + SPARE_IO - 1,
+                              static_cast<bool>(tb.rng() & 1)});
+    Contents before = contents(tb);
+    std::vector<std::vector<LaneOp>> codes(2);
+    for (auto& list : codes)
+      for (int a = 0; a < words; a++) list.push_back(random_pattern(tb.rng));
+    TpRun run = tp_program(kTpMarchCp, words, 2, [&](int g, uint32_t a) { return codes[g][a]; });
+    run_tp(tb, run.ops);
+    tb.check(contents(tb) == before, "contents changed by the transparent test");
+    tb.check(tb.tp_writes > 0 && tb.dyn_fails == 0 && !tb.fail_sticky() && !tb.spare_fail_sticky(),
+             "spare I/O fault reached the signature");
+  });
+#endif
+}
+#endif
+
 // ============================================================================
 // Registration
 // ============================================================================
+static void append(std::vector<CollarTest>& list) {
+  for (auto& test : tests) {
+    auto body = test.second;
+    list.push_back({std::string(SHAPE_NAME) + "." + test.first, [body](uint64_t seed) {
+                      Bench tb(seed);
+                      body(tb);
+                      if (tb.errors) return tb.first_error;
+                      if (tb.assertion_errors()) return std::string("bound assertion failed");
+                      return std::string();
+                    }});
+  }
+  tests.clear();
+}
+
 void register_tests(std::vector<CollarTest>& list) {
   common_tests();
   scan_tests();
@@ -1637,16 +2189,14 @@ void register_tests(std::vector<CollarTest>& list) {
 #ifdef KIND_ROM
   rom_tests();
 #endif
-  for (auto& test : tests) {
-    auto body = test.second;
-    list.push_back({std::string(SHAPE_NAME) + "." + test.first, [body](uint64_t seed) {
-                      Bench tb(seed);
-                      body(tb);
-                      if (tb.errors) return tb.first_error;
-                      if (tb.assertion_errors()) return std::string("bound assertion failed");
-                      return std::string();
-                    }});
-  }
+  append(list);
 }
+
+#ifndef KIND_ROM
+void register_tp_tests(std::vector<CollarTest>& list) {
+  tp_tests();
+  append(list);
+}
+#endif
 
 }  // namespace BENCH_NS

@@ -27,6 +27,10 @@ int main(int argc, char** argv) {
   shape_b::register_tests(tests);
   shape_c::register_tests(tests);
   shape_d::register_tests(tests);
+  // The transparent tests come last, so the earlier tests keep their seeds.
+  shape_a::register_tp_tests(tests);
+  shape_b::register_tp_tests(tests);
+  shape_c::register_tp_tests(tests);
 
   int passed = 0;
   int failed = 0;

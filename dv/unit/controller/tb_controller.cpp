@@ -115,6 +115,17 @@ std::vector<uint32_t> march_cp_program() {
 }
 std::vector<uint32_t> rom_read_program() { return {elem(0, false, {"r0"}), end_word()}; }
 
+// With TRANSPARENT, PROG 0 runs March C+ without its initializing write.
+std::vector<uint32_t> transparent_march_cp_program() {
+  return {elem(0, false, {"r0", "w1", "r1"}, true),
+          elem(0, false, {"r1", "w0", "r0"}),
+          elem(0, true, {"r0", "w1", "r1"}),
+          elem(0, true, {"r1", "w0", "r0"}),
+          elem(0, true, {"r0"}),
+          loop_word(),
+          end_word()};
+}
+
 // element with CONC set, whose paired reads expect the background or, with
 // cpol, its inverse
 uint32_t conc_elem(int order, bool down, const std::vector<std::string>& ops, bool cpol) {
@@ -148,6 +159,8 @@ struct Op {
   bool rd_en = false;
   uint32_t rd_addr = 0;
   bool rd_x_even = false, rd_x_odd = false;
+  // transparent lane flag on the lane bus
+  bool tp = false;
   // model only
   int kind = 0;
   bool inv = false, rd_inv = false;
@@ -162,16 +175,19 @@ struct LaneCfg {
   uint32_t seed = 1;
   std::vector<uint32_t> program;  // up to 64 words, the rest is END
   bool solid_only = false;        // built-in two-port program
+  bool transparent = false;       // prediction and test pass over the main array
+  // A deferred abort seen by the sequencer in the pin-equivalent cycle
+  // abort_p: the lane ends PAUSE and WAIT and stops at its next LOOP or END.
+  int64_t abort_p = INT64_MAX;
 };
 
 uint32_t lfsr_next(uint32_t l) { return (l << 1) ^ ((l >> 31) ? kLfsrTaps : 0u); }
 
-// Pin value of data bit b, from the physical cell definitions.
-bool pin_bit(const LaneCfg& cfg, bool spare, uint32_t addr, int b, int kind, uint32_t lfsr, bool inv) {
+// Physical row and column parity of data bit b of a word.
+void cell_parity(const LaneCfg& cfg, bool spare, uint32_t addr, int b, int& pr, int& pc) {
   const int cb = kGeom[cfg.shape].col_bits;
   const uint32_t c = addr & ((1u << cb) - 1);
   const uint32_t r = addr >> cb;
-  int pr;
   if (spare) {
     pr = int(r & 1);
   } else {
@@ -180,7 +196,13 @@ bool pin_bit(const LaneCfg& cfg, bool spare, uint32_t addr, int b, int kind, uin
   }
   const uint32_t col = (cfg.topo.mirror && (b & 1)) ? ((1u << cb) - 1 - c) : c;
   const uint32_t pcol = uint32_t(b) * (1u << cb) + col;
-  const int pc = int(pcol & 1);
+  pc = int(pcol & 1);
+}
+
+// Pin value of data bit b, from the physical cell definitions.
+bool pin_bit(const LaneCfg& cfg, bool spare, uint32_t addr, int b, int kind, uint32_t lfsr, bool inv) {
+  int pr = 0, pc = 0;
+  cell_parity(cfg, spare, addr, b, pr, pc);
   int phys = 0;
   switch (kind) {
     case kChecker: phys = pr ^ pc; break;
@@ -193,12 +215,27 @@ bool pin_bit(const LaneCfg& cfg, bool spare, uint32_t addr, int b, int kind, uin
   return (phys ^ scr ^ int(inv)) != 0;
 }
 
+// Bit b of the transparent pattern of an operation, zero for a true one.
+bool pattern_bit(const LaneCfg& cfg, uint32_t addr, int b, int kind, uint32_t lfsr, bool inv) {
+  if (!inv) return false;
+  int pr = 0, pc = 0;
+  cell_parity(cfg, false, addr, b, pr, pc);
+  switch (kind) {
+    case kChecker: return (pr ^ pc) != 0;
+    case kRowStripe: return pr != 0;
+    case kColStripe: return pc != 0;
+    case kLfsr: return ((lfsr >> (b % 32)) & 1) != 0;
+    default: return true;
+  }
+}
+
 // One lane, interpreted instruction by instruction. Cycles are offsets from
 // s, the cycle of the first operation at the pins.
 class LaneModel {
  public:
   explicit LaneModel(const LaneCfg& cfg) : cfg_(cfg) {
-    passes_ = kGeom[cfg.shape].spare_rows > 0 ? 2 : 1;
+    tp_ = cfg.transparent && cfg.shape != 3;
+    passes_ = tp_ || kGeom[cfg.shape].spare_rows > 0 ? 2 : 1;
     begin_pass(0);
   }
 
@@ -208,7 +245,20 @@ class LaneModel {
     for (;;) {
       uint32_t w = pc_ <= 63 && pc_ < int(cfg_.program.size()) ? cfg_.program[pc_] : end_word();
       if (pc_ > 63) w = end_word();
-      const int kind = int(w >> 29);
+      const int kind = std::min(int(w >> 29), int(kEnd));
+      if (predicting() && !rules_hold(w, kind)) {
+        rule_error = true;
+        error_t = t_;
+        finished = true;
+        return kFinished;
+      }
+      const bool deferred = !predicting() && t_ >= cfg_.abort_p;
+      if (deferred && (kind == kLoop || kind == kEnd)) {
+        stopped = true;
+        stop_t = t_;
+        finished = true;
+        return kFinished;
+      }
       if (pc_ <= 63 && ((w >> 28) & 1)) mark_ = pc_;
       executed_++;
       const int64_t t_before = t_;
@@ -227,18 +277,33 @@ class LaneModel {
         }
       } else if (kind == kPause) {
         uint32_t n = w & 0xFFFFFFu;
-        t_ += n == 0 ? 1 : n;
+        int64_t len = n == 0 ? 1 : n;
+        if (predicting() || deferred) len = 1;
+        // a deferred abort ends a running pause in its own cycle
+        if (!predicting() && t_ < cfg_.abort_p && t_ + len - 1 > cfg_.abort_p) len = cfg_.abort_p - t_ + 1;
+        t_ += len;
         pc_++;
       } else if (kind == kWait) {
-        wait_arrival = t_;
-        return kAtWait;
+        if (predicting()) {
+          t_++;
+          pc_++;
+        } else if (cfg_.abort_p != INT64_MAX) {
+          // no release comes, so the deferred abort ends the wait
+          t_ = std::max(t_, cfg_.abort_p) + 1;
+          pc_++;
+        } else {
+          wait_arrival = t_;
+          return kAtWait;
+        }
       } else {
         t_++;
         costs.back() = 1;
         if (pass_ + 1 < passes_) {
+          if (tp_) sig_load_t = t_ - 1;
           begin_pass(pass_ + 1);
         } else {
           end_t = t_ - 1;
+          if (tp_) sig_check_t = end_t;
           finished = true;
           return kFinished;
         }
@@ -258,6 +323,14 @@ class LaneModel {
   int64_t wait_arrival = 0;
   bool finished = false;
   int executed_ = 0;
+  // transparent lanes
+  bool rule_error = false;
+  int64_t error_t = 0;        // start of the instruction that breaks a rule
+  bool stopped = false;       // stopped at a restore point by a deferred abort
+  int64_t stop_t = 0;         // start of that LOOP or END
+  int64_t sig_load_t = -1;    // prediction END
+  int64_t sig_check_t = -1;   // test END
+  int64_t test_start = -1;    // first cycle of the test pass
 
  private:
   void begin_pass(int p) {
@@ -266,9 +339,32 @@ class LaneModel {
     bg_ = 0;
     mark_ = 0;
     lfsr_ = cfg_.seed == 0 ? 1u : cfg_.seed;
+    state_ = false;
+    if (tp_ && p == 1) test_start = t_;
   }
 
-  bool spare_pass() const { return passes_ == 2 && pass_ == 0; }
+  bool spare_pass() const { return !tp_ && passes_ == 2 && pass_ == 0; }
+  bool predicting() const { return tp_ && pass_ == 0; }
+
+  // R1 to R3, with the word state kept from instruction to instruction
+  bool rules_hold(uint32_t w, int kind) {
+    if (kind == kElem) {
+      const int nops = int((w >> 22) & 7) + 1;
+      if (w & 1) return false;
+      for (int o = 0; o < nops; ++o) {
+        const bool we = (w >> (2 * o)) & 1;
+        const bool inv = (w >> (2 * o + 1)) & 1;
+        if (we) {
+          state_ = inv;
+        } else if (inv != state_) {
+          return false;
+        }
+      }
+      return true;
+    }
+    if (kind == kLoop || kind == kEnd) return !state_;
+    return true;
+  }
 
   void run_element(uint32_t w) {
     const int cb = kGeom[cfg_.shape].col_bits;
@@ -277,8 +373,9 @@ class LaneModel {
     const int order = int((w >> 26) & 3);
     const bool down = (w >> 25) & 1;
     const int nops = int((w >> 22) & 7) + 1;
-    // only the register file lane pairs its writes with reads
-    const bool conc = ((w >> 21) & 1) && cfg_.shape == 2;
+    // only the register file lane pairs its writes with reads, and never in
+    // a transparent lane
+    const bool conc = ((w >> 21) & 1) && cfg_.shape == 2 && !tp_;
     const bool cpol = (w >> 20) & 1;
     auto address = [&](uint32_t step) {
       const uint32_t k = down ? n - 1 - step : step;
@@ -291,12 +388,18 @@ class LaneModel {
     };
     for (uint32_t step = 0; step < n; ++step) {
       const uint32_t a = address(step);
+      bool prev_we = true;
       for (int o = 0; o < nops; ++o) {
         const uint32_t code = (w >> (2 * o)) & 3;
+        const bool we = code & 1;
+        if (predicting() && we) continue;
+        if (tp_ && !predicting() && we && o > 0 && !prev_we) t_++;
+        prev_we = we;
         Op op;
         op.cycle = t_++;
-        op.we = code & 1;
-        op.inv = (code >> 1) & 1;
+        op.we = we;
+        op.inv = ((code >> 1) & 1) && !predicting();
+        op.tp = tp_;
         op.spare = spare_pass();
         op.addr = a;
         if (conc && op.we && step + 1 < n) {
@@ -306,7 +409,7 @@ class LaneModel {
         }
         op.kind = cfg_.solid_only ? int(kSolid) : cfg_.bg_kind[bg_];
         op.lfsr = lfsr_;
-        op.lfsr_sel = op.kind == kLfsr;
+        op.lfsr_sel = tp_ ? (op.kind == kLfsr && op.inv) : op.kind == kLfsr;
         op.pass = spare_pass() ? 0 : 1;
         op.bg = bg_;
         op.instr = pc_;
@@ -317,11 +420,13 @@ class LaneModel {
   }
 
   LaneCfg cfg_;
+  bool tp_ = false;
   int passes_ = 1;
   int pass_ = 0;
   int pc_ = 0;
   int bg_ = 0;
   int mark_ = 0;
+  bool state_ = false;
   uint32_t lfsr_ = 1;
   int64_t t_ = 0;
 };
@@ -336,6 +441,14 @@ struct GroupResult {
   int executed = 0;
   std::vector<int64_t> paused_rise;  // offsets from s
   std::vector<int64_t> release;      // offsets from s
+  // transparent lanes, pin offsets from s, -1 when absent
+  int64_t sig_load[4] = {-1, -1, -1, -1};
+  int64_t sig_check[4] = {-1, -1, -1, -1};
+  int64_t test_start[4] = {-1, -1, -1, -1};
+  bool stopped[4] = {false, false, false, false};
+  int64_t stop_t[4] = {0, 0, 0, 0};
+  bool error = false;
+  int64_t error_t = 0;  // earliest rule break
 };
 
 GroupResult model_group(const LaneCfg lanes[4], unsigned lane_en, const std::vector<int64_t>& release_delay) {
@@ -381,6 +494,29 @@ GroupResult model_group(const LaneCfg lanes[4], unsigned lane_en, const std::vec
     g.end_t[x] = m[x]->end_t;
     g.end_max = std::max(g.end_max, m[x]->end_t);
     g.executed += m[x]->executed_;
+    g.sig_load[x] = m[x]->sig_load_t;
+    g.sig_check[x] = m[x]->sig_check_t;
+    g.test_start[x] = m[x]->test_start;
+    g.stopped[x] = m[x]->stopped;
+    g.stop_t[x] = m[x]->stop_t;
+    if (m[x]->rule_error && (!g.error || m[x]->error_t < g.error_t)) {
+      g.error = true;
+      g.error_t = m[x]->error_t;
+    }
+  }
+  // The lane that breaks a rule stops when the instruction would start, and
+  // the controller flushes every lane two sequencer cycles later, so every
+  // operation at the pins before that start remains.
+  if (g.error) {
+    const int64_t last = g.error_t - 1;
+    for (int x = 0; x < 4; ++x) {
+      std::vector<Op> kept;
+      for (const Op& op : g.ops[x])
+        if (op.cycle <= last) kept.push_back(op);
+      g.ops[x] = kept;
+      if (g.sig_load[x] > last) g.sig_load[x] = -1;
+      if (g.sig_check[x] > last) g.sig_check[x] = -1;
+    }
   }
   return g;
 }
@@ -429,6 +565,7 @@ class Bench {
     dut->clk = 0;
     dut->rst_n = 0;
     dut->start = 0;
+    dut->start_tp = 0;
     abort_pin() = 0;
     dut->hold_pin = 0;
     dut->sw_hold = 0;
@@ -446,10 +583,18 @@ class Bench {
     for (int k = 0; k < 4; ++k) step();
     dut->rst_n = 1;
     step();
+    clear_records();
+  }
+
+  void clear_records() {
     for (auto& r : rec) r.clear();
     for (auto& t : tags) t.clear();
+    for (auto& m : sig_load) m.clear();
+    for (auto& m : sig_check) m.clear();
     done_cycles.clear();
+    error_cycles.clear();
     stray_rd.clear();
+    stray_marker.clear();
   }
 
   ~Bench() {
@@ -502,8 +647,9 @@ class Bench {
   }
 
   // start pulse in the current cycle, returns its cycle
-  int64_t start(int prog, unsigned lanes, int group = 5) {
+  int64_t start(int prog, unsigned lanes, int group = 5, bool transparent = false) {
     dut->start = 1;
+    dut->start_tp = transparent;
     dut->start_prog = prog;
     dut->start_lane_en = lanes;
     dut->start_group = group;
@@ -518,7 +664,11 @@ class Bench {
   std::vector<Op> rec[4];
   std::vector<Tag> tags[4];
   std::vector<int64_t> done_cycles;
-  std::vector<int64_t> stray_rd;  // lane C rd_en without a valid write
+  std::vector<int64_t> error_cycles;
+  std::vector<int64_t> sig_load[3], sig_check[3];  // marker END cycles at the pins
+  std::vector<int64_t> stray_rd;      // lane C rd_en without a valid write
+  std::vector<int64_t> stray_marker;  // lane_tp without an op, or a marker with one
+  std::map<int64_t, bool> defer_at;
   std::map<int64_t, bool> busy_at, paused_at, frozen_at;
   std::map<int64_t, uint32_t> status_at;
   std::set<int64_t> hold_cycles, sw_hold_cycles, release_cycles;
@@ -550,11 +700,23 @@ class Bench {
       tags[2].push_back({c, dut->m_tag_c_pass, dut->m_tag_c_bg, dut->m_tag_c_instr, dut->m_tag_c_op, dut->m_tag_c_addr});
     if (dut->m_tag_d_valid)
       tags[3].push_back({c, dut->m_tag_d_pass, dut->m_tag_d_bg, dut->m_tag_d_instr, dut->m_tag_d_op, dut->m_tag_d_addr});
+    marks(0, c, dut->m_lane_a_valid, dut->m_lane_a_tp, dut->m_lane_a_sig_load, dut->m_lane_a_sig_check);
+    marks(1, c, dut->m_lane_b_valid, dut->m_lane_b_tp, dut->m_lane_b_sig_load, dut->m_lane_b_sig_check);
+    marks(2, c, dut->m_lane_c_valid, dut->m_lane_c_tp, dut->m_lane_c_sig_load, dut->m_lane_c_sig_check);
     if (dut->done) done_cycles.push_back(c);
+    if (dut->error) error_cycles.push_back(c);
+    defer_at[c] = dut->defer;
     busy_at[c] = dut->busy;
     paused_at[c] = dut->paused;
     frozen_at[c] = dut->frozen;
     status_at[c] = dut->status;
+  }
+
+  void marks(int x, int64_t c, bool valid, bool tp, bool load, bool check) {
+    if (valid) rec[x].back().tp = tp;
+    if ((tp && !valid) || (valid && (load || check))) stray_marker.push_back(c);
+    if (load) sig_load[x].push_back(c + 1);
+    if (check) sig_check[x].push_back(c + 1);
   }
 
   // an op on the lane bus in cycle c is at the pins in c+1
@@ -624,8 +786,10 @@ void check_op(const LaneCfg& cfg, const Op& exp, const Op& got, int x, size_t i)
   require(got.addr == exp.addr, where + fmt(": addr %u expected %u", got.addr, exp.addr));
   require(got.lfsr_sel == exp.lfsr_sel, where + ": lfsr_sel");
   require(got.lfsr == exp.lfsr, where + fmt(": lfsr %08x expected %08x", got.lfsr, exp.lfsr));
+  require(got.tp == exp.tp, where + fmt(": lane_tp %d expected %d", got.tp, exp.tp));
   for (int b = 0; b < kGeom[x].macro_w; ++b) {
-    const bool want = pin_bit(cfg, exp.spare, exp.addr, b, exp.kind, exp.lfsr, exp.inv);
+    const bool want = exp.tp ? pattern_bit(cfg, exp.addr, b, exp.kind, exp.lfsr, exp.inv)
+                             : pin_bit(cfg, exp.spare, exp.addr, b, exp.kind, exp.lfsr, exp.inv);
     const bool have = (got.lfsr_sel && ((got.lfsr >> (b % 32)) & 1)) ^ ((b & 1) ? got.x_odd : got.x_even);
     require(want == have, where + fmt(": data bit %d is %d, expected %d (addr %u kind %d)", b, have, want, exp.addr,
                                       exp.kind));
@@ -643,7 +807,19 @@ void check_op(const LaneCfg& cfg, const Op& exp, const Op& got, int x, size_t i)
   }
 }
 
-void check_tags(const Bench& tb, const std::vector<Op>& exp, int x) {
+// A signature check is tagged like a read at the pins in its END cycle.
+void check_tags(const Bench& tb, std::vector<Op> exp, int x, int64_t sig_check = -1) {
+  if (sig_check >= 0) {
+    Op sig;
+    sig.cycle = sig_check;
+    sig.pass = 1;
+    sig.bg = 0;
+    sig.instr = 63;
+    sig.op = 7;
+    sig.addr = (1u << kGeom[x].addr_w) - 1;
+    exp.push_back(sig);
+    std::stable_sort(exp.begin(), exp.end(), [](const Op& a, const Op& b) { return a.cycle < b.cycle; });
+  }
   const auto& tags = tb.tags[x];
   require(tags.size() == exp.size(),
           fmt("lane %s: %zu tags, expected %zu", kGeom[x].name, tags.size(), exp.size()));
@@ -675,6 +851,7 @@ struct Case {
   std::set<int64_t> hold_rel, sw_hold_rel;
   int64_t abort_rel = -1;
   bool exact = true;
+  bool transparent = false;
 };
 
 Case base_case(int prog, unsigned lanes, int row_bits = 1) {
@@ -711,6 +888,8 @@ GroupResult model_case(Case& c) {
   for (auto& l : c.lanes) {
     l.program = prog;
     l.solid_only = c.prog == kTwoPort;
+    l.transparent = c.transparent;
+    if (c.transparent && c.prog == kMarchCp && l.shape != 3) l.program = transparent_march_cp_program();
   }
   return model_group(c.lanes, c.lane_en, c.release_delay);
 }
@@ -732,8 +911,9 @@ Outcome run_case(Case& c, int64_t lead = 3) {
   for (int64_t r : o.model.release) tb.release_cycles.insert(o.s + r);
   if (c.abort_rel >= 0) tb.abort_cycle = t + c.abort_rel;
 
-  tb.start(c.prog, c.lane_en);
-  const int64_t bound = o.s + o.model.end_max + 64 + int64_t(c.hold_rel.size() + c.sw_hold_rel.size()) +
+  tb.start(c.prog, c.lane_en, 5, c.transparent);
+  const int64_t bound = o.s + std::max(o.model.end_max, o.model.error_t) + 64 +
+                        int64_t(c.hold_rel.size() + c.sw_hold_rel.size()) +
                         (c.exact ? 0 : kFetchStall * o.model.executed);
   while (tb.cyc < bound) tb.step();
   return o;
@@ -760,8 +940,54 @@ void check_exact(Case& c, Outcome& o) {
     require(tb.rec[x].size() == exp.size(),
             fmt("lane %s: %zu ops at the pins, expected %zu", kGeom[x].name, tb.rec[x].size(), exp.size()));
     for (size_t i = 0; i < exp.size(); ++i) check_op(c.lanes[x], exp[i], tb.rec[x][i], x, i);
-    check_tags(tb, exp, x);
+
+    // signature markers at the pins in the cycle of their END
+    auto pin_of = [&](int64_t p) { return p < 0 ? int64_t(-1) : fm.bus(o.s + p - 1) + 1; };
+    const int64_t load_at = pin_of(o.model.sig_load[x]);
+    const int64_t check_at = pin_of(o.model.sig_check[x]);
+    if (x < 3) {
+      const std::vector<int64_t> want_load = load_at < 0 ? std::vector<int64_t>{} : std::vector<int64_t>{load_at};
+      const std::vector<int64_t> want_check = check_at < 0 ? std::vector<int64_t>{} : std::vector<int64_t>{check_at};
+      require(tb.sig_load[x] == want_load, fmt("lane %s: %zu sig_load markers, first in %lld, expected %lld",
+                                               kGeom[x].name, tb.sig_load[x].size(),
+                                               (long long)(tb.sig_load[x].empty() ? -1 : tb.sig_load[x][0]),
+                                               (long long)load_at));
+      require(tb.sig_check[x] == want_check, fmt("lane %s: %zu sig_check markers, first in %lld, expected %lld",
+                                                 kGeom[x].name, tb.sig_check[x].size(),
+                                                 (long long)(tb.sig_check[x].empty() ? -1 : tb.sig_check[x][0]),
+                                                 (long long)check_at));
+    }
+    check_tags(tb, exp, x, check_at);
   }
+  require(tb.stray_marker.empty(), fmt("lane_tp or a marker out of place in cycle %lld",
+                                       (long long)(tb.stray_marker.empty() ? 0 : tb.stray_marker[0])));
+
+  // defer follows the test passes of the transparent lanes
+  for (int64_t k = o.t + 1; k < tb.cyc; ++k) {
+    bool want = false;
+    for (int x = 0; x < 3; ++x) {
+      if (!(c.lane_en & (1u << x)) || o.model.sig_load[x] < 0 || o.model.sig_check[x] < 0) continue;
+      const int64_t from = fm.bus(o.s + o.model.sig_load[x] - kSeqToPin) + 1;
+      const int64_t to = fm.bus(o.s + o.model.sig_check[x] - kSeqToPin);
+      want |= k >= from && k <= to;
+    }
+    require(tb.defer_at[k] == want, fmt("defer %d in cycle %lld", int(tb.defer_at[k]), (long long)k));
+  }
+
+  if (o.model.error) {
+    // the lane that breaks a rule stops the group, which ends in error
+    const int64_t stop = fm.bus(o.s + o.model.error_t - kSeqToPin - 1) + 2;
+    const int64_t done_at = stop + kDoneDelay - 1;
+    require(tb.done_cycles.size() == 1 && tb.done_cycles[0] == done_at,
+            fmt("%zu done pulses, first in %lld, expected %lld", tb.done_cycles.size(),
+                (long long)(tb.done_cycles.empty() ? -1 : tb.done_cycles[0]), (long long)done_at));
+    require(tb.error_cycles == tb.done_cycles, "error not with done");
+    require(done_at - (o.s + o.model.error_t) <= 16, "done later than 16 cycles after the broken rule");
+    for (int64_t k = o.t + 1; k <= done_at; ++k) require(tb.busy_at[k], fmt("busy low in cycle %lld", (long long)k));
+    require(!tb.busy_at[done_at + 1], "busy after done");
+    return;
+  }
+  require(tb.error_cycles.empty(), "error without a broken rule");
 
   const int64_t end_pin = fm.bus(o.s + o.model.end_max - 1) + 1;
   const int64_t done_at = end_pin + kDoneDelay - 1;
@@ -1570,6 +1796,402 @@ TEST(user_concurrent_random) {
     c.ucode.push_back(pause_word(8));
     c.ucode.push_back(end_word());
     run_exact(c);
+  }
+}
+
+
+// ----------------------------------------------------------------------------
+// Transparent groups
+// ----------------------------------------------------------------------------
+// Section 22.6: B x (26N + 2) + 2 for both passes over N main words.
+int64_t tp_march_cp_cost(int shape, int row_bits, int bgs) {
+  const int64_t n = int64_t(1) << (row_bits + kGeom[shape].col_bits);
+  return bgs * (26 * n + 2) + 2;
+}
+
+Case tp_case(int prog, unsigned lanes, int row_bits = 1) {
+  Case c = base_case(prog, lanes, row_bits);
+  c.transparent = true;
+  return c;
+}
+
+TEST(tp_march_cp_encoding) {
+  const std::vector<uint32_t> table = {0x1080002Cu, 0x00800006u, 0x0280002Cu, 0x02800006u,
+                                       0x02000000u, 0x20000000u, 0x80000000u};
+  const std::vector<uint32_t> prog = transparent_march_cp_program();
+  require(prog.size() == table.size(), "transparent program length");
+  for (size_t k = 0; k < table.size(); ++k)
+    require(prog[k] == table[k], fmt("word %zu is %08x, the table gives %08x", k, prog[k], table[k]));
+  require(tp_march_cp_cost(0, 10, 1) == 212996 && tp_march_cp_cost(1, 9, 1) == 53252 &&
+              tp_march_cp_cost(2, 7, 1) == 13316,
+          "full-depth costs of section 22.6");
+}
+
+// The model runs the table as user microcode, and the cost must match the
+// closed form for every shape and background count.
+TEST(tp_march_cp_each_shape) {
+  for (int s = 0; s < 3; ++s) {
+    for (int bgs : {1, 3}) {
+      Case c = tp_case(kMarchCp, 1u << s, 2);
+      std::vector<int> kinds = {kSolid, kChecker, kLfsr};
+      kinds.resize(bgs);
+      set_bgs(c, kinds, 0x1357u);
+      Outcome o = run_case(c);
+      check_exact(c, o);
+      const int64_t cost = tp_march_cp_cost(s, 2, bgs);
+      require(o.model.end_max + 1 == cost, fmt("shape %s: model cost %lld, closed form %lld", kGeom[s].name,
+                                               (long long)(o.model.end_max + 1), (long long)cost));
+      require(o.tb->done_cycles[0] == o.s + cost - 1 + kDoneDelay - 1, fmt("shape %s: done cycle", kGeom[s].name));
+    }
+  }
+}
+
+// Lane D ignores the transparent bit and runs the standard March C+.
+TEST(tp_march_cp_all_lanes) {
+  for (int combo = 0; combo < 8; ++combo) {
+    Case c = tp_case(kMarchCp, 0xF, 1 + combo % 2);
+    set_bgs(c, {kChecker, kRowStripe, kColStripe, kLfsr, kSolid}, 0x2468ACE1u + uint32_t(combo));
+    for (auto& l : c.lanes) {
+      l.topo.twist = combo & 1;
+      l.topo.mirror = combo & 2;
+      l.topo.scr_row = combo & 4;
+      l.topo.scr_col = combo & 1;
+    }
+    c.lanes[0].topo.row_bits = 3;
+    Outcome o = run_case(c);
+    check_exact(c, o);
+    int64_t cmax = march_cp_cost(3, c.lanes[3].topo.row_bits, 5);
+    for (int s = 0; s < 3; ++s) cmax = std::max(cmax, tp_march_cp_cost(s, c.lanes[s].topo.row_bits, 5));
+    require(o.tb->done_cycles[0] == o.s + cmax - 1 + kDoneDelay - 1, fmt("combo %d: done cycle", combo));
+    for (const Op& op : o.tb->rec[3]) require(!op.tp, "lane D op flagged transparent");
+  }
+}
+
+TEST(tp_march_cp_full_depth_shape_c) {
+  Case c = tp_case(kMarchCp, 0x4, kGeom[2].row_bits);
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  require(o.tb->done_cycles[0] == o.s + 13316 - 1 + kDoneDelay - 1, "full-depth done cycle");
+}
+
+TEST(tp_rom_read_and_user) {
+  Case r = tp_case(kRomRead, 0xF, 2);
+  set_bgs(r, {kChecker, kLfsr}, 77);
+  run_exact(r);
+  // every kind of instruction, writes in a row, bubbles, a long pause and a
+  // loop back to a marked read element
+  Case u = tp_case(kUser, 0xF, 1);
+  set_bgs(u, {kLfsr, kChecker, kColStripe}, 0xDEADBEEFu);
+  u.ucode = {elem(2, true, {"r0"}),
+             elem(0, false, {"r0", "w1", "w0", "w1", "r1"}, true),
+             pause_word(20),
+             elem(1, true, {"r1", "w0"}),
+             elem(3, false, {"r0", "r0", "w1", "r1", "w0"}),
+             loop_word(),
+             pause_word(9),
+             elem(0, false, {"r0", "r0"}),
+             end_word(6)};
+  for (auto& l : u.lanes) l.topo.mirror = false;
+  run_exact(u);
+}
+
+// A WAIT in the test pass waits for a release, in the prediction pass not.
+TEST(tp_user_wait) {
+  Case c = tp_case(kUser, 0x7, 1);
+  c.lanes[0].topo.row_bits = 3;
+  c.ucode = {elem(0, false, {"r0", "w1"}), wait_word(), elem(1, true, {"r1", "w0", "r0"}), pause_word(8),
+             end_word()};
+  c.release_delay = {6};
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  require(o.model.paused_rise.size() == 1, "one pause in the test pass");
+}
+
+// CONC is ignored on a transparent register file lane.
+TEST(tp_user_concurrent_ignored) {
+  Case c = tp_case(kUser, 0x4, 2);
+  set_bgs(c, {kSolid, kChecker}, 3);
+  c.ucode = {conc_elem(0, false, {"r0", "w1"}, false), conc_elem(0, true, {"r1", "w0"}, true), loop_word(),
+             pause_word(8), end_word()};
+  c.ucode[0] |= 1u << 28;
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  require(count_pairs(o.tb->rec[2]) == 0, "concurrent read on a transparent lane");
+}
+
+TEST(tp_holds) {
+  std::mt19937_64 rng(0x7a11);
+  for (int run = 0; run < 6; ++run) {
+    Case c = tp_case(run < 3 ? kMarchCp : kUser, 0xF, 1);
+    set_bgs(c, {kChecker, kLfsr}, uint32_t(rng()));
+    if (c.prog == kUser)
+      c.ucode = {elem(1, false, {"r0", "w1", "r1", "w0"}, true), pause_word(11), elem(0, true, {"r0", "w1"}),
+                 elem(2, false, {"r1", "w0"}), loop_word(), pause_word(8), end_word()};
+    GroupResult g = model_case(c);
+    for (int k = 0; k < 40; ++k) c.hold_rel.insert(int64_t(rng() % uint64_t(g.end_max + 20)));
+    run_exact(c);
+  }
+}
+
+// Programs that break R1, R2 or R3 at the first or a later instruction.
+TEST(tp_rule_errors) {
+  struct Broken {
+    const char* name;
+    std::vector<uint32_t> prog;
+    int bgs;
+  };
+  const std::vector<Broken> cases = {
+      {"R1 first", {elem(0, false, {"w0"}), end_word()}, 1},
+      {"R1 later", {elem(0, false, {"r0", "w1", "w0"}), pause_word(30), elem(1, false, {"w0", "r0"}), end_word()}, 1},
+      {"R2 first", {elem(0, false, {"r0", "w1", "r0"}), end_word()}, 1},
+      {"R2 later", {elem(0, false, {"r0", "w1"}), wait_word(), elem(1, true, {"r0"}), end_word()}, 1},
+      {"R2 inverse", {elem(0, false, {"r1"}), end_word()}, 1},
+      {"R3 loop", {elem(0, false, {"r0", "w1"}), loop_word(), elem(0, false, {"r1", "w0"}), end_word()}, 2},
+      {"R3 end", {elem(0, false, {"r0", "w1"}), pause_word(4), end_word()}, 1},
+      {"R3 second bg",
+       {elem(0, false, {"r0", "w1", "w0"}, true), loop_word(), elem(2, true, {"r0", "w1"}), end_word()},
+       3},
+  };
+  for (const Broken& b : cases) {
+    for (unsigned lanes : {0x1u, 0x6u, 0xFu}) {
+      Case c = tp_case(kUser, lanes, 1);
+      c.lanes[0].topo.row_bits = 2;
+      std::vector<int> kinds(b.bgs, kChecker);
+      set_bgs(c, kinds, 5);
+      c.ucode = b.prog;
+      Outcome o = run_case(c);
+      require(o.model.error, fmt("%s: the model finds no broken rule", b.name));
+      try {
+        check_exact(c, o);
+      } catch (const Failure& f) {
+        throw Failure{fmt("%s, lanes %x: ", b.name, lanes) + f.msg};
+      }
+      for (int x = 0; x < 3; ++x)
+        for (const Op& op : o.tb->rec[x]) require(!op.we, fmt("%s: write on lane %s", b.name, kGeom[x].name));
+    }
+  }
+  // PROG 3 starts with a write element
+  Case c = tp_case(kTwoPort, 0xF, 1);
+  Outcome o = run_case(c);
+  require(o.model.error && o.model.error_t == 0, "two-port program breaks R1 at once");
+  check_exact(c, o);
+}
+
+// A transparent group and a standard group on one controller, both orders.
+TEST(tp_and_standard_back_to_back) {
+  for (bool tp_first : {true, false}) {
+    Case first = tp_first ? tp_case(kMarchCp, 0xF, 1) : base_case(kMarchCp, 0xF, 1);
+    Case second = tp_first ? base_case(kMarchCp, 0xF, 1) : tp_case(kMarchCp, 0xF, 1);
+    set_bgs(first, {kLfsr, kChecker}, 99);
+    set_bgs(second, {kLfsr, kSolid}, 98);
+    Outcome o = run_case(first);
+    check_exact(first, o);
+    Bench& tb = *o.tb;
+    while (tb.cyc < tb.done_cycles[0] + 1) tb.step();
+    tb.clear_records();
+    tb.set_cfg(second.lanes);
+    Outcome again;
+    again.model = model_case(second);
+    again.t = tb.cyc;
+    again.s = again.t + kStartToPin;
+    tb.start(kMarchCp, 0xF, 5, second.transparent);
+    while (tb.cyc < again.s + again.model.end_max + 40) tb.step();
+    again.tb = std::move(o.tb);
+    check_exact(second, again);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Transparent abort
+// ----------------------------------------------------------------------------
+// The controller defers an abort when defer was high in the cycle before it,
+// and a lane runs on when it is in its test pass in the abort cycle. Every
+// other lane stops as in a standard abort.
+struct TpAbort {
+  int64_t at = 0;                 // abort, offset from the start cycle
+  std::set<int64_t> hold_rel;     // offsets from the start cycle, after the abort
+  int64_t second_at = -1;         // a later abort, which must change nothing
+};
+
+// Returns the mask of deferred lanes.
+unsigned run_tp_abort(Case c, const TpAbort& ab, const std::string& what) {
+  const GroupResult full = model_case(c);
+  Bench tb;
+  if (c.prog == kUser) tb.write_ucode(c.ucode);
+  tb.set_cfg(c.lanes);
+  for (int k = 0; k < 3; ++k) tb.step();
+  const int64_t t = tb.cyc;
+  const int64_t s = t + kStartToPin;
+  const int64_t a = t + ab.at;
+  for (int64_t h : ab.hold_rel) tb.hold_cycles.insert(t + h);
+  tb.abort_cycle = a;
+  // the model releases a wait only when the test gives a release delay
+  for (int64_t r : full.release) tb.release_cycles.insert(s + r);
+
+  auto in_test = [&](int x, int64_t cycle) {
+    if (full.sig_load[x] < 0) return false;
+    const int64_t to = full.sig_check[x] < 0 ? INT64_MAX : s + full.sig_check[x] - kSeqToPin;
+    return cycle >= s + full.sig_load[x] - kSeqToPin + 1 && cycle <= to;
+  };
+  bool defer_before = false;
+  for (int x = 0; x < 3; ++x) defer_before |= (c.lane_en & (1u << x)) && in_test(x, a - 1);
+
+  std::vector<Op> exp[4];
+  int64_t load_exp[3] = {-1, -1, -1};
+  int64_t check_exp[3] = {-1, -1, -1};
+  int64_t busy_until = a;  // last cycle with busy high
+  unsigned deferred = 0;
+  const int64_t cut = a + 1 - s;  // last pin offset of a flushed lane
+  for (int x = 0; x < 4; ++x) {
+    if (!(c.lane_en & (1u << x))) continue;
+    if (x < 3 && defer_before && in_test(x, a)) {
+      LaneCfg cfg = c.lanes[x];
+      cfg.abort_p = a - s + kSeqToPin;
+      LaneModel m(cfg);
+      m.run();
+      require(m.stopped, what + fmt(": lane %s never reaches a restore point", kGeom[x].name));
+      exp[x] = m.ops;
+      load_exp[x] = m.sig_load_t;
+      deferred |= 1u << x;
+      const int64_t last = m.ops.empty() ? 0 : m.ops.back().cycle;
+      busy_until = std::max(busy_until, std::max(s + last + 1, s + m.stop_t - 2));
+    } else {
+      for (const Op& op : full.ops[x])
+        if (op.cycle <= cut) exp[x].push_back(op);
+      if (x < 3 && full.sig_load[x] >= 0 && full.sig_load[x] <= cut) load_exp[x] = full.sig_load[x];
+      if (x < 3 && full.sig_check[x] >= 0 && full.sig_check[x] <= cut) check_exp[x] = full.sig_check[x];
+    }
+  }
+  if (defer_before) busy_until = std::max(busy_until, a + 2);
+  if (ab.second_at >= 0) tb.release_cycles.clear();
+
+  tb.start(c.prog, c.lane_en, 5, true);
+  const int64_t horizon = busy_until + 40 + int64_t(ab.hold_rel.size());
+  while (tb.cyc < horizon) {
+    if (ab.second_at >= 0 && tb.cyc == t + ab.second_at) tb.abort_cycle = tb.cyc;
+    tb.step();
+  }
+
+  std::set<int64_t> freeze_in;
+  for (int64_t h : tb.hold_cycles) freeze_in.insert(h);
+  const FreezeMap fm = freeze_map(t, freeze_in, tb.cyc + 1);
+  for (int x = 0; x < 4; ++x) {
+    for (Op& e : exp[x]) e.cycle = fm.bus(s + e.cycle - 1) + 1;
+    require(tb.rec[x].size() == exp[x].size(), what + fmt(": lane %s has %zu ops, expected %zu", kGeom[x].name,
+                                                          tb.rec[x].size(), exp[x].size()));
+    // the collars leave test mode in the cycle of an abort that is not
+    // deferred, so the lane operation of that cycle gets no tag
+    std::vector<Op> tagged;
+    for (const Op& e : exp[x])
+      if (defer_before || e.cycle != a + 1) tagged.push_back(e);
+    try {
+      for (size_t i = 0; i < exp[x].size(); ++i) check_op(c.lanes[x], exp[x][i], tb.rec[x][i], x, i);
+      const int64_t check_at = x == 3 || check_exp[x] < 0 ? -1 : fm.bus(s + check_exp[x] - 1) + 1;
+      check_tags(tb, tagged, x, defer_before || check_at != a + 1 ? check_at : -1);
+    } catch (const Failure& f) {
+      throw Failure{what + ": " + f.msg};
+    }
+    if (x == 3) continue;
+    const std::vector<int64_t> want_load =
+        load_exp[x] < 0 ? std::vector<int64_t>{} : std::vector<int64_t>{fm.bus(s + load_exp[x] - 1) + 1};
+    const std::vector<int64_t> want_check =
+        check_exp[x] < 0 ? std::vector<int64_t>{} : std::vector<int64_t>{fm.bus(s + check_exp[x] - 1) + 1};
+    require(tb.sig_load[x] == want_load, what + fmt(": lane %s sig_load", kGeom[x].name));
+    require(tb.sig_check[x] == want_check, what + fmt(": lane %s sig_check", kGeom[x].name));
+    for (const Op& op : exp[x]) busy_until = std::max(busy_until, op.cycle - 1);
+  }
+  require(tb.done_cycles.empty(), what + ": done pulse after abort");
+  require(tb.error_cycles.empty(), what + ": error after abort");
+  require(tb.stray_marker.empty(), what + ": marker out of place");
+  if (!deferred) {
+    require(!tb.busy_at[a + 1] || (defer_before && !tb.busy_at[a + 3]), what + ": busy after an abort at once");
+    return deferred;
+  }
+  // busy stays until the deferred lanes have stopped and drained
+  const int64_t drop = ab.hold_rel.empty() ? busy_until + 1 : -1;
+  for (int64_t k = t + 1; k <= busy_until; ++k) require(tb.busy_at[k], what + fmt(": busy low in %lld", (long long)k));
+  if (drop >= 0) require(!tb.busy_at[drop], what + fmt(": busy still high in %lld", (long long)drop));
+  require(!tb.busy_at[tb.cyc - 1], what + ": busy never drops");
+  return deferred;
+}
+
+TEST(tp_abort_points) {
+  Case c = tp_case(kMarchCp, 0xF, 1);
+  c.lanes[0].topo.row_bits = 2;
+  set_bgs(c, {kChecker, kSolid}, 31);
+  const GroupResult g = model_case(c);
+  // Each point names the lane it aims at and whether that lane must run on:
+  // the END of a pass executes in the sequencer at offset seq + END.
+  struct Point {
+    std::string name;
+    int lane;
+    int64_t at;
+    bool runs_on;
+  };
+  std::vector<Point> points;
+  const int64_t seq = kStartToPin - kSeqToPin;
+  for (int x = 0; x < 3; ++x) {
+    const std::string n = kGeom[x].name;
+    points.push_back({n + " mid prediction", x, seq + g.sig_load[x] / 2, false});
+    for (int64_t d = -1; d <= 2; ++d)
+      points.push_back({n + fmt(" prediction END %+lld", (long long)d), x, seq + g.sig_load[x] + d, d == 2});
+    points.push_back({n + " test start", x, seq + g.test_start[x] + 3, true});
+    points.push_back({n + " mid test", x, seq + (g.test_start[x] + g.sig_check[x]) / 2, true});
+    for (int64_t d = -2; d <= 2; ++d)
+      points.push_back({n + fmt(" test END %+lld", (long long)d), x, seq + g.sig_check[x] + d, d <= 0});
+  }
+  points.push_back({"before the first op", 0, 2, false});
+  for (const Point& pt : points) {
+    TpAbort ab;
+    ab.at = pt.at;
+    const unsigned deferred = run_tp_abort(c, ab, pt.name);
+    require(((deferred >> pt.lane) & 1) == unsigned(pt.runs_on),
+            pt.name + fmt(": deferred lanes %x", deferred));
+  }
+}
+
+// LOOP of the first background, a long pause, a wait, and holds and a
+// second abort while the lanes run on.
+TEST(tp_abort_pause_wait_loop) {
+  Case c = tp_case(kUser, 0x7, 1);
+  c.lanes[0].topo.row_bits = 2;
+  set_bgs(c, {kRowStripe, kLfsr}, 0x55u);
+  c.ucode = {elem(0, false, {"r0", "w1", "r1", "w0"}, true), pause_word(200), elem(1, true, {"r0", "w1"}),
+             elem(2, false, {"r1", "w0", "r0"}), loop_word(), pause_word(8), end_word()};
+  const GroupResult g = model_case(c);
+  const int64_t seq = kStartToPin - kSeqToPin;
+  for (int x = 0; x < 3; ++x) {
+    // the pause of the first test background starts after one element
+    const int64_t n = int64_t(1) << (c.lanes[x].topo.row_bits + kGeom[x].col_bits);
+    const int64_t pause = g.test_start[x] + 5 * n;
+    for (int64_t d : {0, 1, 100, 199}) {
+      TpAbort ab;
+      ab.at = seq + pause + d;
+      const std::string what = fmt("lane %s pause %+lld", kGeom[x].name, (long long)d);
+      require(run_tp_abort(c, ab, what) & (1u << x), what + ": lane not deferred");
+    }
+    const int64_t loop = pause + 200 + 2 * n + 3 * n;
+    for (int64_t d : {-1, 0, 1}) {
+      TpAbort ab;
+      ab.at = seq + loop + d;
+      const std::string what = fmt("lane %s loop %+lld", kGeom[x].name, (long long)d);
+      require(run_tp_abort(c, ab, what) & (1u << x), what + ": lane not deferred");
+    }
+  }
+  TpAbort held;
+  held.at = seq + g.test_start[0] + 7;
+  for (int64_t k = held.at + 2; k < held.at + 30; k += 3) held.hold_rel.insert(k);
+  held.second_at = held.at + 5;
+  require(run_tp_abort(c, held, "holds and a second abort") & 0x1, "holds: lane A stops at once");
+
+  Case w = tp_case(kUser, 0x3, 1);
+  w.ucode = {elem(0, false, {"r0", "w1"}), wait_word(), elem(1, true, {"r1", "w0", "r0"}), end_word()};
+  w.release_delay = {1000};
+  const GroupResult gw = model_case(w);
+  for (int64_t d : {0, 5, 40}) {
+    TpAbort ab;
+    ab.at = seq + gw.paused_rise[0] + d;
+    require(run_tp_abort(w, ab, fmt("wait %+lld", (long long)d)) == 0x3, "both waiting lanes run on");
   }
 }
 

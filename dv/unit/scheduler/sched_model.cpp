@@ -75,13 +75,14 @@ void SchedModel::reset() {
   have_prev_ = false;
   acted_ = false;
   any_start_ = false;
-  started_ = done_ = 0;
+  started_ = done_ = rule_error_ = 0;
   error_set_ = empty_set_ = runnable_set_ = 0;
   for (int c = 0; c < kCtrls; ++c) {
     running_[c] = -1;
     last_group_on_ctrl_[c] = -1;
     ctrl_free_cycle_[c] = 0;
     busy_low_since_[c] = 0;
+    keep_group_[c] = -1;
   }
   for (int g = 0; g < kGroups; ++g) eligible_run_[g] = 0;
 }
@@ -91,7 +92,7 @@ void SchedModel::accept_invoke(uint64_t cycle, const PortView& v) {
   acted_ = false;
   any_start_ = false;
   first_start_seen_ = false;
-  started_ = done_ = 0;
+  started_ = done_ = rule_error_ = 0;
   error_set_ = empty_set_ = runnable_set_ = 0;
   for (int g = 0; g < kGroups; ++g) {
     eligible_run_[g] = 0;
@@ -106,6 +107,7 @@ void SchedModel::accept_invoke(uint64_t cycle, const PortView& v) {
   for (int c = 0; c < kCtrls; ++c) {
     running_[c] = -1;
     last_group_on_ctrl_[c] = -1;
+    keep_group_[c] = -1;
   }
   phase_ = v.repair_ready ? Phase::Active : Phase::Held;
   if (v.repair_ready) {
@@ -172,6 +174,7 @@ void SchedModel::observe(uint64_t n, const PortView& v) {
     if (p.cmd_abort) {
       phase_ = Phase::Aborting;
       abort_cycle_ = n - 1;
+      abort_ref_ = n - 1;
       expect_ctl_abort = true;
     } else if (p.repair_ready) {
       phase_ = Phase::Active;
@@ -182,16 +185,23 @@ void SchedModel::observe(uint64_t n, const PortView& v) {
     if (v.invoke_pending != (phase_ == Phase::Held)) error(n, "invoke_pending wrong while held");
   } else if (phase_ == Phase::Active) {
     // completions reported by the controllers
-    uint32_t done_now = 0;
+    // A done with error ends a transparent group that broke a rule. It is
+    // done and in GROUP_ERROR, never failed (section 22.3).
     for (int c = 0; c < kCtrls; ++c) {
       if (!(p.ctl_done >> c & 1) || running_[c] < 0) continue;
       const int g = running_[c];
-      done_now |= 1u << g;
-      done_ |= 1u << g;
       done_cycle_[g] = n - 1;
       ctrl_free_cycle_[c] = n - 1;
       running_[c] = -1;
+      done_ |= 1u << g;
       if (!(v.group_done >> g & 1)) error(n, format("group %d not done after ctl_done[%d]", g, c));
+      if (p.ctl_error >> c & 1) {
+        if (!cfg_->group_tp[g]) error(n, format("harness: error from standard group %d", g));
+        rule_error_ |= 1u << g;
+        if (!(v.group_error >> g & 1)) error(n, format("group %d not in error after ctl_error[%d]", g, c));
+        if (v.group_fail >> g & 1) error(n, format("group %d with a rule error shows fail", g));
+        continue;
+      }
       bool fail = false;
       for (int i : cfg_->members(g)) fail = fail || p.inst_fail[i];
       if ((v.group_fail >> g & 1) != fail)
@@ -201,8 +211,24 @@ void SchedModel::observe(uint64_t n, const PortView& v) {
     if (!completed && p.cmd_abort) {
       phase_ = Phase::Aborting;
       abort_cycle_ = n - 1;
+      abort_ref_ = n - 1;
       expect_ctl_abort = true;
+      // a controller defers when it showed defer in the cycle the abort acted
+      for (int c = 0; c < kCtrls; ++c)
+        keep_group_[c] = (running_[c] >= 0 && cfg_->group_tp[running_[c]] && (p.ctl_defer >> c & 1))
+                             ? running_[c]
+                             : -1;
     }
+  } else if (phase_ == Phase::Aborting) {
+    bool kept = false;
+    for (int c = 0; c < kCtrls; ++c) {
+      if (keep_group_[c] < 0) continue;
+      const bool stay = p.ctl_abort || (p.ctl_busy >> c & 1);
+      if (p.ctl_abort && stay) ++deferred_aborts_;
+      if (!stay) keep_group_[c] = -1;
+      kept = kept || stay;
+    }
+    if (kept) abort_ref_ = n;
   }
 
   // ------------------------------------------------------------ pulse outputs
@@ -227,22 +253,25 @@ void SchedModel::observe(uint64_t n, const PortView& v) {
     if (v.run_fail != any_fail) error(n, format("run_fail %d, members say %d", v.run_fail, any_fail));
 
     if (phase_ == Phase::Aborting) {
-      const uint64_t age = n - abort_cycle_;
+      const uint64_t age = n - abort_ref_;
       if (age > kAbortMax) error(n, format("abort took %llu cycles", (unsigned long long)age));
-      if (any_start_ && age < kAbortDrain)
-        error(n, format("abort drain of %llu cycles is too short", (unsigned long long)age));
+      for (int c = 0; c < kCtrls; ++c)
+        if (keep_group_[c] >= 0) error(n, format("done while controller %d still defers", c));
+      if (any_start_ && n - abort_cycle_ < kAbortDrain)
+        error(n, format("abort drain of %llu cycles is too short", (unsigned long long)(n - abort_cycle_)));
       if (!v.run_aborted) error(n, "aborted run without ABORTED");
       // Before the first start the scan may or may not have classified the
       // groups, so an error or empty group may show either way.
       const uint32_t unsure = any_start_ ? 0 : (error_set_ | empty_set_);
       const uint32_t expect_aborted = cfg_->enable & ~done_ & ~error_set_ & ~empty_set_;
+      const uint32_t expect_error = error_set_ | rule_error_;
       const uint32_t mask = ~unsure;
       if ((v.group_aborted & mask) != (expect_aborted & mask))
         error(n, format("group_aborted %04x, expected %04x", v.group_aborted, expect_aborted));
       if ((v.group_done & mask) != ((done_ | empty_set_) & mask))
         error(n, format("group_done %04x, expected %04x", v.group_done, done_ | empty_set_));
-      if ((v.group_error & mask) != (error_set_ & mask))
-        error(n, format("group_error %04x, expected %04x", v.group_error, error_set_));
+      if ((v.group_error & mask) != (expect_error & mask))
+        error(n, format("group_error %04x, expected %04x", v.group_error, expect_error));
       for (int g = 0; g < kGroups; ++g) {
         if (!(unsure >> g & 1)) continue;
         const int shown = (v.group_aborted >> g & 1) + (v.group_done >> g & 1) + (v.group_error >> g & 1);
@@ -258,8 +287,8 @@ void SchedModel::observe(uint64_t n, const PortView& v) {
       }
       if (v.group_done != (done_ | empty_set_))
         error(n, format("group_done %04x, expected %04x", v.group_done, done_ | empty_set_));
-      if (v.group_error != error_set_)
-        error(n, format("group_error %04x, expected %04x", v.group_error, error_set_));
+      if (v.group_error != (error_set_ | rule_error_))
+        error(n, format("group_error %04x, expected %04x", v.group_error, error_set_ | rule_error_));
       if (v.group_aborted != 0) error(n, "group_aborted set on a normal run");
       ++runs_done_;
     } else {
@@ -271,7 +300,7 @@ void SchedModel::observe(uint64_t n, const PortView& v) {
     phase_ = Phase::Idle;
   }
 
-  if (phase_ == Phase::Aborting && !done_rose && n > abort_cycle_ + kAbortMax)
+  if (phase_ == Phase::Aborting && !done_rose && n > abort_ref_ + kAbortMax)
     error(n, "no done after abort");
 
   // Status holds between runs.
@@ -300,6 +329,7 @@ void SchedModel::observe(uint64_t n, const PortView& v) {
     if ((int)v.ctl_lane_en[c] != (int)cfg_->group_lanes(g))
       error(n, format("group %d lanes %x, expected %x", g, v.ctl_lane_en[c], cfg_->group_lanes(g)));
     if (v.ctl_prog[c] != cfg_->group_prog[g]) error(n, format("group %d program wrong", g));
+    if ((bool)(v.ctl_tp >> c & 1) != cfg_->group_tp[g]) error(n, format("group %d TRANSPARENT wrong", g));
     for (int h = 0; h < g; ++h)
       if ((runnable_set_ >> h & 1) && cfg_->group_ctrl[h] == c && !(done_ >> h & 1))
         error(n, format("group %d started before group %d on controller %d", g, h, c));
@@ -342,20 +372,38 @@ void SchedModel::observe(uint64_t n, const PortView& v) {
       if ((runnable_set_ | error_set_) >> g & 1) {
         if (done_shown != (bool)(done_ >> g & 1)) error(n, format("group_done[%d] is %d", g, done_shown));
       }
+      const bool error_shown = v.group_error >> g & 1;
+      if ((runnable_set_ >> g & 1) && error_shown != (bool)(rule_error_ >> g & 1))
+        error(n, format("group_error[%d] is %d", g, error_shown));
     }
   }
 
-  // collar selects
+  // Collar selects. test_active covers the group from its start to its
+  // done, or to the end of a deferred abort, and the collar select follows
+  // one cycle later and falls with it. restored marks the first cycle out of
+  // test of a transparent member.
   for (int i = 0; i < ni; ++i) {
     bool expect = false;
-    if (phase_ == Phase::Active && cfg_->inst_en[i]) {
+    if (cfg_->inst_en[i]) {
       const int g = cfg_->inst_group[i];
-      expect = running_[cfg_->group_ctrl[g]] == g;
+      const int c = cfg_->group_ctrl[g];
+      if (phase_ == Phase::Active) expect = running_[c] == g;
+      if (phase_ == Phase::Aborting) expect = keep_group_[c] == g;
     }
-    if (v.inst_test_sel[i] != expect) {
+    if (v.inst_test_active[i] != expect) {
+      error(n, format("inst_test_active[%d] is %d", i, (int)v.inst_test_active[i]));
+      break;
+    }
+    if (v.inst_test_sel[i] != (v.inst_test_active[i] && p.inst_test_active[i])) {
       error(n, format("inst_test_sel[%d] is %d", i, (int)v.inst_test_sel[i]));
       break;
     }
+    const bool fell = p.inst_test_active[i] && !v.inst_test_active[i];
+    if (v.inst_restored[i] != (fell && cfg_->tp_member(i))) {
+      error(n, format("inst_restored[%d] is %d", i, (int)v.inst_restored[i]));
+      break;
+    }
+    if (v.inst_restored[i]) ++restored_pulses_;
     if (expect && v.inst_ctrl_sel[i] != cfg_->group_ctrl[cfg_->inst_group[i]])
       error(n, format("inst_ctrl_sel[%d] wrong", i));
   }

@@ -20,6 +20,7 @@ struct SchedConfig {
   uint32_t enable = 0;
   int group_ctrl[kGroups] = {};
   int group_prog[kGroups] = {};
+  bool group_tp[kGroups] = {};
   std::vector<bool> inst_en;
   std::vector<int> inst_group;
   std::vector<int> inst_weight;
@@ -29,19 +30,20 @@ struct SchedConfig {
   uint32_t group_weight(int group) const;
   unsigned group_lanes(int group) const;
   std::vector<int> members(int group) const;
+  bool tp_member(int inst) const { return inst_en[inst] && group_tp[inst_group[inst]]; }
 };
 
 // Everything seen on the scheduler ports in one cycle.
 struct PortView {
   bool cmd_invoke = false, cmd_abort = false, repair_ready = false;
   std::vector<bool> inst_fail, inst_spare_fail;
-  unsigned ctl_busy = 0, ctl_done = 0;
+  unsigned ctl_busy = 0, ctl_done = 0, ctl_error = 0, ctl_defer = 0;
 
-  unsigned ctl_start = 0;
+  unsigned ctl_start = 0, ctl_tp = 0;
   int ctl_group[kCtrls] = {}, ctl_prog[kCtrls] = {};
   unsigned ctl_lane_en[kCtrls] = {};
   bool ctl_abort = false;
-  std::vector<bool> inst_test_sel;
+  std::vector<bool> inst_test_active, inst_test_sel, inst_restored;
   std::vector<int> inst_ctrl_sel;
   bool clear_fail = false;
   bool run_busy = false, run_done = false, run_fail = false, run_aborted = false;
@@ -70,6 +72,8 @@ class SchedModel {
   std::vector<int> start_order() const { return start_order_; }
   int runs_done() const { return runs_done_; }
   int runs_aborted() const { return runs_aborted_; }
+  int restored_pulses() const { return restored_pulses_; }
+  int deferred_aborts() const { return deferred_aborts_; }
 
  private:
   enum class Phase { Idle, Held, Active, Aborting };
@@ -92,7 +96,7 @@ class SchedModel {
   bool any_start_ = false;
 
   uint32_t error_set_ = 0, empty_set_ = 0, runnable_set_ = 0;
-  uint32_t started_ = 0, done_ = 0;
+  uint32_t started_ = 0, done_ = 0, rule_error_ = 0;
   int running_[kCtrls] = {-1, -1, -1, -1};
   uint64_t start_cycle_[kGroups] = {};
   uint64_t done_cycle_[kGroups] = {};
@@ -102,8 +106,15 @@ class SchedModel {
   int eligible_run_[kGroups] = {};
   bool was_clearing_ = false;
 
+  // Controllers whose transparent group keeps its members after an abort:
+  // tentatively all that ran one, then those that showed defer in the
+  // ctl_abort cycle or the cycle before, until their busy drops.
+  int keep_group_[kCtrls] = {-1, -1, -1, -1};
+  uint64_t abort_ref_ = 0;
+
   int64_t first_start_latency_ = -1;
   int64_t min_spacing_ = -1;
   std::vector<int> start_order_;
   int runs_done_ = 0, runs_aborted_ = 0;
+  int restored_pulses_ = 0, deferred_aborts_ = 0;
 };

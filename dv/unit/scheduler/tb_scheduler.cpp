@@ -58,10 +58,15 @@ static uint64_t get_bits(const VlWide<N>& port, int lo, int width) {
 // ----------------------------------------------------------------------------
 // Harness: the scheduler, four fake controllers and fake collar fail flags
 // ----------------------------------------------------------------------------
+// A transparent group shows defer through its test pass, from half its run
+// to the last 8 cycles before done. An abort that finds defer keeps the
+// controller busy for `restore` cycles more, with no done.
 struct FakeController {
   bool running = false;
+  bool deferred = false;
   int group = -1;
   uint64_t start = 0, done_at = 0, busy_until = 0;
+  uint64_t defer_from = 0, defer_until = 0;
 };
 
 class Harness {
@@ -90,13 +95,19 @@ class Harness {
     cfg.inst_group[inst] = group;
     cfg.inst_weight[inst] = weight;
   }
-  void group(int g, int ctrl, int prog = 0) {
+  void group(int g, int ctrl, int prog = 0, bool tp = false) {
     cfg.enable |= 1u << g;
     cfg.group_ctrl[g] = ctrl;
     cfg.group_prog[g] = prog;
+    cfg.group_tp[g] = tp;
+    rule_error[g] = false;
   }
   void clear_config() {
     cfg.enable = 0;
+    for (int g = 0; g < kGroups; ++g) {
+      cfg.group_tp[g] = false;
+      rule_error[g] = false;
+    }
     for (int i = 0; i < ni; ++i) cfg.inst_en[i] = false;
   }
 
@@ -106,6 +117,7 @@ class Harness {
     for (int k = 0; k < cycles; ++k) edge(false);
     top->rst_n = 1;
     for (auto& f : ctrl) f = FakeController();
+    last_defer = 0;
     model.reset();
   }
 
@@ -150,10 +162,13 @@ class Harness {
   bool log_busy = false;
   bool use_model = true;
   int duration[kGroups];
+  bool rule_error[kGroups] = {};
+  int restore_max = 40;
   int busy_tail_max = 0;
   std::vector<bool> fail, spare;
   std::vector<int> fail_offset, spare_offset;
   FakeController ctrl[kCtrls];
+  unsigned last_defer = 0;
   std::vector<std::string> messages;
 
   void finish() {
@@ -169,6 +184,7 @@ class Harness {
     for (int g = 0; g < kGroups; ++g) {
       put_bits(t.cfg_group_ctrl, 2 * g, 2, cfg.group_ctrl[g]);
       put_bits(t.cfg_group_prog, 2 * g, 2, cfg.group_prog[g]);
+      put_bits(t.cfg_group_tp, g, 1, cfg.group_tp[g]);
     }
     for (int i = 0; i < ni; ++i) {
       put_bits(t.cfg_inst_en, i, 1, cfg.inst_en[i]);
@@ -181,14 +197,18 @@ class Harness {
     t.cmd_abort = abort;
     t.repair_ready = repair_ready;
     t.log_busy = log_busy;
-    unsigned busy = 0, done = 0;
+    unsigned busy = 0, done = 0, error = 0, defer = 0;
     for (int c = 0; c < kCtrls; ++c) {
       const FakeController& f = ctrl[c];
       if (cycle <= f.busy_until && cycle > f.start) busy |= 1u << c;
       if (f.running && cycle == f.done_at) done |= 1u << c;
+      if (f.running && cycle == f.done_at && rule_error[f.group]) error |= 1u << c;
+      if ((f.running || f.deferred) && cycle >= f.defer_from && cycle < f.defer_until) defer |= 1u << c;
     }
     t.ctl_busy = busy;
     t.ctl_done = done;
+    t.ctl_error = error;
+    t.ctl_defer = defer;
   }
 
   void sample() {
@@ -201,17 +221,24 @@ class Harness {
     v.inst_spare_fail = spare;
     v.ctl_busy = t.ctl_busy;
     v.ctl_done = t.ctl_done;
+    v.ctl_error = t.ctl_error;
+    v.ctl_defer = t.ctl_defer;
     v.ctl_start = t.ctl_start;
+    v.ctl_tp = t.ctl_tp;
     for (int c = 0; c < kCtrls; ++c) {
       v.ctl_group[c] = (int)get_bits(t.ctl_group, 4 * c, 4);
       v.ctl_prog[c] = (int)get_bits(t.ctl_prog, 2 * c, 2);
       v.ctl_lane_en[c] = (unsigned)get_bits(t.ctl_lane_en, 4 * c, 4);
     }
     v.ctl_abort = t.ctl_abort;
+    v.inst_test_active.assign(ni, false);
     v.inst_test_sel.assign(ni, false);
+    v.inst_restored.assign(ni, false);
     v.inst_ctrl_sel.assign(ni, 0);
     for (int i = 0; i < ni; ++i) {
+      v.inst_test_active[i] = get_bits(t.inst_test_active, i, 1);
       v.inst_test_sel[i] = get_bits(t.inst_test_sel, i, 1);
+      v.inst_restored[i] = get_bits(t.inst_restored, i, 1);
       v.inst_ctrl_sel[i] = (int)get_bits(t.inst_ctrl_sel, 2 * i, 2);
     }
     v.clear_fail = t.clear_fail;
@@ -231,27 +258,44 @@ class Harness {
   }
 
   // The fake controller answers a start with busy from the next cycle and a
-  // done pulse after the programmed duration. An abort drops it at once.
+  // done pulse after the programmed duration. An abort drops it at once,
+  // unless it found defer in the cycle before the abort.
   // Fail flags rise only while the group runs and at least six cycles before
-  // its done, because the collar stickies settle that early.
+  // its done, because the collar stickies settle that early, and never in a
+  // group that ends with a rule error.
   void advance() {
     const PortView& v = view;
     for (int c = 0; c < kCtrls; ++c) {
       FakeController& f = ctrl[c];
       if (f.running && cycle == f.done_at) f.running = false;
+      if (f.deferred && cycle >= f.busy_until) f.deferred = false;
       if (v.ctl_start >> c & 1) {
         f.running = true;
+        f.deferred = false;
         f.group = v.ctl_group[c];
         f.start = cycle;
         f.done_at = cycle + duration[f.group];
         const int tail = busy_tail_max ? (int)(rng() % (busy_tail_max + 1)) : 0;
         f.busy_until = f.done_at + tail;
+        const bool test_pass = cfg.group_tp[f.group] && !rule_error[f.group];
+        f.defer_from = test_pass ? cycle + duration[f.group] / 2 : 0;
+        f.defer_until = test_pass ? f.done_at - 8 : 0;
       }
+      const unsigned found = last_defer;
       if (v.ctl_abort && f.running) {
         f.running = false;
-        f.busy_until = cycle + (rng() % 3);
+        if (found >> c & 1) {
+          f.deferred = true;
+          f.busy_until = cycle + 1 + rng() % (restore_max + 1);
+          f.defer_from = 0;
+          f.defer_until = f.busy_until > 2 ? f.busy_until - 2 : 0;
+        } else {
+          f.busy_until = cycle + (rng() % 3);
+          f.defer_until = 0;
+        }
       }
     }
+    last_defer = v.ctl_defer;
     for (int i = 0; i < ni; ++i) {
       if (v.clear_fail) {
         fail[i] = false;
@@ -261,7 +305,7 @@ class Harness {
       if (!cfg.inst_en[i]) continue;
       const int g = cfg.inst_group[i];
       const FakeController& f = ctrl[cfg.group_ctrl[g]];
-      if (!f.running || f.group != g) continue;
+      if (!f.running || f.group != g || rule_error[g]) continue;
       const uint64_t at = cycle + 1;
       if (fail_offset[i] >= 0 && at == f.start + fail_offset[i] && at + 6 <= f.done_at) fail[i] = true;
       if (spare_offset[i] >= 0 && at == f.start + spare_offset[i] && at + 6 <= f.done_at) spare[i] = true;
@@ -650,9 +694,103 @@ static void test_abort_during_log_wait(Harness& h) {
 }
 
 // ----------------------------------------------------------------------------
+// Transparent groups
+// ----------------------------------------------------------------------------
+static int tp_members(const Harness& h) {
+  int count = 0;
+  for (int i = 0; i < h.ni; ++i) count += h.cfg.tp_member(i);
+  return count;
+}
+
+// A transparent group and a standard one end normally. Each transparent
+// member pulses restored once.
+static void test_transparent_done(Harness& h) {
+  h.group(0, 0, 0, true);
+  h.group(1, 1);
+  h.add(0, 0, 10);
+  h.add(first_of(1), 0, 10);
+  h.add(first_of(2), 0, 10);
+  h.add(first_of(3), 0, 10);
+  h.add(1, 1, 10);
+  h.duration[0] = 90;
+  h.duration[1] = 60;
+  invoke_and_finish(h);
+  h.check(h.view.group_done == 0x3 && h.view.group_error == 0 && !h.view.run_error, "group_done %04x",
+          h.view.group_done);
+  h.check(h.model.restored_pulses() == tp_members(h), "%d restored pulses for %d transparent members",
+          h.model.restored_pulses(), tp_members(h));
+}
+
+// A rule error ends group 0 done and in GROUP_ERROR, never failed, and frees
+// controller 0 and the budget, so group 1 and then group 2 start. Its members
+// are still restored.
+static void test_transparent_error(Harness& h) {
+  h.cfg.budget = 40;
+  h.group(0, 0, 2, true);
+  h.group(1, 0);
+  h.group(2, 1);
+  h.add(0, 0, 30);
+  h.add(first_of(2), 0, 10);
+  h.add(1, 1, 30);
+  h.add(2, 2, 10);
+  h.rule_error[0] = true;
+  h.duration[0] = 30;
+  h.duration[1] = 40;
+  h.duration[2] = 20;
+  h.fail_offset[0] = 5;
+  invoke_and_finish(h);
+  expect_order(h, {0, 1, 2});
+  h.check(h.view.group_error == 0x1 && h.view.run_error, "group_error %04x", h.view.group_error);
+  h.check(h.view.group_done == 0x7 && h.view.group_fail == 0 && h.view.group_aborted == 0,
+          "group_done %04x, group_fail %04x", h.view.group_done, h.view.group_fail);
+  h.check(h.model.restored_pulses() == 2, "%d restored pulses", h.model.restored_pulses());
+}
+
+// Group 0 is transparent on controller 0 and group 1 standard on controller
+// 1. An abort at `at` cycles after the start of group 0 finds it in its test
+// pass from half its run on, and then its members stay in test until
+// controller 0 drops busy.
+static void abort_transparent_at(Harness& h, int at) {
+  h.clear_config();
+  h.group(0, 0, 0, true);
+  h.group(1, 1);
+  h.add(0, 0, 10);
+  h.add(first_of(2), 0, 10);
+  h.add(1, 1, 10);
+  h.duration[0] = 80;
+  h.duration[1] = 200;
+  h.invoke = true;
+  for (int k = 0; k < 400 && !(h.ctrl[0].start > 0 && h.ctrl[0].running); ++k) h.tick();
+  const uint64_t start = h.ctrl[0].start;
+  while (h.cycle < start + at) h.tick();
+  h.abort = true;
+  h.check(h.run_until_done(200), "at %d: no done after abort", at);
+  h.check(h.view.run_aborted && h.view.group_aborted == 0x3, "at %d: group_aborted %04x", at,
+          h.view.group_aborted);
+  h.tick(3);
+}
+
+static void test_abort_transparent(Harness& h) {
+  const int before = h.model.deferred_aborts();
+  abort_transparent_at(h, 60);
+  h.check(h.model.deferred_aborts() > before, "abort in the test pass was not deferred");
+  const int deferred = h.model.deferred_aborts();
+  abort_transparent_at(h, 12);
+  h.check(h.model.deferred_aborts() == deferred, "abort in the prediction pass was deferred");
+  h.check(h.model.restored_pulses() == 4, "%d restored pulses", h.model.restored_pulses());
+}
+
+// Aborts around the cycles where defer rises (40) and falls (72), with the
+// controller taking defer from the cycle before the abort.
+static void test_abort_defer_edges(Harness& h) {
+  for (int at : {37, 38, 39, 40, 41, 69, 70, 71, 72, 73}) abort_transparent_at(h, at);
+  h.check(h.model.deferred_aborts() > 0, "no deferred abort");
+}
+
+// ----------------------------------------------------------------------------
 // Random runs
 // ----------------------------------------------------------------------------
-static void random_runs(Harness& h, int runs, int busy_tail_max) {
+static void random_runs(Harness& h, int runs, int busy_tail_max, bool transparent = false) {
   std::mt19937_64& rng = h.rng;
   h.busy_tail_max = busy_tail_max;
   for (int r = 0; r < runs; ++r) {
@@ -663,6 +801,10 @@ static void random_runs(Harness& h, int runs, int busy_tail_max) {
       const int g = rng() % kGroups;
       h.group(g, rng() % kCtrls, rng() % 3);
       h.duration[g] = 8 + rng() % 120;
+      if (transparent) {
+        h.cfg.group_tp[g] = rng() % 2;
+        h.rule_error[g] = h.cfg.group_tp[g] && rng() % 4 == 0;
+      }
     }
     for (int i = 0; i < h.ni; ++i) {
       if (rng() % 4 == 0) continue;
@@ -731,9 +873,14 @@ int main(int argc, char** argv) {
       {"invoke_first_cycle", test_invoke_first_cycle},
       {"done_waits_for_log", test_done_waits_for_log},
       {"abort_during_log_wait", test_abort_during_log_wait},
+      {"transparent_done", test_transparent_done},
+      {"transparent_error", test_transparent_error},
+      {"abort_transparent", test_abort_transparent},
+      {"abort_defer_edges", test_abort_defer_edges},
       {"random_a", [](Harness& h) { random_runs(h, 60, 0); }},
       {"random_b", [](Harness& h) { random_runs(h, 60, 2); }},
       {"random_c", [](Harness& h) { random_runs(h, 60, 8); }},
+      {"random_tp", [](Harness& h) { random_runs(h, 120, 4, true); }},
   };
 
   int passed = 0, failed = 0;
