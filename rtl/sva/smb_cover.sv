@@ -116,6 +116,23 @@ module smb_cover #(
 `undef SMB_COVER_LANE
 `undef SMB_SEQUENCER
 
+  // transparent aborts and rule errors per controller
+  logic [NUM_CTRL-1:0] tp_abort_now;
+  logic [NUM_CTRL-1:0] tp_abort_defer;
+  logic [NUM_CTRL-1:0] tp_frozen;
+  logic [NUM_CTRL-1:0] tp_rule_stop;
+  logic [NUM_CTRL-1:0] tp_lane_wait;
+  logic [NUM_CTRL-1:0] tp_lane_pause;
+
+  for (genvar c = 0; c < NUM_CTRL; c++) begin : g_tp_probe
+    assign tp_abort_now[c]   = g_ctrl[c].u_controller.abort_now & g_ctrl[c].u_controller.start_tp;
+    assign tp_abort_defer[c] = g_ctrl[c].u_controller.abort_defer;
+    assign tp_frozen[c]      = g_ctrl[c].u_controller.freeze_reg;
+    assign tp_rule_stop[c]   = g_ctrl[c].u_controller.rule_stop;
+    assign tp_lane_wait[c]   = |(lane_current[NL*c+:NL] & lane_wait[NL*c+:NL]);
+    assign tp_lane_pause[c]  = |(lane_current[NL*c+:NL] & lane_pause[NL*c+:NL]);
+  end
+
   // ==========================================================================
   // Slice results
   // ==========================================================================
@@ -162,6 +179,24 @@ module smb_cover #(
 
   c_pair_row_down :
   cover property (@(posedge clk) rst_n && |pair_row_down);
+
+  c_tp_abort_prediction :
+  cover property (@(posedge clk) rst_n && |tp_abort_now);
+
+  c_tp_abort_deferred :
+  cover property (@(posedge clk) rst_n && |tp_abort_defer);
+
+  c_tp_abort_wait :
+  cover property (@(posedge clk) rst_n && |(tp_abort_defer & tp_lane_wait));
+
+  c_tp_abort_pause :
+  cover property (@(posedge clk) rst_n && |(tp_abort_defer & tp_lane_pause));
+
+  c_tp_abort_held :
+  cover property (@(posedge clk) rst_n && |(tp_abort_defer & tp_frozen));
+
+  c_tp_rule_error :
+  cover property (@(posedge clk) rst_n && |tp_rule_stop);
 
   // ==========================================================================
   // Scheduling and run control
