@@ -21,7 +21,9 @@ words, bridging, coupling, row and column decode faults and retention, in
 main cells, spare rows and spare I/O columns. The register file model adds
 port-interaction faults, in which a write on the write port gives its
 physical value to the read of a neighbouring cell (same row or same column)
-on the read port in the same cycle.
+on the read port in the same cycle, and every model can lose all its writes
+(a dead write port). Every macro starts from its own random contents, so a
+transparent test always meets live data.
 
 Every test runs in its own process from a random initial state taken from
 its seed, with every bound checker of ``rtl/sva`` enabled. An assertion, a
@@ -32,7 +34,11 @@ cycle watchdog fails the test. Tests listed in
 The reference model is a March interpreter over a copy of the same faulty
 macro model. It yields every operation of every lane with its cycle offset
 from the group start, the fails with their cycles and classes, and the
-closed-form cost of section 10.3 of the interface specification. A separate
+closed-form cost of section 10.3 of the interface specification. For a
+transparent group it runs the prediction and test passes of section 22 with
+the rule check, the held words, the bubbles and the signature, and gives
+both signatures, the signature fail and the contents the memory is left
+with, and it stops a lane at its restore point after an abort. A separate
 scheduler model gives the start order of groups under the budget. The log
 model turns the interpreter's fails into the fail tree order, the log
 records, the overflow count, the stops and the stream beats, and holds the
@@ -154,6 +160,17 @@ Tests                                             Cases
                                                   and stream mode, credits with concurrent
                                                   reads only, count mode, holds, a pause and
                                                   an abort inside concurrent elements
+``transparent_*``                                 fault-free built-in and user programs at BG_COUNT
+                                                  1, 2 and 8 on every shape from random contents
+                                                  with every word unchanged, stuck cells and
+                                                  words, a dead write port, coupling and decode
+                                                  faults against the model's signatures, each
+                                                  rule broken, exact counts, ROM members,
+                                                  concurrent standard and two-port groups,
+                                                  GROUP_CFG and lock rules, aborts in the
+                                                  prediction pass, mid element, in a WAIT, in a
+                                                  PAUSE and while held, rst_n in the test pass,
+                                                  test-active against the collar and restored
 ``march_cp_smoke_shape_a``                        one built-in March C+ group end to end
 ``fuse_image_*``, ``fuse_model_*``,               self-checks of the fuse image encoder, the
 ``memmodel_*``, ``model_*``                       fuse array agent, the macro fault models and
@@ -167,7 +184,11 @@ cycles, fail final before done, the freeze and hold timing at the pins, no
 operation while paused, the functional path against a plain pipeline, the
 register file using both ports in a test cycle only for a concurrent pair
 and never on one word, a concurrent read only with a write, tag alignment,
-and the group bound of section 10.4 for the built-in programs.
+the group bound of section 10.4 for the built-in programs, no write in a
+prediction pass, no transparent read at the comparator, no spare I/O bit
+written by a transparent write, every transparent write equal to the held
+word XOR its pattern, test-active high whenever a collar drops functional
+requests, and restored only as a transparent group lets its instances go.
 
 3 Mutants
 =========
@@ -318,9 +339,10 @@ cover point    every ``cover property`` of the checkers                 31      
 =============  ===================================================  ======  =======
 
 The cover points are ``cover property`` statements in the bound checkers
-``smb_cover`` (bound to ``smb_top``), ``smb_ra_checker`` and
+``smb_cover`` (bound to ``smb_top``), ``smb_ra_checker``,
 ``smb_two_port_checker`` (bound to ``smb_collar_rf``, the two-port checker
-of the table). They are listed in the following table.
+of the table), and ``smb_collar_checker`` (the collar checker). They are
+listed in the following table.
 
 =============================  ===================  ==============================================
 Cover point                    Checker              Hit when
@@ -336,6 +358,17 @@ Cover point                    Checker              Hit when
 ``c_pair_row_up``              ``smb_cover``        a concurrent pair in a row-fast up element
 ``c_pair_row_down``            ``smb_cover``        a concurrent pair in a row-fast down element
 ``c_pair_read_fail``           two-port checker     a concurrent read fails its compare
+``c_tp_abort_prediction``      ``smb_cover``        an abort stops a transparent group in its
+                                                    prediction pass
+``c_tp_abort_deferred``        ``smb_cover``        an abort is deferred to a restore point
+``c_tp_abort_wait``            ``smb_cover``        a deferred abort finds a lane in a WAIT
+``c_tp_abort_pause``           ``smb_cover``        a deferred abort finds a lane in a PAUSE
+``c_tp_abort_held``            ``smb_cover``        a deferred abort finds the controller frozen
+``c_tp_rule_error``            ``smb_cover``        a transparent program breaks a rule
+``c_tp_write_bypass``          collar checker       a transparent write takes the read data of
+                                                    the cycle before
+``c_tp_write_held``            collar checker       a transparent write takes the held word
+``c_sig_fail``                 collar checker       a transparent signature compare fails
 ``c_all_busy_budget_full``     ``smb_cover``        all four controllers run a group and
                                                     ACTIVE_WEIGHT equals BUDGET
 ``c_abort_in_run``             ``smb_cover``        CMD.ABORT acts while a run is busy
