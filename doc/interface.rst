@@ -1800,7 +1800,9 @@ A read is not compared. The collar feeds the signature with the read data
 XOR the read's pattern (zero for a true read, P for an inverted one), which
 is d when the memory is good, and holds that word as the word's held value.
 A write stores the held value XOR its own pattern. Writes drive the data
-bits only and leave the spare I/O bits of the word as they are.
+bits only and leave the spare I/O bits of the word as they are. CONC is
+ignored in a transparent lane, because the prediction pass has no write to
+pair a read with.
 
 The read data arrives one cycle after the read, so a write whose preceding
 operation on the same word is a read is issued one cycle later than

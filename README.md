@@ -5,7 +5,9 @@ compute tile of an inference accelerator. It tests the tile's 48 SRAM,
 register file and ROM instances with four concurrent March controllers at
 533 MHz under a programmable power budget, analyses two-dimensional
 redundancy on the fly, logs fails for diagnosis, checks the ROMs by
-signature and repairs through fuses. It is controlled through an APB4 slave
+signature and repairs through fuses. Transparent in-field tests check
+memories that hold live data and leave their contents as found. It is
+controlled through an APB4 slave
 and an IEEE 1149.1 TAP. It is written in Verilog-2005 and tested with a
 C++ Verilator harness.
 
@@ -91,6 +93,7 @@ The features of the release are given in the following table.
 | Redundancy analysis per repairable instance: must-repair during the test, exhaustive final cover | built |
 | Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
 | Simultaneous two-port access of the register files: elements with concurrent reads (CONC, CPOL) and the built-in two-port program (PROG 3) | built after the release |
+| Transparent in-field test (GROUP_CFG.TRANSPARENT): prediction and test passes, program rule check, 64-bit signature per SRAM and register file instance, deferred abort, test-active and restored outputs | built after the release |
 
 ## 3 Folders
 
@@ -328,4 +331,7 @@ table.
 | The ID register reads the same on every build | Only the full tile is a product build (design review row 50). |
 | With TWIST set on shape C, a row-fast concurrent read of logical rows 2j+1 and 2j+2 reaches a cell two physical rows away, not the bit-line neighbour | Taking the physical neighbour would make the expected data depend on whether the element has visited it (design review row 58). TWIST resets to 0 on shape C, and section 8.3 of the interface specification states the limit. |
 | The layout of section 6 is of the release netlist | The two-port access adds logic only to the register file lane, which the layout build does not build, but its synthesized netlist changed by 353 cells. `make pnr` was not run again. |
+| The layout of section 6 has not been placed and routed with the transparent collars | `make pnr` takes about three hours and was not run after the transparent test was added. The layout build contains the new collar and controller logic, so its figures of section 6 are of the release netlist. |
+| An abort of a transparent group in its test pass can keep the group for up to one background iteration of the test pass | The restore point is the next LOOP or END (section 22.7 of the interface specification), so the bound grows with the depth of the memory. |
+| CONC is ignored in a transparent group | The prediction pass issues no write to pair a concurrent read with (section 22.4 of the interface specification). |
 | `tb_controller` and `tb_ra` do not take the runner's `--seed` | They use fixed generator seeds and, in `tb_ra`, seeds by map index. `tb_ra --target-seeds` widens its fault maps. |
