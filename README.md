@@ -330,8 +330,7 @@ table.
 | The boot load does not range-check the row and I/O fields of a fuse record | Records come only from the block's own chain capture, whose fields are always in range, and the check word rejects a corrupted image (design review row 49). |
 | The ID register reads the same on every build | Only the full tile is a product build (design review row 50). |
 | With TWIST set on shape C, a row-fast concurrent read of logical rows 2j+1 and 2j+2 reaches a cell two physical rows away, not the bit-line neighbour | Taking the physical neighbour would make the expected data depend on whether the element has visited it (design review row 58). TWIST resets to 0 on shape C, and section 8.3 of the interface specification states the limit. |
-| The layout of section 6 is of the release netlist | The two-port access adds logic only to the register file lane, which the layout build does not build, but its synthesized netlist changed by 353 cells. `make pnr` was not run again. |
-| The layout of section 6 has not been placed and routed with the transparent collars | `make pnr` takes about three hours and was not run after the transparent test was added. The layout build contains the new collar and controller logic, so its figures of section 6 are of the release netlist. |
+| The layout of section 6 is of the release netlist | `make pnr` takes about three hours and was not run after the two later features were added. The two-port access changed the layout build's synthesized netlist by 353 cells, and the transparent test adds collar and controller logic that the layout build contains. |
 | An abort of a transparent group in its test pass can keep the group for up to one background iteration of the test pass | The restore point is the next LOOP or END (section 22.7 of the interface specification), so the bound grows with the depth of the memory. |
 | CONC is ignored in a transparent group | The prediction pass issues no write to pair a concurrent read with (section 22.4 of the interface specification). |
 | `tb_controller` and `tb_ra` do not take the runner's `--seed` | They use fixed generator seeds and, in `tb_ra`, seeds by map index. `tb_ra --target-seeds` widens its fault maps. |
