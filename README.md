@@ -70,6 +70,16 @@ the checkers, the tests and the documents. The `.ci/run` time of 54e8920
 (2,305 s) was taken on a machine shared with two syntheses and several
 builds, so it is not a figure for an idle machine.
 
+The transparent in-field test was added after the two-port access. Its
+checks are given in the following table. Its RTL is that of 5eab3e9, and
+later commits change only the checkers, the tests, the mutant table and the
+documents.
+
+| Check | Result | Commit | Measured by |
+|---|---|---|---|
+| Lint, elaboration, formal proofs, gate-level testbenches on the RTL, every test with coverage | pass, 545 tests passed and 0 failed, 661 of 662 blocks, 823 of 824 branches, 40 of 40 cover points, 12 of 12 proofs | 9254c85 | `bash .ci/run` |
+| Reduced build at 533 MHz and its netlist from X in Icarus | 236,915 cells, 33,041.4 um2, setup +297.3 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 5eab3e9 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
+
 ## 2 Features
 
 The features of the release are given in the following table.
@@ -300,6 +310,10 @@ pass at 54e8920 too. The results are given in the following table.
 | Two-port access: one slot per write and concurrent read, 18 operations per word for the built-in two-port program | exact on every shape, alone, in mixed groups and at full depth on shape C (9,217 cycles) | `make test` (`two_port_cycle_count_*`, checker `a_builtin_exact`) |
 | Port-interaction faults on both neighbour kinds, both directions and both written values | 36 of 36 injected cases caught by the two-port program and missed by March C+, both as the model says, at word 0, the last word and mid-array, under a scrambled topology too | `make test` (`two_port_fault_variants*`) |
 | Fail on every cycle of the diagnosis instance under the two-port program | records equal to the model in stop and stream mode, none counted | `make test` (`two_port_stop_every_cycle*`, `two_port_stream_every_cycle*`) |
+| Transparent test leaves a good memory as found | every word unchanged bit for bit from random contents, built-in and user programs at BG_COUNT 1, 2 and 8 on every shape, signatures equal to the model's | `make test` (`transparent_clean_*`) |
+| Transparent test finds stuck cells and words, a dead write port, coupling and decode faults | signature fail, INST_FAIL, dyn_fail cycle and log record as the model says on every shape | `make test` (`transparent_fault_*`) |
+| Transparent March C+: 13 operations and 4 bubbles per word in the test pass, 9 reads in the prediction pass | exact on every shape, with ROM members, and at full depth on shapes B (53,252 cycles, full tile) and C | `make test` (`transparent_cycle_count_*`, checker `a_builtin_exact`) |
+| Transparent abort keeps the contents | contents unchanged and `mbist_restored` pulsed after aborts in the prediction pass, mid element, in a WAIT, in a PAUSE and while held, each within the bound of section 22.7 of the interface specification | `make test` (`transparent_abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 595,461 cells, 81,830.9 um2, worst setup slack +20.9 ps at WC (APB select to the CSR weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 212,167 cells, +225.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at a082034 (the release, dd04aeb: +105.2 ps and +81.6 ps at WC) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met: 0 unrouted nets, 0 router violations, setup +229.2 ps at WC, hold +19.9 ps at BC with the parasitics of the routed wires, 70,405 cells (section 6) | `make pnr` |
