@@ -78,6 +78,7 @@ documents.
 | Check | Result | Commit | Measured by |
 |---|---|---|---|
 | Lint, elaboration, formal proofs, gate-level testbenches on the RTL, every test with coverage | pass, 545 tests passed and 0 failed, 661 of 662 blocks, 823 of 824 branches, 40 of 40 cover points, 12 of 12 proofs | 9254c85 | `bash .ci/run` |
+| Full tile at 533 MHz | 707,702 cells, 96,922.7 um2, setup +156.4 ps at WC (APB select to the CSR group registers), hold +36.2 ps at BC, no failing endpoint | 5eab3e9 | `make synth` |
 | Reduced build at 533 MHz and its netlist from X in Icarus | 236,915 cells, 33,041.4 um2, setup +297.3 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 5eab3e9 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
 
 ## 2 Features
@@ -188,44 +189,48 @@ pins cycle by cycle, with every fail cycle, log record and RA result.
 flat netlist. Flops and macros are placed by their names, and every other
 cell is given to the unit of the first named cell that it drives, so logic
 at a unit boundary counts with the unit whose registers it feeds. The full
-tile maps to 595,461 cells and 81,830.9 um2 at a082034, with the two-port
-access, against 593,918 cells and 81,745 um2 at dd04aeb, the release. Its
-units are given in the following table (`make synth` at a082034).
+tile maps to 707,702 cells and 96,922.7 um2 at 5eab3e9, with the transparent
+test, against 595,461 cells and 81,830.9 um2 at a082034 (the two-port access)
+and 593,918 cells and 81,745 um2 at dd04aeb (the release). The signature
+and held-word registers of the transparent test nearly double the SRAM
+collars. The units are given in the following table (`make synth` at
+5eab3e9).
 
 | Unit | Instances | Cells each | Area each (um2) | Cells in all |
 |---|---|---|---|---|
-| `smb_ra_slice` (shape A) | 24 | 8,105 | 1,002.4 | 194,510 |
-| `smb_controller` | 4 | 21,614 | 3,094.8 | 86,456 |
-| `smb_ra_slice` (shape B) | 16 | 5,163 | 629.5 | 82,610 |
-| `smb_collar_sram` (shape B) | 16 | 3,612 | 629.1 | 57,789 |
-| `smb_collar_sram` (shape A) | 24 | 2,220 | 369.0 | 53,281 |
-| `smb_diag_log` | 1 | 46,841 | 6,387.5 | 46,841 |
-| `smb_collar_rf` (shape C) | 6 | 2,896 | 503.4 | 17,376 |
-| `smb_scheduler` | 1 | 13,880 | 1,595.8 | 13,880 |
-| `smb_top` | 1 | 12,410 | 1,480.5 | 12,410 |
-| `smb_csr` | 1 | 9,364 | 1,246.7 | 9,364 |
-| `smb_repair_seg` (shape A) | 24 | 323 | 39.6 | 7,742 |
-| `smb_repair_seg` (shape B) | 16 | 244 | 29.0 | 3,905 |
-| `smb_repair_regs` | 1 | 2,931 | 321.5 | 2,931 |
-| `smb_fuse_ctrl` | 1 | 2,114 | 283.9 | 2,114 |
-| `smb_rom_misr` (shape D) | 2 | 924 | 144.6 | 1,848 |
-| `smb_rom_sig_regs` | 1 | 1,013 | 141.7 | 1,013 |
+| `smb_ra_slice` (shape A) | 24 | 8,079 | 998.4 | 193,887 |
+| `smb_collar_sram` (shape A) | 24 | 4,041 | 619.8 | 96,979 |
+| `smb_collar_sram` (shape B) | 16 | 6,054 | 978.7 | 96,867 |
+| `smb_controller` | 4 | 23,010 | 3,252.2 | 92,039 |
+| `smb_ra_slice` (shape B) | 16 | 5,157 | 629.9 | 82,507 |
+| `smb_diag_log` | 1 | 55,067 | 7,073.4 | 55,067 |
+| `smb_collar_rf` (shape C) | 6 | 5,203 | 830.5 | 31,218 |
+| `smb_scheduler` | 1 | 16,327 | 1,860.7 | 16,327 |
+| `smb_top` | 1 | 12,388 | 1,479.2 | 12,388 |
+| `smb_csr` | 1 | 9,662 | 1,279.7 | 9,662 |
+| `smb_repair_seg` (shape A) | 24 | 318 | 39.5 | 7,630 |
+| `smb_repair_seg` (shape B) | 16 | 243 | 29.0 | 3,891 |
+| `smb_repair_regs` | 1 | 2,913 | 320.8 | 2,913 |
+| `smb_fuse_ctrl` | 1 | 2,088 | 283.1 | 2,088 |
+| `smb_rom_misr` (shape D) | 2 | 918 | 144.1 | 1,837 |
+| `smb_rom_sig_regs` | 1 | 1,011 | 141.0 | 1,011 |
 | `smb_tap_cdc` | 1 | 580 | 99.8 | 580 |
-| `smb_tap` | 1 | 356 | 57.3 | 356 |
-| `smb_collar_rom` (shape D) | 2 | 132 | 15.2 | 263 |
-| `smb_apb_slave` | 1 | 177 | 29.5 | 177 |
-| `smb_cmd_arbiter` | 1 | 13 | 1.9 | 13 |
+| `smb_tap` | 1 | 355 | 57.3 | 355 |
+| `smb_collar_rom` (shape D) | 2 | 130 | 15.2 | 261 |
+| `smb_apb_slave` | 1 | 178 | 29.6 | 178 |
+| `smb_cmd_arbiter` | 1 | 15 | 2.1 | 15 |
 | `smb_reset_sync` | 1 | 2 | 0.7 | 2 |
 
 A repairable instance costs its collar, its RA slice and its repair
-segment: about 10,600 cells for shape A and 9,000 for shape B, of which the
-RA slice is 76% and 57%. The 40 RA slices are 47% of the tile. The
+segment: about 12,400 cells for shape A and 11,500 for shape B, of which
+the RA slice is 65% and 45%. The 40 RA slices are 39% of the tile. The
 controllers and the log hold their microcode stores (64 x 32 bits each) and
 the 32 x 180-bit record store in flops, about 15,000 cells per store, so
 those two units are much smaller in the layout build, which maps the arrays
-onto register file macros. The reduced build maps to 212,167 cells and
-29,807.6 um2 at a082034, against 210,190 cells and 29,550 um2 at dd04aeb and
-at 57fa0d9 (`make synth SMB_CONFIG=reduced`). A flat mapping moves the
+onto register file macros. The reduced build maps to 236,915 cells and
+33,041.4 um2 at 5eab3e9, 212,167 cells and 29,807.6 um2 at a082034, and
+210,190 cells and 29,550 um2 at dd04aeb and at 57fa0d9 (`make synth
+SMB_CONFIG=reduced`). A flat mapping moves the
 counts of unchanged units by a few percent from run to run, so the
 register file collar, whose logic grew, maps to fewer cells than at the
 release.
@@ -315,7 +320,7 @@ pass at 54e8920 too. The results are given in the following table.
 | Transparent March C+: 13 operations and 4 bubbles per word in the test pass, 9 reads in the prediction pass | exact on every shape, with ROM members, and at full depth on shapes B (53,252 cycles, full tile) and C | `make test` (`transparent_cycle_count_*`, checker `a_builtin_exact`) |
 | Transparent abort keeps the contents | contents unchanged and `mbist_restored` pulsed after aborts in the prediction pass, mid element, in a WAIT, in a PAUSE and while held, each within the bound of section 22.7 of the interface specification | `make test` (`transparent_abort_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile: 595,461 cells, 81,830.9 um2, worst setup slack +20.9 ps at WC (APB select to the CSR weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 212,167 cells, +225.6 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at a082034 (the release, dd04aeb: +105.2 ps and +81.6 ps at WC) | `make synth`, `make synth SMB_CONFIG=reduced` |
+| 533 MHz (1.876 ns) at the slow corner | full tile: 707,702 cells, 96,922.7 um2, worst setup slack +156.4 ps at WC (APB select to the CSR group registers) and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 236,915 cells, +297.3 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at 5eab3e9 (a082034: +20.9 ps and +225.6 ps at WC; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met: 0 unrouted nets, 0 router violations, setup +229.2 ps at WC, hold +19.9 ps at BC with the parasitics of the routed wires, 70,405 cells (section 6) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 199 s | `make formal` |
 | Mutants caught | 50 of 52 deliberate one-line faults killed by their named tests, M046 waived and M055 proved equivalent with eqy, each with its reason in the table (M002 and M032 after their rows followed their moved statements at c98a8a9) | `make mutants` |
