@@ -207,7 +207,11 @@ proved the flattened ``smb_controller`` unchanged with the default and the
 layout defines. The script finds a row's line by its text, taking
 the nearest copy when the line has moved, so when an RTL change moves a
 statement past another line of the same text the row's line number is
-updated to follow its statement (M002 and M032 after the two-port change).
+updated to follow its statement (M002 and M032 after the two-port change,
+and M002, M017 and M032 after the transparent test). The transparent test's
+share is M058 to M067 (seed 23, since 69fdab3). M066 and M067 survive and
+are equivalent, as their rows say, and eqy proved the flattened
+``smb_controller`` unchanged for each.
 
 4 Formal proofs
 ===============
