@@ -327,19 +327,19 @@ One point stands for every statement of its block, and a line that holds only
 a declaration, a continuous assignment, a ``begin`` or an ``end`` carries no
 block point. The report therefore calls them blocks. The kinds of point
 counted are given in the following table with the figures of
-``make test COVERAGE=1`` in the CI run of 54e8920 on 8 cores.
+``make test COVERAGE=1`` in the CI run of 09a2650 on 8 cores.
 
 =============  ===================================================  ======  =======
 Kind           Placed on                                            Points  Covered
 =============  ===================================================  ======  =======
-block          the body of every always block, for loop and            322      322
+block          the body of every always block, for loop and            345      345
                function
-block          every case item, ``default`` included                   144      143
-block          every arm of an ``if`` and ``else if`` chain            149      149
-branch         the taken and the not-taken arm of every other          528      528
+block          every case item, ``default`` included                   156      155
+block          every arm of an ``if`` and ``else if`` chain            161      161
+branch         the taken and the not-taken arm of every other          584      584
                ``if``, an absent ``else`` included
-branch         both arms of every conditional operator (``?:``)        212      211
-cover point    every ``cover property`` of the checkers                 31       31
+branch         both arms of every conditional operator (``?:``)        240      239
+cover point    every ``cover property`` of the checkers                 40       40
 =============  ===================================================  ======  =======
 
 The cover points are ``cover property`` statements in the bound checkers
@@ -409,11 +409,13 @@ File                     Blocks           Branches
 =======================  ===============  ===============
 ``smb_diag_log.v``       16/16            43/44
 ``smb_fuse_ctrl.v``      37/38            54/54
-every file               614/615 (99.8%)  739/740 (99.9%)
+every file               661/662 (99.8%)  823/824 (99.9%)
 =======================  ===============  ===============
 
-Every cover point was hit in that run. The fewest hits were 2 (``c_fuse_boot_timeout``),
-6 (``c_fuse_program_retry``) and 10 (``c_abort_in_run``).
+Every cover point was hit in that run. The fewest hits were 1 for each of
+``c_tp_abort_prediction``, ``c_tp_abort_wait``, ``c_tp_abort_pause`` and
+``c_tp_abort_held``, whose tests each make one such abort, and 2 for
+``c_fuse_boot_timeout``.
 
 6 Not covered
 =============

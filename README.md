@@ -77,7 +77,7 @@ documents.
 
 | Check | Result | Commit | Measured by |
 |---|---|---|---|
-| Lint, elaboration, formal proofs, gate-level testbenches on the RTL, every test with coverage | pass, 545 tests passed and 0 failed, 661 of 662 blocks, 823 of 824 branches, 40 of 40 cover points, 12 of 12 proofs | 9254c85 | `bash .ci/run` |
+| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 2,219 s on 8 cores shared with other runs, 545 tests passed and 0 failed, 661 of 662 blocks, 823 of 824 branches, 40 of 40 cover points, 12 of 12 proofs, 58 of 62 mutants killed and the other four waived or equivalent | 09a2650 | `bash .ci/run` |
 | Full tile at 533 MHz | 707,702 cells, 96,922.7 um2, setup +156.4 ps at WC (APB select to the CSR group registers), hold +36.2 ps at BC, no failing endpoint | 5eab3e9 | `make synth` |
 | Reduced build at 533 MHz and its netlist from X in Icarus | 236,915 cells, 33,041.4 um2, setup +297.3 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 5eab3e9 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
 
@@ -295,9 +295,9 @@ to it.
 
 The targets are the requirements' figures. Each result names the make target
 that measured it. The `make test`, `make formal`, `make mutants` and coverage
-results are of 54e8920, from its CI run on 8 cores. The log figures are
+results are of 09a2650, from its CI run on 8 cores. The log figures are
 from the named tests run alone with `--verbose` at ffe9f3e, and those tests
-pass at 54e8920 too. The results are given in the following table.
+pass at 09a2650 too. The results are given in the following table.
 
 | Target | Result | Measured by |
 |---|---|---|
@@ -322,9 +322,9 @@ pass at 54e8920 too. The results are given in the following table.
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 707,702 cells, 96,922.7 um2, worst setup slack +156.4 ps at WC (APB select to the CSR group registers) and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 236,915 cells, +297.3 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at 5eab3e9 (a082034: +20.9 ps and +225.6 ps at WC; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met: 0 unrouted nets, 0 router violations, setup +229.2 ps at WC, hold +19.9 ps at BC with the parasitics of the routed wires, 70,405 cells (section 6) | `make pnr` |
-| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 199 s | `make formal` |
-| Mutants caught | 50 of 52 deliberate one-line faults killed by their named tests, M046 waived and M055 proved equivalent with eqy, each with its reason in the table (M002 and M032 after their rows followed their moved statements at c98a8a9) | `make mutants` |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 614 of 615 statement blocks (99.8%), which Verilator reports as line points, 739 of 740 branches (99.9%), no exclusion, 31 of 31 cover points hit | `make test COVERAGE=1` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 1,254 s on a loaded machine | `make formal` |
+| Mutants caught | 58 of 62 deliberate one-line faults killed by their named tests, M046 waived and M055, M066 and M067 proved equivalent with eqy, each with its reason in the table | `make mutants` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 661 of 662 statement blocks (99.8%), which Verilator reports as line points, 823 of 824 branches (99.9%), no exclusion, 40 of 40 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of 57fa0d9: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
 | The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL, on the synthesized layout netlist of ffe9f3e and on the routed netlist that `make pnr` left (8,668 cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` and with `GATE_NETLIST` naming the synthesized netlist |
 
