@@ -184,7 +184,11 @@ bool march_finish(Tb& tb, TestCtx& ctx, MarchRun& run, uint64_t max_cycles) {
                  static_cast<unsigned long long>(max_cycles)))
     return false;
   tb.tick(4);
+  march_evaluate(tb, run);
+  return true;
+}
 
+void march_evaluate(Tb& tb, MarchRun& run) {
   uint64_t end = 0;
   run.after.clear();
   for (int inst : run.plan.members) {
@@ -198,7 +202,6 @@ bool march_finish(Tb& tb, TestCtx& ctx, MarchRun& run, uint64_t max_cycles) {
       run.signature[inst] = march_rom_signature(run.result[inst], run.before.at(inst), run.s);
   }
   run.end_cycle = run.s + end;
-  return true;
 }
 
 bool march_run(Tb& tb, TestCtx& ctx, MarchRun& run) {

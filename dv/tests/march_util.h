@@ -71,6 +71,10 @@ bool march_wait_start(Tb& tb, TestCtx& ctx, MarchRun& run, uint64_t max_cycles);
 // ticks until mbist_done, then evaluates the model with run.frozen
 bool march_finish(Tb& tb, TestCtx& ctx, MarchRun& run, uint64_t max_cycles);
 
+// runs the model of every member from run.s with run.frozen: results, the
+// memories after the run, ROM signatures and the end cycle
+void march_evaluate(Tb& tb, MarchRun& run);
+
 // program, invoke and finish in one call
 bool march_run(Tb& tb, TestCtx& ctx, MarchRun& run);
 

@@ -138,19 +138,7 @@ void model_from_pins(Tb& tb, MarchRun& run) {
   }
   run.started = best != ~0ull;
   run.s = run.started ? best : 0;
-
-  uint64_t end = 0;
-  for (int inst : run.plan.members) {
-    LaneCfg cfg = march_lane_cfg(run.plan, tb.shape_of(inst));
-    cfg.base_cycle = run.s;
-    MacroModel mem = run.before.at(inst);
-    run.result[inst] = run_lane(cfg, &mem, run.frozen);
-    run.after.emplace(inst, std::move(mem));
-    end = std::max(end, run.result[inst].end_offset);
-    if (tb.shape_of(inst) == Shape::D)
-      run.signature[inst] = march_rom_signature(run.result[inst], run.before.at(inst), run.s);
-  }
-  run.end_cycle = run.s + end;
+  march_evaluate(tb, run);
 }
 
 // ----------------------------------------------------------------------------
