@@ -400,6 +400,7 @@ Offset       Name                  Type  Locked  Reset            Notes
 0x080+4i     INST_CFG[i]           RW    yes     0                i < N
 0x200+64c    controller c block    --    --      --               c < NUM_CTRL
 0x400+4s     TOPO[s]               RW    yes     see 9.1          s = A..D
+0x500+16i    ECC block             --    --      --               see 23.7
 0x800        log block             --    --      --               see 7.5
 0xA00        repair block          --    --      --               see 7.7
 0xC00        ROM signature block   --    --      --               see 7.6
@@ -481,11 +482,13 @@ PAUSED and CTRL_BUSY bits of controllers that are not built read zero.
 
 GROUP_CFG[g] holds CTRL (1:0), the controller that runs the group, and PROG
 (5:4), the program: 0 built-in March C+, 1 built-in ROM read, 2 the
-controller's user microcode, 3 built-in two-port program (section 8.2), and
-TRANSPARENT (8), which makes the group a transparent test (section 22). A
+controller's user microcode, 3 built-in two-port program (section 8.2),
+TRANSPARENT (8), which makes the group a transparent test (section 22), and
+ECC (9) and ECC_CORRECT (10) of the ECC-aware test (section 23.2). A
 CTRL value that names a controller the configuration does not build
 (NUM_CTRL or more) is refused, and so is a write with PROG 3 and
-TRANSPARENT set, because the two-port program starts with a write element.
+TRANSPARENT set, because the two-port program starts with a write element,
+and a write that leaves ECC_CORRECT set with ECC clear.
 
 INST_CFG[i] holds EN (0), GROUP (7:4) and WEIGHT (15:8). An instance with EN
 clear is in no group. BUDGET and ACTIVE_WEIGHT are in the same units as
@@ -1041,7 +1044,9 @@ nothing for writes.
 The comparator compares every test read with its expected word over the data
 bits and the spare I/O bits in use. A spare I/O bit whose spare column is
 enabled in the repair register is not compared, because its data is checked
-through the repaired I/O. A read at the macro pins in cycle n that
+through the repaired I/O. In an ECC group the failing vector is classified
+and, with ECC_CORRECT set, reduced by the tolerated cells before these rules
+apply (section 23). A read at the macro pins in cycle n that
 mismatches raises ``mbist_dyn_fail`` for that instance in cycle n+3, for one
 cycle, and sets a sticky flag in the same cycle.
 
@@ -1137,6 +1142,24 @@ With ``lane_tp`` set, ``lane_lfsr_sel``, ``lane_x_even`` and ``lane_x_odd``
 carry the operation's pattern code of section 22.2 instead of the data code
 (zero for a true operation and in the prediction pass).
 
+The lanes of shapes A and B add the signals of the following table for the
+ECC-aware test (section 23). They qualify each operation like ``lane_tp``,
+and the collar carries them along the read's compare. A shape without code
+words keeps one code word's width and never sets them.
+
+================  ====  =====================================================
+Signal            Bits  Meaning
+================  ====  =====================================================
+lane_ecc          1     the operation belongs to an ECC group
+lane_ecc_corr     1     ECC_CORRECT of the group
+lane_chk          8K    check bits of the operation's code words (code word
+                        w at 8w+7:8w), from the data code or the pattern
+                        code of the operation, zero outside an ECC group
+================  ====  =====================================================
+
+K is the number of code words of the shape (1 for shape A and 2 for shape
+B in the tile).
+
 Each lane also drives a tag (valid, pass, background index, instruction
 index, op index and address) aligned with ``mbist_dyn_fail``, for the
 diagnostic log. The part of the tag line before the macro input register
@@ -1146,7 +1169,8 @@ freezes with the lane, and the part after it always shifts.
 ---------------------------------------
 
 The scheduler gives controller c a one-cycle ``start`` with the group number,
-program, TRANSPARENT bit and active lane mask, and a one-cycle ``abort``. The
+program, TRANSPARENT, ECC and ECC_CORRECT bits and active lane mask, and a
+one-cycle ``abort``. The
 controller returns ``busy``, a one-cycle ``done`` in the cycle before
 GROUP_DONE is set, ``error`` with ``done`` when a transparent program broke
 a rule, and ``defer`` while an abort would be deferred (a transparent lane is
@@ -1171,13 +1195,25 @@ final_busy       slices,       a member RA slice or MISR still works. Done
                                the fixed delay of section 10.3.
 log_hold         log,          ORed into the controller's freeze, for credits
                  controller    and stops (section 18.4)
-blk_req          CSR, block    one-cycle access to the log (0), repair (1) or
-                               ROM signature (2) block, with blk_write,
-                               blk_addr (word index 6:0), blk_wdata,
-                               blk_wstrb and blk_lock
+blk_req          CSR, block    one-cycle access to the log (0), repair (1),
+                               ROM signature (2) or ECC (3) block, with
+                               blk_write, blk_addr (word index within the
+                               block, 6:0, and 7:0 for the ECC block),
+                               blk_wdata, blk_wstrb and blk_lock
 blk_err          block, CSR    in the request cycle, the block refuses the
                                access. A refused access has no effect.
 blk_rdata        block, CSR    read data in the cycle after blk_req
+ecc_count        collar, ECC   the ECC_COUNT word of the instance (32 bits)
+                 block
+ecc_capture      collar, ECC   the ECC_CAPTURE word of the instance (32 bits)
+                 block
+ecc_syndrome     collar, ECC   the ECC_SYNDROME word, bits 15:0
+                 block
+ecc_tolerated    collar, ECC   entries of the tolerated-cell table, 2:0
+                 block
+ra_clear         CSR, slices   one-cycle RA_CMD.CLEAR, also to the collars of
+                 and collars   shapes A and B, which empty their tolerated-cell
+                               tables
 ===============  ============  ===============================================
 
 15 Requests that meet
@@ -1211,6 +1247,10 @@ RA_CMD during a run                  refused, no effect
 rst_n during the boot load           load restarts after release
 invoke before ``repair_ready``       held until the load finishes
 ``scan_mode`` rises during a run     run goes on without macro operations
+two ECC_CORRECT reads of one word    the later read sees the entry that the
+in consecutive cycles                earlier read added
+ECC_CORRECT reads that need the      the earlier read, and within one read
+last free table entry                code word 0, takes it
 ===================================  =======================================
 
 16 TAP and command crossing
@@ -1414,7 +1454,8 @@ macro data width of the shape, the spare I/O bits of shapes A and B included
 at bits DATA_W and DATA_W+1, and zero above the width. The tag fields (pass,
 background, instruction, operation and address) are those of the read's
 operation. A ROM signature record has the fixed tag of section 19.
-For a concurrent read the address is that of the word read, and the
+A read of a transparent ECC group that fails by its syndrome (section 23.6)
+holds the syndromes of its code words in the failing bits instead. For a concurrent read the address is that of the word read, and the
 instruction and operation indices are those of the write it is paired
 with. A write never fails on its own, so an operation index that names a
 write in the element marks the record of a concurrent read.
@@ -1898,3 +1939,242 @@ unless a fault changed it. An ``rst_n`` reset in mid-test drops
 ``mbist_test_active`` with no ``mbist_restored``, which tells the functional
 side that the contents are lost. A standard group never pulses
 ``mbist_restored``.
+
+23 ECC-aware test
+=================
+
+23.1 Code words
+---------------
+
+The tile protects shapes A and B with a (72,64) SECDED code that lies
+outside this block. A shape whose data width is 72 holds one code word per
+macro word (bits 71:0), and a shape whose data width is 144 holds two (bits
+71:0 and 143:72). Code word w holds data bit j (0 to 63) at word bit
+72w + j and check bit i (0 to 7) at word bit 72w + 64 + i. Shapes of any
+other data width (both shapes of the layout build), shape C and shape D
+have no code words, and the ECC fields of GROUP_CFG have no effect on their
+lanes. The spare I/O bits belong to no code word.
+
+The parity-check matrix H has 72 columns of 8 bits. Column j stands for bit
+j of the code word, and the syndrome of a 72-bit word is the XOR of the
+columns of its set bits. A code word has syndrome zero, so its check bits
+are the XOR of the columns of its set data bits. The matrix is the constant
+table ``SMB_ECC_H`` of ``rtl/include/smb_ecc_h.vh``, which
+``scripts/gen_ecc_table.py`` writes. An integrator replaces the table to
+match the tile's own encoder. The replacement must keep the check columns
+(64 to 71) as the unit vectors 1 << i and every column distinct with an odd
+number of set bits. The data columns of the table are given in the
+following table, in hexadecimal. Every row of the matrix holds 26 data
+columns, so the all-ones data word encodes to check bits zero.
+
+=======  ====  ====  ====  ====  ====  ====  ====  ====
+Columns  +0    +1    +2    +3    +4    +5    +6    +7
+=======  ====  ====  ====  ====  ====  ====  ====  ====
+0-7      07    0b    0d    0e    13    15    16    19
+8-15     1a    1c    23    25    26    29    2a    2c
+16-23    31    32    34    38    43    45    46    49
+24-31    4a    4c    51    52    54    58    61    62
+32-39    64    68    70    83    85    86    89    8a
+40-47    8c    91    92    94    98    a1    a2    a4
+48-55    a8    b0    c1    c2    c4    c8    d0    e0
+56-63    1f    3e    7c    f8    f1    e3    c7    8f
+=======  ====  ====  ====  ====  ====  ====  ====  ====
+
+A syndrome s of a code word's read is classified as follows: zero is clean,
+a value equal to column j is a correctable error of bit j, and any other
+value is uncorrectable. The classes are encoded 0 clean, 1 correctable and
+2 uncorrectable.
+
+23.2 Group fields
+-----------------
+
+GROUP_CFG holds ECC (9) and ECC_CORRECT (10). ECC makes the group an ECC
+group on its members of shapes A and B. ECC_CORRECT lets the test leave
+single cells to the tile's ECC (section 23.5 for standard groups and
+section 23.6 for transparent ones). A write that leaves ECC_CORRECT set and
+ECC clear is refused. ECC combines with every program and with
+TRANSPARENT. Programs, cycle counts and bounds are those of the group
+without ECC, and lanes C and D run as before.
+
+23.3 Written and expected words
+-------------------------------
+
+In an ECC group every word that lanes A and B write or expect is a code
+word. Its data bits follow the lane data code of section 9.4, and its check
+bits are the encoding of those data bits, not the background. The spare I/O
+bits follow the background as in section 9.3. In a transparent ECC group
+the pattern P of section 22.2 is encoded in the same way, so a transparent
+write (the held word XOR a pattern change) is a code word whenever the word
+held one.
+
+Because the code is linear, the check bits of code word w are
+
+``chk = (x_even ? E : 0) ^ (x_odd ? O : 0) ^ (lfsr_sel ? G_w(L) : 0)``
+
+where E and O are the encodings of the data words with only the even or
+only the odd data bits set, and G_w(L) is the encoding of the data word
+whose bit j is ``L[(72w + j) mod 32]``. So code word 1 sees the LFSR word
+rotated by eight bits. With the table of section 23.1, E and O are both
+zero, and G_w(L) is the XOR of the bytes of the following table over the set
+bits k of L.
+
+=====  ==========================================================
+w      bytes for L bits 0 to 31, in hexadecimal
+=====  ==========================================================
+0      63 63 7d 8d 96 93 9f 93 96 8d b1 b1 be 88 88 88
+       99 82 f5 fa 87 8d 96 a9 55 72 2d aa a5 bb a6 ed
+1      55 72 2d aa a5 bb a6 ed 63 63 7d 8d 96 93 9f 93
+       96 8d b1 b1 be 88 88 88 99 82 f5 fa 87 8d 96 a9
+=====  ==========================================================
+
+The lane forms G_w(L) whenever L changes, at each pass start and each taken
+LOOP, and sends the check bits of each operation on the lane bus with its
+data code (section 14.2). No 64-bit encoder sits between the lane and the
+macro input register.
+
+The check cells therefore do not see the background pattern. Under the
+solid, checkerboard and stripe backgrounds every check bit of an ECC group
+is zero, and under the LFSR background check bit i of code word w is bit i
+of G_w(L) for both the true and the inverted operations. A check cell is
+never flipped between the operations of one background, so a stuck check
+cell is found only where the value it should hold differs from its stuck
+value. Standard groups without ECC remain the test of the check cells.
+
+23.4 Classification
+-------------------
+
+Every read of an ECC group at a member of shape A or B is classified per
+code word, in every pass (spare, main, prediction and test). The syndrome of
+code word w is the syndrome of the read data XOR the expected word over the
+code word (the pattern in a transparent group), which equals the syndrome
+of the read data because the expected word is a code word. The class is
+given in the following table.
+
+=====================  =====================================================
+Group                  Class of code word w
+=====================  =====================================================
+standard               by the number of failing bits of the code word: none
+                       clean, one correctable, two or more uncorrectable
+transparent            by the syndrome, as in section 23.1
+=====================  =====================================================
+
+So a standard group also calls a triple error uncorrectable, which the
+tile's decoder can miscorrect. The class of a read is uncorrectable when
+any code word is, otherwise correctable when any code word is, otherwise
+clean. Syndrome, class and the tolerance of section 23.5 are formed inside
+the comparator's two stages, so a failing read at the macro pins in cycle n
+raises ``mbist_dyn_fail`` in cycle n+3 in every mode.
+
+23.5 Standard ECC groups
+------------------------
+
+With ECC_CORRECT clear, a standard ECC group fails exactly as a standard
+group (section 13.3) over the data, check and spare I/O bits. The syndrome
+of a logged code word then equals the syndrome of its failing bits.
+
+With ECC_CORRECT set, each collar of shape A or B with code words keeps a
+table of four tolerated cells. An entry holds a logical word address, a code
+word index and a bit index within the code word (0 to 71). In a main-pass
+read the code words are taken in order, code word 0 first, and for each
+code word w with failing bits F:
+
+* when the table holds an entry for this address and code word, its bit is
+  removed from F;
+* otherwise, when F is not empty and the table has a free entry, the lowest
+  bit of F becomes a new entry for this address and code word and is
+  removed from F.
+
+What remains, together with the failing spare I/O bits, is the read's
+failing vector, and every rule of section 13.3 applies to it: the fail
+pulse, INST_FAIL and SPARE_FAIL, the log record, the stop count and the
+redundancy analysis. A read whose bits were all removed does not fail. A
+code word therefore never keeps more than one unreported cell, a faulty
+unused spare column beside a tolerated cell gives only a spare fail, and
+the redundancy analysis repairs every other cell. Spare-pass reads are
+never tolerated and neither read nor change the table, because a spare
+must pass its own test to be allocated.
+
+The table is cleared by ``rst_n`` and by RA_CMD.CLEAR, and by nothing else,
+so a cell tolerated in one invocation stays tolerated in the next. A read
+sees the table as left by every earlier read, including the read of the
+cycle before. Once the table is full, a code word with a new failing cell
+fails as with ECC_CORRECT clear. A standard group with ECC_CORRECT clear and
+every transparent group leave the table as it is.
+
+23.6 Transparent ECC groups
+---------------------------
+
+A transparent ECC group requires every word of its members of shape A and B
+to hold a code word when it starts, written by the functional path or left
+by a standard ECC group. A word that is not a code word fails the group.
+
+Both passes check every read of shapes A and B by its syndrome. A read
+fails when a code word is uncorrectable, or when a code word is correctable
+and ECC_CORRECT is clear. A failing read is a read fail like any other: it
+raises ``mbist_dyn_fail`` in cycle n+3, sets the instance's INST_FAIL (and
+with it the group and global fail), reaches the fail tree, and in stop and
+stream mode counts as a read for the log credits, as every transparent read
+already does. Its log record carries the read's tag (pass 1) and holds
+syndrome s_w in failing bits 8w+7:8w, zero above. The redundancy analysis
+takes no input, as in every transparent group.
+
+With ECC_CORRECT clear the signature compacts the read data XOR the pattern,
+as in section 22.5. With ECC_CORRECT set it compacts that word with each
+correctable code word corrected (bit j of the code word inverted, where s_w
+equals column j). The held word that feeds the writes stays raw. So a stuck
+cell that the ECC corrects gives equal signatures in both passes, and a
+correctable error in live data is kept, not corrected, by the test. Two
+faulty cells of one code word are found only when the live data exposes
+both.
+
+23.7 Counts and capture
+-----------------------
+
+Each collar of shape A or B with code words counts the correctable and the
+uncorrectable reads of ECC groups (16 bits each, saturating at 0xFFFF).
+The correctable count counts reads by class whether or not a cell was
+tolerated. The collar also captures the first read since the invoke whose
+class is not clean: its logical address, its pass (0 spare, 1 main, and 1
+in both transparent passes), and the class and syndrome of each code word.
+A later uncorrectable read replaces a captured correctable read, once, and
+the capture then stays. Counts and capture are cleared when an invoke is
+accepted, and are kept through an abort.
+
+They are read in the ECC block at 0x500, which holds the four registers of
+the following table for each instance i of shape A or B at 0x500 + 16i.
+Offsets of instances of shape C or D, of instance numbers without an
+instance and of shapes without code words read zero. Every
+write to the block is refused.
+
+======  =============  ====  ======  =====  ======================================
+Offset  Name           Type  Locked  Reset  Fields
+======  =============  ====  ======  =====  ======================================
+0x0     ECC_COUNT      RO    no      0      15:0 correctable reads, 31:16
+                                            uncorrectable reads
+0x4     ECC_CAPTURE    RO    no      0      12:0 logical address, 13 pass, 17:16
+                                            class of code word 0, 19:18 class of
+                                            code word 1, 31 valid
+0x8     ECC_SYNDROME   RO    no      0      7:0 syndrome of code word 0, 15:8
+                                            syndrome of code word 1
+0xC     ECC_TOLERATED  RO    no      0      2:0 entries held in the tolerated-cell
+                                            table (0 to 4)
+======  =============  ====  ======  =====  ======================================
+
+23.8 Limits
+-----------
+
+The limits of the ECC-aware test are given in the following table.
+
+========================================  ====================================
+Limit                                     Effect
+========================================  ====================================
+four tolerated cells per collar           a fifth code word with one failing
+                                          cell fails and is repaired
+one tolerated cell per code word          every further cell of the code word
+                                          fails and is repaired
+check cells hold one value per word and   a stuck check cell is found only
+background                                where it should hold the other value
+per-read syndrome check in the field      two faulty cells of one code word
+                                          are found only when live data
+                                          exposes both
+========================================  ====================================

@@ -242,6 +242,24 @@
 `define SMB_SIG_TAG_ADDR      12'hfff
 
 // ----------------------------------------------------------------------------
+// ECC code words
+// ----------------------------------------------------------------------------
+// A data width of 72 holds one (72,64) code word and 144 holds two, check
+// bits in the top eight bits of each. Any other width has none.
+`define SMB_ECC_WORD_W        72
+`define SMB_ECC_DATA_BITS     64
+`define SMB_ECC_CHECK_W       8
+`define SMB_ECC_MAX_WORDS     2
+`define SMB_ECC_WORDS(w)      (((w) == 72) ? 1 : (((w) == 144) ? 2 : 0))
+`define SMB_ECC_CLASS_W       2
+`define SMB_ECC_CLEAN         2'd0
+`define SMB_ECC_CORRECTABLE   2'd1
+`define SMB_ECC_UNCORRECTABLE 2'd2
+`define SMB_ECC_COUNT_W       16
+`define SMB_ECC_TOL_ENTRIES   4
+`define SMB_ECC_TOL_COUNT_W   3
+`define SMB_ECC_BIT_IDX_W     7
+// ----------------------------------------------------------------------------
 // Redundancy analysis
 // ----------------------------------------------------------------------------
 // fail table cells, 2 x R x C + C

@@ -31,6 +31,8 @@
 `define SMB_REG_CTRL_STRIDE      16'h0040
 `define SMB_REG_TOPO_BASE        16'h0400
 `define SMB_REG_TOPO_STRIDE      16'h0004
+`define SMB_REG_ECC_BASE         16'h0500
+`define SMB_REG_ECC_STRIDE       16'h0010
 `define SMB_REG_LOG_BASE         16'h0800
 `define SMB_REG_REPAIR_BASE      16'h0a00
 `define SMB_REG_ROM_BASE         16'h0c00
@@ -75,6 +77,27 @@
 `define SMB_GCFG_PROG_LO         4
 `define SMB_GCFG_PROG_HI         5
 `define SMB_GCFG_TP              8
+`define SMB_GCFG_ECC             9
+`define SMB_GCFG_ECC_CORR        10
+
+// ECC block, four words per instance of shape A or B
+`define SMB_ECC_REG_COUNT        2'd0
+`define SMB_ECC_REG_CAPTURE      2'd1
+`define SMB_ECC_REG_SYNDROME     2'd2
+`define SMB_ECC_REG_TOLERATED    2'd3
+`define SMB_ECC_BLK_ADDR_W       8
+
+// ECC_COUNT and ECC_CAPTURE fields
+`define SMB_ECC_CORR_LO          0
+`define SMB_ECC_CORR_HI          15
+`define SMB_ECC_UNCORR_LO        16
+`define SMB_ECC_UNCORR_HI        31
+`define SMB_ECC_CAPT_ADDR_LO     0
+`define SMB_ECC_CAPT_ADDR_HI     12
+`define SMB_ECC_CAPT_PASS        13
+`define SMB_ECC_CAPT_CLASS0_LO   16
+`define SMB_ECC_CAPT_CLASS1_LO   18
+`define SMB_ECC_CAPT_VALID       31
 
 // INST_CFG[i] at INST_CFG + 4i
 `define SMB_ICFG_EN              0
