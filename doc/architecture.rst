@@ -362,3 +362,51 @@ its instances. An abort that finds a lane in its test pass is deferred to
 the next LOOP or END, where every word holds its content again. The
 controller reports the deferral to the scheduler, which keeps the group's
 collars and delays done until the deferred lanes have stopped and drained.
+
+16 ECC-aware test
+=================
+
+Shapes A and B of the tile hold (72,64) SECDED code words of the tile's
+functional ECC, one per word on shape A and two on shape B. An ECC group
+writes and expects code words, classifies every read as the tile's decoder
+would, and keeps counts and a capture of the first error per instance. With
+ECC_CORRECT set, a standard group may leave one cell per code word to the
+ECC, and a transparent group applies the decoder's rule to live data. The
+parity-check matrix is one constant table in ``rtl/include/smb_ecc_h.vh``,
+written by ``scripts/gen_ecc_table.py``.
+
+The lane forms the check bits. The data word is an affine function of the
+lane's data code, so the check bits of each code word are constants
+selected by the code bits, XOR an 8-bit encoding of the LFSR word. The lane
+registers that encoding beside the LFSR word whenever the word changes,
+and sends 8 check bits per code word on the lane bus with each operation.
+The collar places them in the top eight bits of each code word, so no
+64-bit encoder sits in front of the macro input register. With the
+project's table the even and odd data masks both encode to zero, so the
+check cells hold zero under every background but the LFSR and are never
+flipped inside one background. Standard groups without ECC remain the test
+of the check cells.
+
+The comparator keeps its two stages. The first registers the masked
+difference and looks up the tolerated-cell table by the read's address,
+with a bypass of the entry that the second stage adds in the same cycle.
+The second forms the syndrome and the class of each code word, removes the
+tolerated bit or takes the lowest failing bit as a new entry, and reduces
+what remains to the fail flags, so the fail latency is unchanged. The
+syndrome of a standard read is that of its difference, because the
+expected word is a code word, and its class comes from the count of
+failing bits, which also catches a triple error. A transparent read is
+classified by its syndrome, because the content is not known. Its fail
+takes the read's tag to the log with the syndromes as failing bits, and
+never reaches the RA slice. With ECC_CORRECT set the signature takes the
+corrected word, and the held word stays raw, because the write must store
+what the memory held.
+
+A table of four tolerated cells per collar decides tolerance per code word
+over the whole test, because per read two cells of one code word that the
+backgrounds always drive to one value would each look correctable. Only
+main-pass reads use it, because a spare must pass its own test, and it is
+cleared with the RA state, so a tolerated cell stays tolerated in the next
+invocation. Counts, capture and table of every collar are read through the
+ECC register block at 0x500. The layout build's shapes have no code words,
+so its collars build none of this logic.

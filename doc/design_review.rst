@@ -199,6 +199,48 @@ No.   Failing case                                 Severity  Fix                
 60    TRANSPARENT with the two-port program        Minor     GROUP_CFG refuses the combination (interface    ``transparent_group_cfg_rules``
       always ends in error, because that program             7.4).
       starts with a write element.
+61    Tolerance decided per read passes a part     Serious   A table of four tolerated cells per collar      ``ecc_two_cells_never_together``,
+      with two faulty cells in one code word that            decides per code word over the whole test.      ``ecc_model_tolerate_one_per_word``
+      the backgrounds always drive to one value              Only the first failing cell of a code word is
+      (shape A bits 3 and 35 share parity and                tolerated, and every other cell fails and goes
+      LFSR bit): each read fails one bit and                 to RA (interface 23.5).
+      looks correctable.
+62    The transparent solid pattern is all ones    Serious   Every transparent pattern of an ECC group is    ``ecc_tp_clean_backgrounds``,
+      over the check bits, which is not a code               encoded like a written word. The check bits     ``ecc_model_background_check_bits``
+      word, so every good word of a transparent              each background sets are stated (interface
+      ECC group reads back with a nonzero                    23.3).
+      syndrome and fails.
+63    With ECC_CORRECT set, a correctable hard     Serious   With ECC_CORRECT set the signature compacts     ``ecc_tp_hard_cell``,
+      cell in live data fails every transparent              the corrected word, and the held word stays     ``ecc_model_transparent_correctable``
+      group: the read passes, but the test pass              raw (interface 23.6).
+      compacts the content XOR the error while
+      the prediction pass compacted the content.
+64    A faulty unused spare column beside a        Serious   Tolerated bits are removed from the failing     ``ecc_spare_column_beside_tolerated``,
+      correctable data cell makes the read a                 vector before the rules of interface 13.3, so   ``ecc_cell_per_code_word``
+      fail, so INST_FAIL is set and RA spends a              only the spare bit remains and it is a spare
+      spare on the data cell. On shape B an                  fail.
+      uncorrectable code word carries the other
+      code word's correctable bit into RA.
+65    The LFSR word restarts at every pass start,  Minor     The lane forms the encoding whenever the LFSR   ``ecc_fault_free_backgrounds``, controller
+      so a check-bit encoding formed only at                 word changes, one per code word (interface      checker, ``tb_controller`` ECC cases
+      taken LOOPs is stale in the next pass.                 23.3).
+      Shape B's second code word sees the LFSR
+      word rotated by eight bits.
+66    Words that are not code words, left by a     Minor     The specification requires the memory to hold   ``ecc_tp_after_standard``
+      standard group or never written, fail a                code words before a transparent ECC group
+      transparent ECC group.                                 (interface 23.6).
+67    A syndrome fail in a transparent group       Minor     A syndrome fail is a read fail with a log       ``ecc_tp_stop_diag``
+      makes no log record, so in stop and stream             record whose failing bits hold the syndromes,
+      mode a diagnosis fail is lost.                         and it counts as a read for the credits
+                                                             (interface 23.6).
+68    A spare row with a correctable cell passes   Minor     Tolerance applies to main-pass reads only       ``ecc_faulty_spare_row``,
+      under tolerance and can be allocated,                  (interface 23.5).                               ``ecc_model_tolerate_spares``
+      though a spare must pass its own test.
+69    RA must cover every failing bit of an        Minor     The first failing cell of a code word is        ``ecc_four_rows_two_by_two``,
+      uncorrectable word, asking for more spares             tolerated even in a multi-bit first read, so    ``ecc_five_words_table_of_four``
+      than the ECC needs.                                    RA gets only the rest. The table size still
+                                                             limits tolerance, as the specification states
+                                                             (interface 23.8).
 ====  ===========================================  ========  ==============================================  ============================================
 
 Row 25 was found by reading the RTL against the specification after the plan
@@ -227,3 +269,6 @@ features after the release, simultaneous two-port access and the
 transparent in-field March, made before either was built. Rows 52, 53, 57
 and 58 belong to the two-port access and the others to the transparent
 test.
+
+Rows 61 to 69 come from a review of the same kind of the plan for the
+ECC-aware test, made before it was built.
