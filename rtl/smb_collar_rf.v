@@ -120,18 +120,12 @@ module smb_collar_rf #(
   // ==========================================================================
   // Transparent write data
   // ==========================================================================
-  // A transparent write stores the held word XOR its own pattern. Right after
-  // the read of the word, with one idle cycle between them, the read data is
-  // still on m_mem_rdata and is taken from there.
   reg  [DATA_W-1:0] rd_expected_reg;
-  reg               tp_rd_valid_reg;
-  reg  [DATA_W-1:0] held_reg;
 
   wire              tp_write = test_sel & lane_valid & lane_we & lane_tp;
-  wire              tp_bypass = tp_write & tp_rd_valid_reg;
-  wire [DATA_W-1:0] tp_held_wdata = held_reg ^ lane_data;
-  wire [DATA_W-1:0] tp_bypass_key = rd_expected_reg ^ lane_data;
-  wire [DATA_W-1:0] tp_bypass_wdata = m_mem_rdata ^ tp_bypass_key;
+  wire              tp_bypass;
+  wire [DATA_W-1:0] tp_bypass_wdata;
+  wire [DATA_W-1:0] tp_held_wdata;
 
   // A transparent lane has no concurrent read, because its prediction pass
   // could not compact one.
@@ -269,11 +263,9 @@ module smb_collar_rf #(
   // a transparent read is never compared
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid_reg    <= 1'b0;
-      tp_rd_valid_reg <= 1'b0;
+      rd_valid_reg <= 1'b0;
     end else begin
-      rd_valid_reg    <= mem_test_rd_reg & ~mem_tp_reg;
-      tp_rd_valid_reg <= mem_test_rd_reg & mem_tp_reg;
+      rd_valid_reg <= mem_test_rd_reg & ~mem_tp_reg;
     end
   end
 
@@ -285,45 +277,32 @@ module smb_collar_rf #(
   end
 
   // ==========================================================================
-  // Held word
-  // ==========================================================================
-  reg held_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_valid_reg <= 1'b0;
-    end else begin
-      held_valid_reg <= tp_rd_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tp_rd_valid_reg) begin
-      held_reg <= m_mem_rdata ^ rd_expected_reg;
-    end
-  end
-
-  // ==========================================================================
-  // Signature
+  // Held word and signature
   // ==========================================================================
   wire                   sig_dyn_fail;
   wire                   sig_fail_sticky;
   wire [`SMB_MISR_W-1:0] sig_fail_vec;
 
-  smb_tp_sig #(
+  smb_tp_hold #(
       .DATA_W(DATA_W)
-  ) u_tp_sig (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .test_sel   (test_sel),
-      .clear_fail (clear_fail),
-      .sig_load   (mem_sig_load_reg),
-      .sig_check  (mem_sig_check_reg),
-      .data_valid (held_valid_reg),
-      .data       (held_reg),
-      .dyn_fail   (sig_dyn_fail),
-      .fail_sticky(sig_fail_sticky),
-      .fail_vec   (sig_fail_vec)
+  ) u_tp_hold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .test_sel    (test_sel),
+      .clear_fail  (clear_fail),
+      .tp_write    (tp_write),
+      .pattern     (lane_data),
+      .rd_at_pins  (mem_test_rd_reg & mem_tp_reg),
+      .rd_pattern  (rd_expected_reg),
+      .rd_data     (m_mem_rdata),
+      .sig_load    (mem_sig_load_reg),
+      .sig_check   (mem_sig_check_reg),
+      .bypass      (tp_bypass),
+      .bypass_wdata(tp_bypass_wdata),
+      .held_wdata  (tp_held_wdata),
+      .dyn_fail    (sig_dyn_fail),
+      .fail_sticky (sig_fail_sticky),
+      .fail_vec    (sig_fail_vec)
   );
 
   // ==========================================================================

@@ -44,6 +44,7 @@ rtl/smb_sync.v
 rtl/smb_tap.v
 rtl/smb_tap_cdc.v
 rtl/smb_top.v
+rtl/smb_tp_hold.v
 rtl/smb_tp_sig.v
 -GNUM_CTRL=1
 -GNUM_A=4

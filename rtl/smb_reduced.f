@@ -36,6 +36,7 @@ rtl/smb_sync.v
 rtl/smb_tap.v
 rtl/smb_tap_cdc.v
 rtl/smb_top.v
+rtl/smb_tp_hold.v
 rtl/smb_tp_sig.v
 -GNUM_A=4
 -GNUM_B=2

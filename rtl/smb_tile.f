@@ -36,4 +36,5 @@ rtl/smb_sync.v
 rtl/smb_tap.v
 rtl/smb_tap_cdc.v
 rtl/smb_top.v
+rtl/smb_tp_hold.v
 rtl/smb_tp_sig.v

@@ -9,6 +9,7 @@ UNIT_VFLAGS := rtl/smb_collar_sram.v \
                rtl/smb_lane_select.v \
                rtl/smb_comparator.v \
                rtl/smb_scan_iso.v \
+               rtl/smb_tp_hold.v \
                rtl/smb_tp_sig.v \
                rtl/sva/smb_collar_checker.sv \
                dv/unit/collar/tb_collar_top.sv
