@@ -67,9 +67,11 @@ module smb_collar_rf #(
   wire              lane_sig_load;
   wire              lane_sig_check;
 
-  // the register file has no spare rows
+  // the register file has no spare rows and no code words
   /* verilator lint_off UNUSEDSIGNAL */
   wire              lane_spare;
+  wire              lane_ecc_unused;
+  wire              lane_ecc_corr_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   smb_lane_select #(
@@ -89,6 +91,9 @@ module smb_collar_rf #(
       .s_lane_tp       (s_lane_tp),
       .s_lane_sig_load (s_lane_sig_load),
       .s_lane_sig_check(s_lane_sig_check),
+      .s_lane_ecc      ({NUM_CTRL{1'b0}}),
+      .s_lane_ecc_corr ({NUM_CTRL{1'b0}}),
+      .s_lane_chk      ({(NUM_CTRL * `SMB_ECC_CHECK_W) {1'b0}}),
       .lane_valid      (lane_valid),
       .lane_we         (lane_we),
       .lane_spare      (lane_spare),
@@ -96,7 +101,9 @@ module smb_collar_rf #(
       .lane_data       (lane_data),
       .lane_tp         (lane_tp),
       .lane_sig_load   (lane_sig_load),
-      .lane_sig_check  (lane_sig_check)
+      .lane_sig_check  (lane_sig_check),
+      .lane_ecc        (lane_ecc_unused),
+      .lane_ecc_corr   (lane_ecc_corr_unused)
   );
 
   // concurrent read, sharing the write's LFSR word
@@ -295,6 +302,7 @@ module smb_collar_rf #(
       .rd_at_pins  (mem_test_rd_reg & mem_tp_reg),
       .rd_pattern  (rd_expected_reg),
       .rd_data     (m_mem_rdata),
+      .sig_fix     ({DATA_W{1'b0}}),
       .sig_load    (mem_sig_load_reg),
       .sig_check   (mem_sig_check_reg),
       .bypass      (tp_bypass),
@@ -311,12 +319,17 @@ module smb_collar_rf #(
   // Without spare columns or a spare pass the spare flag and the pass bit
   // stay constant, so they are left unconnected here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              spare_fail_unused;
-  wire              fail_pass_unused;
+  wire                            spare_fail_unused;
+  wire                            fail_pass_unused;
+  wire                            ecc_valid_unused;
+  wire [    `SMB_ECC_CLASS_W-1:0] ecc_class_unused;
+  wire [    `SMB_ECC_CHECK_W-1:0] ecc_syndrome_unused;
+  wire [              DATA_W-1:0] ecc_fix_unused;
+  wire [`SMB_ECC_TOL_COUNT_W-1:0] ecc_tolerated_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire              cmp_dyn_fail;
-  wire              cmp_fail_sticky;
-  wire [DATA_W-1:0] cmp_fail_vec;
+  wire                            cmp_dyn_fail;
+  wire                            cmp_fail_sticky;
+  wire [              DATA_W-1:0] cmp_fail_vec;
 
   smb_comparator #(
       .WIDTH (DATA_W),
@@ -326,7 +339,11 @@ module smb_collar_rf #(
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (clear_fail),
+      .ra_clear         (1'b0),
       .rd_valid         (rd_valid_reg),
+      .rd_tp_check      (1'b0),
+      .rd_ecc           (1'b0),
+      .rd_ecc_corr      (1'b0),
       .rd_spare         (1'b0),
       .rd_addr          (rd_addr_reg),
       .rd_expected      (rd_expected_reg),
@@ -338,7 +355,12 @@ module smb_collar_rf #(
       .fail_valid       (fail_valid),
       .fail_vec         (cmp_fail_vec),
       .fail_pass        (fail_pass_unused),
-      .fail_addr        (fail_addr)
+      .fail_addr        (fail_addr),
+      .ecc_valid        (ecc_valid_unused),
+      .ecc_class        (ecc_class_unused),
+      .ecc_syndrome     (ecc_syndrome_unused),
+      .ecc_fix          (ecc_fix_unused),
+      .ecc_tolerated    (ecc_tolerated_unused)
   );
 
   // ==========================================================================

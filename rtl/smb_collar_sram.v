@@ -18,60 +18,71 @@ module smb_collar_sram #(
     parameter IO_IDX_W   = 7,
     parameter MACRO_W    = 74
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
-    input  wire                            test_sel,
-    input  wire [         `SMB_CTRL_W-1:0] ctrl_sel,
-    input  wire                            repair_ready,
-    input  wire                            scan_mode,
-    input  wire [                     1:0] scan_iso_mode,
-    input  wire                            clear_fail,
+    input wire clk,
+    input wire rst_n,
+    input wire test_sel,
+    input wire [`SMB_CTRL_W-1:0] ctrl_sel,
+    input wire repair_ready,
+    input wire scan_mode,
+    input wire [1:0] scan_iso_mode,
+    input wire clear_fail,
+    input wire ra_clear,
     // lane buses of the controllers
-    input  wire [            NUM_CTRL-1:0] s_lane_valid,
-    input  wire [            NUM_CTRL-1:0] s_lane_we,
-    input  wire [            NUM_CTRL-1:0] s_lane_spare,
-    input  wire [     NUM_CTRL*ADDR_W-1:0] s_lane_addr,
-    input  wire [            NUM_CTRL-1:0] s_lane_lfsr_sel,
-    input  wire [            NUM_CTRL-1:0] s_lane_x_even,
-    input  wire [            NUM_CTRL-1:0] s_lane_x_odd,
-    input  wire [NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
-    input  wire [            NUM_CTRL-1:0] s_lane_tp,
-    input  wire [            NUM_CTRL-1:0] s_lane_sig_load,
-    input  wire [            NUM_CTRL-1:0] s_lane_sig_check,
+    input wire [NUM_CTRL-1:0] s_lane_valid,
+    input wire [NUM_CTRL-1:0] s_lane_we,
+    input wire [NUM_CTRL-1:0] s_lane_spare,
+    input wire [NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input wire [NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input wire [NUM_CTRL-1:0] s_lane_x_even,
+    input wire [NUM_CTRL-1:0] s_lane_x_odd,
+    input wire [NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    input wire [NUM_CTRL-1:0] s_lane_tp,
+    input wire [NUM_CTRL-1:0] s_lane_sig_load,
+    input wire [NUM_CTRL-1:0] s_lane_sig_check,
+    input wire [NUM_CTRL-1:0] s_lane_ecc,
+    input wire [NUM_CTRL-1:0] s_lane_ecc_corr,
+    input wire [NUM_CTRL*`SMB_ECC_CHECK_W*`SMB_SLOTS(`SMB_ECC_WORDS(DATA_W))-1:0] s_lane_chk,
     // functional port
-    input  wire                            s_func_ce,
-    input  wire                            s_func_we,
-    input  wire [              DATA_W-1:0] s_func_wmask,
-    input  wire [              ADDR_W-1:0] s_func_addr,
-    input  wire [              DATA_W-1:0] s_func_wdata,
-    output wire [              DATA_W-1:0] s_func_rdata,
+    input wire s_func_ce,
+    input wire s_func_we,
+    input wire [DATA_W-1:0] s_func_wmask,
+    input wire [ADDR_W-1:0] s_func_addr,
+    input wire [DATA_W-1:0] s_func_wdata,
+    output wire [DATA_W-1:0] s_func_rdata,
     // macro port
-    output wire                            m_mem_ce,
-    output wire                            m_mem_we,
-    output wire [             MACRO_W-1:0] m_mem_wmask,
-    output wire [              ADDR_W-1:0] m_mem_addr,
-    output wire [             MACRO_W-1:0] m_mem_wdata,
-    output wire                            m_mem_spare,
-    input  wire [             MACRO_W-1:0] m_mem_rdata,
-    output wire [          SPARE_ROWS-1:0] m_mem_rep_row_en,
-    output wire [ SPARE_ROWS*ROW_BITS-1:0] m_mem_rep_row,
-    output wire [            SPARE_IO-1:0] m_mem_rep_col_en,
-    output wire [   SPARE_IO*IO_IDX_W-1:0] m_mem_rep_col,
+    output wire m_mem_ce,
+    output wire m_mem_we,
+    output wire [MACRO_W-1:0] m_mem_wmask,
+    output wire [ADDR_W-1:0] m_mem_addr,
+    output wire [MACRO_W-1:0] m_mem_wdata,
+    output wire m_mem_spare,
+    input wire [MACRO_W-1:0] m_mem_rdata,
+    output wire [SPARE_ROWS-1:0] m_mem_rep_row_en,
+    output wire [SPARE_ROWS*ROW_BITS-1:0] m_mem_rep_row,
+    output wire [SPARE_IO-1:0] m_mem_rep_col_en,
+    output wire [SPARE_IO*IO_IDX_W-1:0] m_mem_rep_col,
     // repair chain update
-    input  wire                            repair_load,
-    input  wire [          SPARE_ROWS-1:0] repair_row_en_in,
-    input  wire [ SPARE_ROWS*ROW_BITS-1:0] repair_row_in,
-    input  wire [            SPARE_IO-1:0] repair_col_en_in,
-    input  wire [   SPARE_IO*IO_IDX_W-1:0] repair_col_in,
+    input wire repair_load,
+    input wire [SPARE_ROWS-1:0] repair_row_en_in,
+    input wire [SPARE_ROWS*ROW_BITS-1:0] repair_row_in,
+    input wire [SPARE_IO-1:0] repair_col_en_in,
+    input wire [SPARE_IO*IO_IDX_W-1:0] repair_col_in,
     // fails
-    output wire                            fail_sticky,
-    output wire                            spare_fail_sticky,
-    output wire                            dyn_fail,
-    output wire                            fail_valid,
-    output wire [             MACRO_W-1:0] fail_vec,
-    output wire                            fail_pass,
-    output wire [              ADDR_W-1:0] fail_addr
+    output wire fail_sticky,
+    output wire spare_fail_sticky,
+    output wire dyn_fail,
+    output wire fail_valid,
+    output wire [MACRO_W-1:0] fail_vec,
+    output wire fail_pass,
+    output wire [ADDR_W-1:0] fail_addr,
+    // ECC block words
+    output wire [31:0] ecc_count,
+    output wire [31:0] ecc_capture,
+    output wire [15:0] ecc_syndrome,
+    output wire [`SMB_ECC_TOL_COUNT_W-1:0] ecc_tolerated
 );
+
+  localparam ECC_WORDS = `SMB_ECC_WORDS(DATA_W);
 
   // ==========================================================================
   // Lane select
@@ -84,11 +95,14 @@ module smb_collar_sram #(
   wire               lane_tp;
   wire               lane_sig_load;
   wire               lane_sig_check;
+  wire               lane_ecc;
+  wire               lane_ecc_corr;
 
   smb_lane_select #(
-      .NUM_CTRL(NUM_CTRL),
-      .ADDR_W  (ADDR_W),
-      .WIDTH   (MACRO_W)
+      .NUM_CTRL (NUM_CTRL),
+      .ADDR_W   (ADDR_W),
+      .WIDTH    (MACRO_W),
+      .ECC_WORDS(ECC_WORDS)
   ) u_lane_select (
       .ctrl_sel        (ctrl_sel),
       .s_lane_valid    (s_lane_valid),
@@ -102,6 +116,9 @@ module smb_collar_sram #(
       .s_lane_tp       (s_lane_tp),
       .s_lane_sig_load (s_lane_sig_load),
       .s_lane_sig_check(s_lane_sig_check),
+      .s_lane_ecc      (s_lane_ecc),
+      .s_lane_ecc_corr (s_lane_ecc_corr),
+      .s_lane_chk      (s_lane_chk),
       .lane_valid      (lane_valid),
       .lane_we         (lane_we),
       .lane_spare      (lane_spare),
@@ -109,7 +126,9 @@ module smb_collar_sram #(
       .lane_data       (lane_data),
       .lane_tp         (lane_tp),
       .lane_sig_load   (lane_sig_load),
-      .lane_sig_check  (lane_sig_check)
+      .lane_sig_check  (lane_sig_check),
+      .lane_ecc        (lane_ecc),
+      .lane_ecc_corr   (lane_ecc_corr)
   );
 
   // ==========================================================================
@@ -166,6 +185,8 @@ module smb_collar_sram #(
   reg                mem_spare_reg;
   reg                mem_test_rd_reg;
   reg                mem_tp_reg;
+  reg                mem_ecc_reg;
+  reg                mem_ecc_corr_reg;
   reg                mem_sig_load_reg;
   reg                mem_sig_check_reg;
   reg  [MACRO_W-1:0] mem_wmask_reg;
@@ -177,6 +198,8 @@ module smb_collar_sram #(
   reg                mem_spare_next;
   reg                mem_test_rd_next;
   reg                mem_tp_next;
+  reg                mem_ecc_next;
+  reg                mem_ecc_corr_next;
   reg                mem_sig_load_next;
   reg                mem_sig_check_next;
   reg  [MACRO_W-1:0] mem_wmask_next;
@@ -195,6 +218,8 @@ module smb_collar_sram #(
       mem_spare_next     = lane_valid & lane_spare;
       mem_test_rd_next   = lane_valid & ~lane_we;
       mem_tp_next        = lane_valid & lane_tp;
+      mem_ecc_next       = lane_valid & lane_ecc;
+      mem_ecc_corr_next  = lane_valid & lane_ecc_corr;
       mem_sig_load_next  = lane_sig_load;
       mem_sig_check_next = lane_sig_check;
       mem_wmask_next     = tp_write ? tp_wmask : test_wmask;
@@ -209,6 +234,8 @@ module smb_collar_sram #(
       mem_spare_next     = 1'b0;
       mem_test_rd_next   = 1'b0;
       mem_tp_next        = 1'b0;
+      mem_ecc_next       = 1'b0;
+      mem_ecc_corr_next  = 1'b0;
       mem_sig_load_next  = 1'b0;
       mem_sig_check_next = 1'b0;
       mem_wmask_next     = {{SPARE_IO{1'b0}}, s_func_wmask};
@@ -230,6 +257,8 @@ module smb_collar_sram #(
       mem_spare_reg     <= 1'b0;
       mem_test_rd_reg   <= 1'b0;
       mem_tp_reg        <= 1'b0;
+      mem_ecc_reg       <= 1'b0;
+      mem_ecc_corr_reg  <= 1'b0;
       mem_sig_load_reg  <= 1'b0;
       mem_sig_check_reg <= 1'b0;
     end else begin
@@ -238,6 +267,8 @@ module smb_collar_sram #(
       mem_spare_reg     <= mem_spare_next;
       mem_test_rd_reg   <= mem_test_rd_next;
       mem_tp_reg        <= mem_tp_next;
+      mem_ecc_reg       <= mem_ecc_next;
+      mem_ecc_corr_reg  <= mem_ecc_corr_next;
       mem_sig_load_reg  <= mem_sig_load_next;
       mem_sig_check_reg <= mem_sig_check_next;
     end
@@ -282,21 +313,29 @@ module smb_collar_sram #(
   // Read tracking
   // ==========================================================================
   reg                rd_valid_reg;
+  reg                rd_tp_check_reg;
+  reg                rd_ecc_reg;
+  reg                rd_ecc_corr_reg;
   reg                rd_spare_reg;
   reg [  ADDR_W-1:0] rd_addr_reg;
   reg [SPARE_IO-1:0] rd_spare_mask_reg;
 
-  // a transparent read is never compared
+  // A transparent read is never compared, and in an ECC group it is checked
+  // by its syndromes.
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid_reg <= 1'b0;
+      rd_valid_reg    <= 1'b0;
+      rd_tp_check_reg <= 1'b0;
     end else begin
-      rd_valid_reg <= mem_test_rd_reg & ~mem_tp_reg;
+      rd_valid_reg    <= mem_test_rd_reg & ~mem_tp_reg;
+      rd_tp_check_reg <= mem_test_rd_reg & mem_tp_reg & mem_ecc_reg;
     end
   end
 
   always @(posedge clk) begin
     if (mem_test_rd_reg) begin
+      rd_ecc_reg        <= mem_ecc_reg;
+      rd_ecc_corr_reg   <= mem_ecc_corr_reg;
       rd_spare_reg      <= mem_spare_reg;
       rd_addr_reg       <= mem_addr_reg;
       rd_expected_reg   <= mem_wdata_reg;
@@ -310,6 +349,7 @@ module smb_collar_sram #(
   wire                   sig_dyn_fail;
   wire                   sig_fail_sticky;
   wire [`SMB_MISR_W-1:0] sig_fail_vec;
+  wire [     DATA_W-1:0] sig_fix;
 
   smb_tp_hold #(
       .DATA_W(DATA_W)
@@ -323,6 +363,7 @@ module smb_collar_sram #(
       .rd_at_pins  (mem_test_rd_reg & mem_tp_reg),
       .rd_pattern  (rd_expected_reg[DATA_W-1:0]),
       .rd_data     (m_mem_rdata[DATA_W-1:0]),
+      .sig_fix     (sig_fix),
       .sig_load    (mem_sig_load_reg),
       .sig_check   (mem_sig_check_reg),
       .bypass      (tp_bypass),
@@ -336,19 +377,29 @@ module smb_collar_sram #(
   // ==========================================================================
   // Compare
   // ==========================================================================
-  wire               cmp_dyn_fail;
-  wire               cmp_fail_sticky;
-  wire [MACRO_W-1:0] cmp_fail_vec;
+  localparam ECC_SLOTS = `SMB_SLOTS(ECC_WORDS);
+
+  wire                                  cmp_dyn_fail;
+  wire                                  cmp_fail_sticky;
+  wire [                   MACRO_W-1:0] cmp_fail_vec;
+  wire                                  ecc_valid;
+  wire [`SMB_ECC_CLASS_W*ECC_SLOTS-1:0] ecc_class;
+  wire [`SMB_ECC_CHECK_W*ECC_SLOTS-1:0] ecc_read_syndrome;
 
   smb_comparator #(
-      .WIDTH (MACRO_W),
-      .DATA_W(DATA_W),
-      .ADDR_W(ADDR_W)
+      .WIDTH    (MACRO_W),
+      .DATA_W   (DATA_W),
+      .ADDR_W   (ADDR_W),
+      .ECC_WORDS(ECC_WORDS)
   ) u_compare (
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (clear_fail),
+      .ra_clear         (ra_clear),
       .rd_valid         (rd_valid_reg),
+      .rd_tp_check      (rd_tp_check_reg),
+      .rd_ecc           (rd_ecc_reg),
+      .rd_ecc_corr      (rd_ecc_corr_reg),
       .rd_spare         (rd_spare_reg),
       .rd_addr          (rd_addr_reg),
       .rd_expected      (rd_expected_reg),
@@ -360,8 +411,46 @@ module smb_collar_sram #(
       .fail_valid       (fail_valid),
       .fail_vec         (cmp_fail_vec),
       .fail_pass        (fail_pass),
-      .fail_addr        (fail_addr)
+      .fail_addr        (fail_addr),
+      .ecc_valid        (ecc_valid),
+      .ecc_class        (ecc_class),
+      .ecc_syndrome     (ecc_read_syndrome),
+      .ecc_fix          (sig_fix),
+      .ecc_tolerated    (ecc_tolerated)
   );
+
+  // ==========================================================================
+  // ECC counts and capture
+  // ==========================================================================
+  generate
+    if (ECC_WORDS > 0) begin : g_ecc_count
+      smb_ecc_count #(
+          .ADDR_W(ADDR_W),
+          .WORDS (ECC_WORDS)
+      ) u_ecc_count (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .clear       (clear_fail),
+          .valid       (ecc_valid),
+          .code_class  (ecc_class),
+          .syndrome    (ecc_read_syndrome),
+          .pass        (fail_pass),
+          .addr        (fail_addr),
+          .ecc_count   (ecc_count),
+          .ecc_capture (ecc_capture),
+          .ecc_syndrome(ecc_syndrome)
+      );
+    end else begin : g_no_ecc_count
+      // the comparator drives constants without code words
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_ecc = ^{ecc_valid, ecc_class, ecc_read_syndrome};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign ecc_count    = 32'd0;
+      assign ecc_capture  = 32'd0;
+      assign ecc_syndrome = 16'd0;
+    end
+  endgenerate
 
   // ==========================================================================
   // Fail outputs

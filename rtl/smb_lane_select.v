@@ -6,30 +6,36 @@
 module smb_lane_select #(
     parameter NUM_CTRL = `SMB_NUM_CTRL,
     parameter ADDR_W   = 13,
-    parameter WIDTH    = 74
+    parameter WIDTH    = 74,
+    parameter ECC_WORDS = 0
 ) (
-    input  wire [         `SMB_CTRL_W-1:0] ctrl_sel,
+    input  wire [                                    `SMB_CTRL_W-1:0] ctrl_sel,
     // lane buses of the controllers
-    input  wire [            NUM_CTRL-1:0] s_lane_valid,
-    input  wire [            NUM_CTRL-1:0] s_lane_we,
-    input  wire [            NUM_CTRL-1:0] s_lane_spare,
-    input  wire [     NUM_CTRL*ADDR_W-1:0] s_lane_addr,
-    input  wire [            NUM_CTRL-1:0] s_lane_lfsr_sel,
-    input  wire [            NUM_CTRL-1:0] s_lane_x_even,
-    input  wire [            NUM_CTRL-1:0] s_lane_x_odd,
-    input  wire [NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
-    input  wire [            NUM_CTRL-1:0] s_lane_tp,
-    input  wire [            NUM_CTRL-1:0] s_lane_sig_load,
-    input  wire [            NUM_CTRL-1:0] s_lane_sig_check,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_valid,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_we,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_spare,
+    input  wire [                                NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_x_even,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_x_odd,
+    input  wire [                           NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_tp,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_sig_load,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_sig_check,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_ecc,
+    input  wire [                                       NUM_CTRL-1:0] s_lane_ecc_corr,
+    input  wire [NUM_CTRL*`SMB_ECC_CHECK_W*`SMB_SLOTS(ECC_WORDS)-1:0] s_lane_chk,
     // selected operation
-    output wire                            lane_valid,
-    output wire                            lane_we,
-    output wire                            lane_spare,
-    output wire [              ADDR_W-1:0] lane_addr,
-    output wire [               WIDTH-1:0] lane_data,
-    output wire                            lane_tp,
-    output wire                            lane_sig_load,
-    output wire                            lane_sig_check
+    output wire                                                       lane_valid,
+    output wire                                                       lane_we,
+    output wire                                                       lane_spare,
+    output wire [                                         ADDR_W-1:0] lane_addr,
+    output wire [                                          WIDTH-1:0] lane_data,
+    output wire                                                       lane_tp,
+    output wire                                                       lane_sig_load,
+    output wire                                                       lane_sig_check,
+    output wire                                                       lane_ecc,
+    output wire                                                       lane_ecc_corr
 );
 
   // ==========================================================================
@@ -65,6 +71,8 @@ module smb_lane_select #(
   // ==========================================================================
   // Expand
   // ==========================================================================
+  wire [WIDTH-1:0] expanded;
+
   smb_data_expand #(
       .WIDTH(WIDTH)
   ) u_expand (
@@ -72,7 +80,47 @@ module smb_lane_select #(
       .x_even  (lane_x_even),
       .x_odd   (lane_x_odd),
       .lfsr    (lane_lfsr),
-      .data    (lane_data)
+      .data    (expanded)
   );
+
+  // ==========================================================================
+  // Check bits
+  // ==========================================================================
+  // The lane encodes the data code itself, so the collar only puts its check
+  // bits in the top byte of each code word.
+  localparam WORD_W = `SMB_ECC_WORD_W;
+  localparam CHECK_W = `SMB_ECC_CHECK_W;
+  localparam DATA_BITS = `SMB_ECC_DATA_BITS;
+
+  generate
+    if (ECC_WORDS > 0) begin : g_ecc
+      localparam CHK_W = CHECK_W * ECC_WORDS;
+
+      wire [CHK_W-1:0] lane_chk = s_lane_chk[slot*CHK_W+:CHK_W];
+
+      assign lane_ecc      = s_lane_ecc[slot];
+      assign lane_ecc_corr = s_lane_ecc_corr[slot];
+
+      genvar w;
+      for (w = 0; w < ECC_WORDS; w = w + 1) begin : g_word
+        assign lane_data[w*WORD_W+:DATA_BITS] = expanded[w*WORD_W+:DATA_BITS];
+        assign lane_data[w*WORD_W+DATA_BITS+:CHECK_W] =
+            lane_ecc ? lane_chk[w*CHECK_W+:CHECK_W] : expanded[w*WORD_W+DATA_BITS+:CHECK_W];
+      end
+
+      if (WIDTH > ECC_WORDS * WORD_W) begin : g_spare_bits
+        assign lane_data[WIDTH-1:ECC_WORDS*WORD_W] = expanded[WIDTH-1:ECC_WORDS*WORD_W];
+      end
+    end else begin : g_no_ecc
+      // no code words, so the ECC lane signals stay unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_ecc = ^{s_lane_ecc, s_lane_ecc_corr, s_lane_chk};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign lane_ecc      = 1'b0;
+      assign lane_ecc_corr = 1'b0;
+      assign lane_data     = expanded;
+    end
+  endgenerate
 
 endmodule

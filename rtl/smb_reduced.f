@@ -13,6 +13,11 @@ rtl/smb_csr_ucode.v
 rtl/smb_ctrl_lane.v
 rtl/smb_data_expand.v
 rtl/smb_diag_log.v
+rtl/smb_ecc_count.v
+rtl/smb_ecc_decode.v
+rtl/smb_ecc_lowest.v
+rtl/smb_ecc_syndrome.v
+rtl/smb_ecc_tolerate.v
 rtl/smb_fail_tree.v
 rtl/smb_lane_select.v
 rtl/smb_log_regs.v

@@ -17,6 +17,8 @@ module smb_tp_hold #(
     input  wire                   rd_at_pins,
     input  wire [     DATA_W-1:0] rd_pattern,
     input  wire [     DATA_W-1:0] rd_data,
+    // corrected bits of the signature word, a cycle after the word
+    input  wire [     DATA_W-1:0] sig_fix,
     // markers at the macro pins
     input  wire                   sig_load,
     input  wire                   sig_check,
@@ -90,6 +92,7 @@ module smb_tp_hold #(
       .sig_check  (sig_check),
       .data_valid (held_valid_reg),
       .data       (held_reg),
+      .fix        (sig_fix),
       .dyn_fail   (dyn_fail),
       .fail_sticky(fail_sticky),
       .fail_vec   (fail_vec)

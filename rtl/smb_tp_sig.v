@@ -16,6 +16,8 @@ module smb_tp_sig #(
     // held word of a transparent read
     input  wire                   data_valid,
     input  wire [     DATA_W-1:0] data,
+    // bits to flip in the word that stepped the signature in the cycle before
+    input  wire [     DATA_W-1:0] fix,
     // fails
     output wire                   dyn_fail,
     output wire                   fail_sticky,
@@ -73,24 +75,42 @@ module smb_tp_sig #(
   // Signature register
   // ==========================================================================
   wire [PAD_W-1:0] data_pad;
+  wire [PAD_W-1:0] fix_pad;
 
   generate
     if (PAD_W > DATA_W) begin : g_pad
       assign data_pad = {{(PAD_W - DATA_W) {1'b0}}, data};
+      assign fix_pad  = {{(PAD_W - DATA_W) {1'b0}}, fix};
     end else begin : g_no_pad
       assign data_pad = data;
+      assign fix_pad  = fix;
     end
   endgenerate
 
   reg [MISR_W-1:0] misr_reg;
   reg [MISR_W-1:0] misr_base;
   reg [MISR_W-1:0] misr_step;
+  reg [MISR_W-1:0] misr_fix;
   reg [MISR_W-1:0] predicted_reg;
+
+  // The correction of a word arrives one cycle after the word stepped the
+  // signature. The step is linear, so the late bits are stepped from zero
+  // and added to the register, and every reader takes misr_view.
+  always @(*) begin : fix_step
+    integer k;
+    misr_fix = {MISR_W{1'b0}};
+    for (k = 0; k < STEPS; k = k + 1) begin
+      misr_fix = {misr_fix[MISR_W-2:0], 1'b0} ^ ({MISR_W{misr_fix[MISR_W-1]}} & POLY) ^
+          fix_pad[k*MISR_W+:MISR_W];
+    end
+  end
+
+  wire [MISR_W-1:0] misr_view = misr_reg ^ misr_fix;
 
   // one step per 64-bit slice of the word, lowest slice first
   always @(*) begin : signature_step
     integer k;
-    misr_base = (start_reg | load_act) ? {MISR_W{1'b0}} : misr_reg;
+    misr_base = (start_reg | load_act) ? {MISR_W{1'b0}} : misr_view;
     misr_step = misr_base;
     for (k = 0; k < STEPS; k = k + 1) begin
       misr_step = {misr_step[MISR_W-2:0], 1'b0} ^ ({MISR_W{misr_step[MISR_W-1]}} & POLY) ^
@@ -109,7 +129,7 @@ module smb_tp_sig #(
       if (start_reg) begin
         predicted_reg <= {MISR_W{1'b0}};
       end else if (load_act) begin
-        predicted_reg <= misr_reg;
+        predicted_reg <= misr_view;
       end
     end
   end
@@ -117,7 +137,7 @@ module smb_tp_sig #(
   // ==========================================================================
   // Compare
   // ==========================================================================
-  wire [MISR_W-1:0] diff = misr_reg ^ predicted_reg;
+  wire [MISR_W-1:0] diff = misr_view ^ predicted_reg;
   wire              miss = check_act & (|diff);
 
   reg  [MISR_W-1:0] diff_reg;

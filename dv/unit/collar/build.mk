@@ -8,6 +8,11 @@ UNIT_VFLAGS := rtl/smb_collar_sram.v \
                rtl/smb_data_expand.v \
                rtl/smb_lane_select.v \
                rtl/smb_comparator.v \
+               rtl/smb_ecc_count.v \
+               rtl/smb_ecc_decode.v \
+               rtl/smb_ecc_lowest.v \
+               rtl/smb_ecc_syndrome.v \
+               rtl/smb_ecc_tolerate.v \
                rtl/smb_scan_iso.v \
                rtl/smb_tp_hold.v \
                rtl/smb_tp_sig.v \

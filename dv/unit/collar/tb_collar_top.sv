@@ -23,6 +23,12 @@ module tb_collar_top (
     input wire [`SMB_NUM_CTRL-1:0] a_s_lane_tp,
     input wire [`SMB_NUM_CTRL-1:0] a_s_lane_sig_load,
     input wire [`SMB_NUM_CTRL-1:0] a_s_lane_sig_check,
+    input wire [`SMB_NUM_CTRL-1:0] a_s_lane_ecc,
+    input wire [`SMB_NUM_CTRL-1:0] a_s_lane_ecc_corr,
+    input wire [`SMB_NUM_CTRL*`SMB_ECC_CHECK_W*
+`SMB_SLOTS(`SMB_ECC_WORDS(`SMB_A_DATA_W))
+-1:0] a_s_lane_chk,
+    input wire a_ra_clear,
     input wire a_s_func_ce,
     input wire a_s_func_we,
     input wire [`SMB_A_DATA_W-1:0] a_s_func_wmask,
@@ -52,6 +58,10 @@ module tb_collar_top (
     output wire [`SMB_A_MACRO_W-1:0] a_fail_vec,
     output wire a_fail_pass,
     output wire [`SMB_A_ADDR_W-1:0] a_fail_addr,
+    output wire [31:0] a_ecc_count,
+    output wire [31:0] a_ecc_capture,
+    output wire [15:0] a_ecc_syndrome,
+    output wire [`SMB_ECC_TOL_COUNT_W-1:0] a_ecc_tolerated,
     input wire b_test_sel,
     input wire [`SMB_CTRL_W-1:0] b_ctrl_sel,
     input wire b_repair_ready,
@@ -69,6 +79,12 @@ module tb_collar_top (
     input wire [`SMB_NUM_CTRL-1:0] b_s_lane_tp,
     input wire [`SMB_NUM_CTRL-1:0] b_s_lane_sig_load,
     input wire [`SMB_NUM_CTRL-1:0] b_s_lane_sig_check,
+    input wire [`SMB_NUM_CTRL-1:0] b_s_lane_ecc,
+    input wire [`SMB_NUM_CTRL-1:0] b_s_lane_ecc_corr,
+    input wire [`SMB_NUM_CTRL*`SMB_ECC_CHECK_W*
+`SMB_SLOTS(`SMB_ECC_WORDS(`SMB_B_DATA_W))
+-1:0] b_s_lane_chk,
+    input wire b_ra_clear,
     input wire b_s_func_ce,
     input wire b_s_func_we,
     input wire [`SMB_B_DATA_W-1:0] b_s_func_wmask,
@@ -98,6 +114,10 @@ module tb_collar_top (
     output wire [`SMB_B_MACRO_W-1:0] b_fail_vec,
     output wire b_fail_pass,
     output wire [`SMB_B_ADDR_W-1:0] b_fail_addr,
+    output wire [31:0] b_ecc_count,
+    output wire [31:0] b_ecc_capture,
+    output wire [15:0] b_ecc_syndrome,
+    output wire [`SMB_ECC_TOL_COUNT_W-1:0] b_ecc_tolerated,
     input wire c_test_sel,
     input wire [`SMB_CTRL_W-1:0] c_ctrl_sel,
     input wire c_repair_ready,
@@ -184,6 +204,10 @@ module tb_collar_top (
       .s_lane_tp(a_s_lane_tp),
       .s_lane_sig_load(a_s_lane_sig_load),
       .s_lane_sig_check(a_s_lane_sig_check),
+      .s_lane_ecc(a_s_lane_ecc),
+      .s_lane_ecc_corr(a_s_lane_ecc_corr),
+      .s_lane_chk(a_s_lane_chk),
+      .ra_clear(a_ra_clear),
       .s_func_ce(a_s_func_ce),
       .s_func_we(a_s_func_we),
       .s_func_wmask(a_s_func_wmask),
@@ -212,7 +236,11 @@ module tb_collar_top (
       .fail_valid(a_fail_valid),
       .fail_vec(a_fail_vec),
       .fail_pass(a_fail_pass),
-      .fail_addr(a_fail_addr)
+      .fail_addr(a_fail_addr),
+      .ecc_count(a_ecc_count),
+      .ecc_capture(a_ecc_capture),
+      .ecc_syndrome(a_ecc_syndrome),
+      .ecc_tolerated(a_ecc_tolerated)
   );
 
   smb_collar_sram #(
@@ -244,6 +272,10 @@ module tb_collar_top (
       .s_lane_tp(b_s_lane_tp),
       .s_lane_sig_load(b_s_lane_sig_load),
       .s_lane_sig_check(b_s_lane_sig_check),
+      .s_lane_ecc(b_s_lane_ecc),
+      .s_lane_ecc_corr(b_s_lane_ecc_corr),
+      .s_lane_chk(b_s_lane_chk),
+      .ra_clear(b_ra_clear),
       .s_func_ce(b_s_func_ce),
       .s_func_we(b_s_func_we),
       .s_func_wmask(b_s_func_wmask),
@@ -272,7 +304,11 @@ module tb_collar_top (
       .fail_valid(b_fail_valid),
       .fail_vec(b_fail_vec),
       .fail_pass(b_fail_pass),
-      .fail_addr(b_fail_addr)
+      .fail_addr(b_fail_addr),
+      .ecc_count(b_ecc_count),
+      .ecc_capture(b_ecc_capture),
+      .ecc_syndrome(b_ecc_syndrome),
+      .ecc_tolerated(b_ecc_tolerated)
   );
 
   smb_collar_rf #(
