@@ -2,6 +2,7 @@
 // smb_collar_checker.sv : bound assertions for the memory collars
 // ============================================================================
 `include "smb_defs.vh"
+`include "smb_ecc_h.vh"
 
 module smb_collar_checker #(
     parameter REQ_W        = 1,
@@ -10,7 +11,10 @@ module smb_collar_checker #(
     parameter DUAL_PORT    = 0,
     parameter HAS_COMPARE  = 1,
     parameter HAS_TP       = 1,
-    parameter RESULT_DELAY = `SMB_FAIL_DELAY
+    parameter RESULT_DELAY = `SMB_FAIL_DELAY,
+    parameter ECC_WORDS    = 0,
+    parameter ADDR_W       = 1,
+    parameter WIDTH        = 1
 ) (
     input wire              clk,
     input wire              rst_n,
@@ -52,7 +56,19 @@ module smb_collar_checker #(
     input wire              result_valid,
     input wire              sig_dyn_fail,
     input wire              dyn_fail,
-    input wire              fail_sticky
+    input wire              fail_sticky,
+    // ECC-aware test
+    input wire              lane_ecc_rd,
+    input wire              ra_clear,
+    input wire              reg_ecc_wr,
+    input wire              cmp_ecc,
+    input wire              cmp_ecc_corr,
+    input wire              cmp_spare,
+    input wire [ADDR_W-1:0] cmp_addr,
+    input wire [ WIDTH-1:0] cmp_diff,
+    input wire [ WIDTH-1:0] fail_vec,
+    input wire [       2:0] ecc_tolerated,
+    input wire [      31:0] ecc_count
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -62,6 +78,7 @@ module smb_collar_checker #(
   // Read history
   // ==========================================================================
   reg                     test_rd_req_reg;
+  reg                     ecc_rd_req_reg;
   reg                     sig_check_at_pins;
   reg  [RESULT_DELAY-1:0] rst_hist_reg;
   reg  [RESULT_DELAY-1:0] rd_hist_reg;
@@ -79,6 +96,7 @@ module smb_collar_checker #(
   // a transparent read is not compared, so only lane_cmp expects a result
   always @(posedge clk) begin
     test_rd_req_reg   <= rst_n & test_sel & lane_cmp;
+    ecc_rd_req_reg    <= rst_n & test_sel & lane_ecc_rd;
     sig_check_at_pins <= rst_n & test_sel & lane_sig_check;
   end
 
@@ -98,9 +116,10 @@ module smb_collar_checker #(
 
   // A reset inside the compare pipeline flushes the read, so a result is due
   // only when rst_n stayed high since the read. In scan mode a test read
-  // still compares, against the macro's held read data.
+  // still compares, against the macro's held read data. A transparent read
+  // of an ECC group can fail by its syndromes but gives no result.
   assign test_rd_at_pins = test_rd_req_reg & reg_rd;
-  assign fail_cause      = test_rd_at_pins | sig_check_at_pins;
+  assign fail_cause      = test_rd_at_pins | sig_check_at_pins | (ecc_rd_req_reg & reg_rd);
   assign read_due        = rd_hist_reg[RESULT_DELAY-1] & (&rst_hist_reg);
   assign func_cycle      = rst_n & ~test_sel & (repair_ready | scan_mode);
   assign drop_cycle      = rst_n & ~test_sel & ~repair_ready & ~scan_mode;
@@ -297,6 +316,171 @@ module smb_collar_checker #(
     end
   endgenerate
 
+  // ==========================================================================
+  // ECC-aware test
+  // ==========================================================================
+  generate
+    if (ECC_WORDS > 0) begin : g_ecc
+      localparam WORD_W = `SMB_ECC_WORD_W;
+      localparam CHECK_W = `SMB_ECC_CHECK_W;
+      localparam ENTRIES = `SMB_ECC_TOL_ENTRIES;
+      localparam [WORD_W*CHECK_W-1:0] H = `SMB_ECC_H;
+
+      function automatic [CHECK_W-1:0] syndrome_of(input [WORD_W-1:0] word);
+        integer j;
+        syndrome_of = {CHECK_W{1'b0}};
+        for (j = 0; j < WORD_W; j = j + 1) begin
+          if (word[j]) syndrome_of = syndrome_of ^ H[j*CHECK_W+:CHECK_W];
+        end
+      endfunction
+
+      // every code word of a standard ECC write is a code word
+      reg [ECC_WORDS-1:0] write_code;
+
+      always @(*) begin : write_syndromes
+        integer w;
+        for (w = 0; w < ECC_WORDS; w = w + 1) begin
+          write_code[w] = (syndrome_of(reg_wdata[w*WORD_W+:WORD_W]) == {CHECK_W{1'b0}});
+        end
+      end
+
+      a_ecc_write_code_word :
+      assert property (disable iff (!rst_n) reg_ecc_wr |-> &write_code);
+
+      // Shadow of the tolerated-cell table, rebuilt from the failing bits of
+      // each read with the rule of the table. Stage 2 of a read is the cycle
+      // after its data is at the pins, and its result follows one cycle
+      // later.
+      reg              s2_tolerate;
+      reg              s2_spare_read;
+      reg [ADDR_W-1:0] s2_addr;
+      reg [ WIDTH-1:0] s2_diff;
+      reg              s3_tolerate;
+      reg              s3_spare_read;
+      reg [ WIDTH-1:0] s3_diff;
+      reg [ WIDTH-1:0] s3_expect;
+      reg [ WIDTH-1:0] s3_removed;
+
+      reg [       2:0] shadow_count;
+      reg [ADDR_W-1:0] shadow_addr   [ENTRIES];
+      reg [       1:0] shadow_word   [ENTRIES];
+      reg [       6:0] shadow_bit    [ENTRIES];
+
+      reg [       2:0] model_count;
+      reg [ADDR_W-1:0] model_addr    [ENTRIES];
+      reg [       1:0] model_word    [ENTRIES];
+      reg [       6:0] model_bit     [ENTRIES];
+      reg [ WIDTH-1:0] model_expect;
+      reg [ WIDTH-1:0] model_removed;
+
+      always @(*) begin : table_model
+        integer w;
+        integer k;
+        integer j;
+        reg [7:0] b;
+        reg hit;
+        reg found;
+        reg [2:0] free_count;
+        hit           = 1'b0;
+        found         = 1'b0;
+        b             = 8'd0;
+        // a clear in this cycle empties the table under the read, whose
+        // free entries were counted before it
+        free_count    = shadow_count;
+        model_count   = ra_clear ? 3'd0 : shadow_count;
+        model_expect  = s2_diff;
+        model_removed = {WIDTH{1'b0}};
+        for (k = 0; k < ENTRIES; k = k + 1) begin
+          model_addr[k] = shadow_addr[k];
+          model_word[k] = shadow_word[k];
+          model_bit[k]  = shadow_bit[k];
+        end
+        if (s2_tolerate) begin
+          for (w = 0; w < ECC_WORDS; w = w + 1) begin
+            hit = 1'b0;
+            for (k = 0; k < ENTRIES; k = k + 1) begin
+              if (k < shadow_count && shadow_addr[k] == s2_addr && shadow_word[k] == w[1:0]) begin
+                hit = 1'b1;
+                b = (w == 0) ? {1'b0, shadow_bit[k]} : 8'd72 + {1'b0, shadow_bit[k]};
+                model_expect = model_expect & ~({{(WIDTH - 1) {1'b0}}, 1'b1} << b);
+                model_removed = model_removed | ({{(WIDTH - 1) {1'b0}}, 1'b1} << b);
+              end
+            end
+            found = 1'b0;
+            if (!hit && free_count < ENTRIES && (|s2_diff[w*WORD_W+:WORD_W])) begin
+              for (j = 0; j < WORD_W; j = j + 1) begin
+                if (!found && s2_diff[w*WORD_W+j]) begin
+                  found = 1'b1;
+                  model_expect[w*WORD_W+j] = 1'b0;
+                  model_removed[w*WORD_W+j] = 1'b1;
+                  model_addr[model_count[1:0]] = s2_addr;
+                  model_word[model_count[1:0]] = w[1:0];
+                  model_bit[model_count[1:0]] = j[6:0];
+                end
+              end
+              model_count = model_count + 3'd1;
+              free_count  = free_count + 3'd1;
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin : shadow_update
+        integer k;
+        s2_tolerate   <= rst_n & cmp_rd_valid & cmp_ecc & cmp_ecc_corr & ~cmp_spare;
+        s2_spare_read <= rst_n & cmp_rd_valid & cmp_ecc & cmp_ecc_corr & cmp_spare;
+        s2_addr       <= cmp_addr;
+        s2_diff       <= cmp_diff;
+        s3_tolerate   <= rst_n & s2_tolerate;
+        s3_spare_read <= rst_n & s2_spare_read;
+        s3_diff       <= s2_diff;
+        s3_expect     <= model_expect;
+        s3_removed    <= model_removed;
+        if (!rst_n) begin
+          shadow_count <= 3'd0;
+        end else begin
+          shadow_count <= model_count;
+          for (k = 0; k < ENTRIES; k = k + 1) begin
+            shadow_addr[k] <= model_addr[k];
+            shadow_word[k] <= model_word[k];
+            shadow_bit[k]  <= model_bit[k];
+          end
+        end
+      end
+
+      a_ecc_table_count :
+      assert property (disable iff (!rst_n) ecc_tolerated == shadow_count);
+
+      a_ecc_tolerated_not_reported :
+      assert property (disable iff (!rst_n)
+          (s3_tolerate && (result_valid || dyn_fail)) |-> (fail_vec & s3_removed) == {WIDTH{1'b0}});
+
+      a_ecc_tolerated_vector :
+      assert property (disable iff (!rst_n) (s3_tolerate && result_valid) |-> fail_vec == s3_expect);
+
+      a_ecc_spare_not_tolerated :
+      assert property (disable iff (!rst_n) (s3_spare_read && result_valid) |-> fail_vec == s3_diff);
+
+      a_ecc_spare_table_kept :
+      assert property (disable iff (!rst_n) (s2_spare_read && !ra_clear) |=> ecc_tolerated == $past(
+          ecc_tolerated
+      ));
+
+      a_ecc_correctable_count_rises :
+      assert property (disable iff (!rst_n) !clear_fail |=> ecc_count[15:0] >= $past(
+          ecc_count[15:0]
+      ));
+
+      a_ecc_uncorrectable_count_rises :
+      assert property (disable iff (!rst_n) !clear_fail |=> ecc_count[31:16] >= $past(
+          ecc_count[31:16]
+      ));
+
+      c_ecc_cell_tolerated :
+      cover property (@(posedge clk) rst_n && s3_tolerate && (|s3_removed));
+    end
+  endgenerate
+
 endmodule
 
 // ============================================================================
@@ -309,7 +493,10 @@ bind smb_collar_sram smb_collar_checker #(
     .DUAL_PORT   (0),
     .HAS_COMPARE (1),
     .HAS_TP      (1),
-    .RESULT_DELAY(`SMB_FAIL_DELAY)
+    .RESULT_DELAY(`SMB_FAIL_DELAY),
+    .ECC_WORDS   (`SMB_ECC_WORDS(DATA_W)),
+    .ADDR_W      (ADDR_W),
+    .WIDTH       (MACRO_W)
 ) u_collar_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -357,7 +544,18 @@ bind smb_collar_sram smb_collar_checker #(
     .result_valid(fail_valid),
     .sig_dyn_fail(sig_dyn_fail),
     .dyn_fail(dyn_fail),
-    .fail_sticky(fail_sticky)
+    .fail_sticky(fail_sticky),
+    .lane_ecc_rd(lane_valid & ~lane_we & lane_tp & lane_ecc),
+    .ra_clear(ra_clear),
+    .reg_ecc_wr(mem_ce_reg & mem_we_reg & mem_ecc_reg & ~mem_tp_reg),
+    .cmp_ecc(rd_ecc_reg),
+    .cmp_ecc_corr(rd_ecc_corr_reg),
+    .cmp_spare(rd_spare_reg),
+    .cmp_addr(rd_addr_reg),
+    .cmp_diff((m_mem_rdata ^ rd_expected_reg) & {rd_spare_mask_reg, {DATA_W{1'b1}}}),
+    .fail_vec(fail_vec),
+    .ecc_tolerated(ecc_tolerated),
+    .ecc_count(ecc_count)
 );
 
 bind smb_collar_rf smb_collar_checker #(
@@ -367,7 +565,10 @@ bind smb_collar_rf smb_collar_checker #(
     .DUAL_PORT   (1),
     .HAS_COMPARE (1),
     .HAS_TP      (1),
-    .RESULT_DELAY(`SMB_FAIL_DELAY)
+    .RESULT_DELAY(`SMB_FAIL_DELAY),
+    .ECC_WORDS   (0),
+    .ADDR_W      (ADDR_W),
+    .WIDTH       (DATA_W)
 ) u_collar_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -408,7 +609,18 @@ bind smb_collar_rf smb_collar_checker #(
     .result_valid(fail_valid),
     .sig_dyn_fail(sig_dyn_fail),
     .dyn_fail(dyn_fail),
-    .fail_sticky(fail_sticky)
+    .fail_sticky(fail_sticky),
+    .lane_ecc_rd(1'b0),
+    .ra_clear(1'b0),
+    .reg_ecc_wr(1'b0),
+    .cmp_ecc(1'b0),
+    .cmp_ecc_corr(1'b0),
+    .cmp_spare(1'b0),
+    .cmp_addr(rd_addr_reg),
+    .cmp_diff({DATA_W{1'b0}}),
+    .fail_vec(fail_vec),
+    .ecc_tolerated(3'd0),
+    .ecc_count(32'd0)
 );
 
 bind smb_collar_rom smb_collar_checker #(
@@ -418,7 +630,10 @@ bind smb_collar_rom smb_collar_checker #(
     .DUAL_PORT   (0),
     .HAS_COMPARE (0),
     .HAS_TP      (0),
-    .RESULT_DELAY(1)
+    .RESULT_DELAY(1),
+    .ECC_WORDS   (0),
+    .ADDR_W      (ADDR_W),
+    .WIDTH       (DATA_W)
 ) u_collar_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -457,5 +672,16 @@ bind smb_collar_rom smb_collar_checker #(
     .result_valid   (test_rd_valid),
     .sig_dyn_fail   (1'b0),
     .dyn_fail       (1'b0),
-    .fail_sticky    (1'b0)
+    .fail_sticky    (1'b0),
+    .lane_ecc_rd    (1'b0),
+    .ra_clear       (1'b0),
+    .reg_ecc_wr     (1'b0),
+    .cmp_ecc        (1'b0),
+    .cmp_ecc_corr   (1'b0),
+    .cmp_spare      (1'b0),
+    .cmp_addr       ({ADDR_W{1'b0}}),
+    .cmp_diff       ({DATA_W{1'b0}}),
+    .fail_vec       ({DATA_W{1'b0}}),
+    .ecc_tolerated  (3'd0),
+    .ecc_count      (32'd0)
 );

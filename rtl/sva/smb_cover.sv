@@ -7,7 +7,8 @@
 module smb_cover #(
     parameter                       NUM_CTRL = `SMB_NUM_CTRL,
     parameter [`SMB_NUM_SHAPES-1:0] LANES    = {`SMB_NUM_SHAPES{1'b1}},
-    parameter                       NAB      = `SMB_FULL_NUM_A + `SMB_FULL_NUM_B
+    parameter                       NAB      = `SMB_FULL_NUM_A + `SMB_FULL_NUM_B,
+    parameter                       NUM_A    = `SMB_FULL_NUM_A
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -134,6 +135,55 @@ module smb_cover #(
   end
 
   // ==========================================================================
+  // ECC collars
+  // ==========================================================================
+  // Read classes, table events and syndrome fails of the SRAM collars, shape
+  // A at bit i and shape B at bit NUM_A+i. Shapes without code words build
+  // no ECC logic and read zero.
+  localparam ECC_A = `SMB_ECC_WORDS(`SMB_A_DATA_W);
+  localparam ECC_B = `SMB_ECC_WORDS(`SMB_B_DATA_W);
+
+  logic [NAB-1:0] ecc_clean;
+  logic [NAB-1:0] ecc_correctable;
+  logic [NAB-1:0] ecc_uncorrectable;
+  logic [NAB-1:0] ecc_cell_added;
+  logic [NAB-1:0] ecc_table_full;
+  logic [NAB-1:0] ecc_syndrome_fail;
+
+`define SMB_ECC_PROBE(collar, words, bit) \
+    if (words > 0) begin : g_ecc_collar \
+      wire [words-1:0] word_cor; \
+      wire [words-1:0] word_unc; \
+      for (genvar w = 0; w < words; w++) begin : g_word \
+        assign word_cor[w] = collar.ecc_class[2*w+:2] == `SMB_ECC_CORRECTABLE; \
+        assign word_unc[w] = collar.ecc_class[2*w+:2] == `SMB_ECC_UNCORRECTABLE; \
+      end \
+      assign ecc_clean[bit]         = collar.ecc_valid & ~(|word_cor) & ~(|word_unc); \
+      assign ecc_correctable[bit]   = collar.ecc_valid & (|word_cor) & ~(|word_unc); \
+      assign ecc_uncorrectable[bit] = collar.ecc_valid & (|word_unc); \
+      assign ecc_cell_added[bit]    = |collar.u_compare.g_ecc.u_tolerate.add; \
+      assign ecc_table_full[bit]    = collar.ecc_tolerated == `SMB_ECC_TOL_ENTRIES; \
+      assign ecc_syndrome_fail[bit] = collar.u_compare.tp_miss; \
+    end else begin : g_no_ecc_collar \
+      assign ecc_clean[bit]         = 1'b0; \
+      assign ecc_correctable[bit]   = 1'b0; \
+      assign ecc_uncorrectable[bit] = 1'b0; \
+      assign ecc_cell_added[bit]    = 1'b0; \
+      assign ecc_table_full[bit]    = 1'b0; \
+      assign ecc_syndrome_fail[bit] = 1'b0; \
+    end
+
+  for (genvar i = 0; i < NAB; i++) begin : g_ecc_probe
+    if (i < NUM_A) begin : g_a
+      `SMB_ECC_PROBE(g_collar_a[i].u_collar, ECC_A, i)
+    end else begin : g_b
+      `SMB_ECC_PROBE(g_collar_b[i-NUM_A].u_collar, ECC_B, i)
+    end
+  end
+
+`undef SMB_ECC_PROBE
+
+  // ==========================================================================
   // Slice results
   // ==========================================================================
   reg ra_unrepairable;
@@ -197,6 +247,27 @@ module smb_cover #(
 
   c_tp_rule_error :
   cover property (@(posedge clk) rst_n && |tp_rule_stop);
+
+  // ==========================================================================
+  // ECC-aware test
+  // ==========================================================================
+  c_ecc_read_clean :
+  cover property (@(posedge clk) rst_n && |ecc_clean);
+
+  c_ecc_read_correctable :
+  cover property (@(posedge clk) rst_n && |ecc_correctable);
+
+  c_ecc_read_uncorrectable :
+  cover property (@(posedge clk) rst_n && |ecc_uncorrectable);
+
+  c_ecc_cell_tolerated :
+  cover property (@(posedge clk) rst_n && |ecc_cell_added);
+
+  c_ecc_table_full :
+  cover property (@(posedge clk) rst_n && |ecc_table_full);
+
+  c_ecc_syndrome_fail :
+  cover property (@(posedge clk) rst_n && |ecc_syndrome_fail);
 
   // ==========================================================================
   // Scheduling and run control
@@ -277,7 +348,8 @@ endmodule
 bind smb_top smb_cover #(
     .NUM_CTRL(NUM_CTRL),
     .LANES   (LANES),
-    .NAB     (NAB)
+    .NAB     (NAB),
+    .NUM_A   (NUM_A)
 ) u_cover (
     .clk              (clk),
     .rst_n            (rst_n_sync),
