@@ -3,6 +3,7 @@
 // ============================================================================
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -10,6 +11,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <sstream>
 #include <string>
 #include <vector>
 
@@ -42,6 +44,15 @@ static constexpr bool kPassMain = true;
 // signature steps per transparent read, one per 64 data bits
 static constexpr int kSigSteps = (DATA_W + 63) / 64;
 static constexpr uint64_t kMisrPoly = 0x1b;
+// code words per macro word, 72 data bits hold one and 144 hold two
+#ifdef KIND_SRAM
+static constexpr int kEccWords = (DATA_W == 72) ? 1 : ((DATA_W == 144) ? 2 : 0);
+#else
+static constexpr int kEccWords = 0;
+#endif
+static constexpr int kCodeW = 72;
+static constexpr int kEccEntries = 4;
+static constexpr uint32_t kCountMax = 0xffff;
 
 // ============================================================================
 // Bit vectors
@@ -161,6 +172,10 @@ struct LaneOp {
   bool tp = false;
   bool sig_load = false;
   bool sig_check = false;
+  // ECC-aware test, check bits of code word w at 8w+7:8w
+  bool ecc = false;
+  bool ecc_corr = false;
+  uint32_t chk = 0;
 };
 
 struct FuncReq {
@@ -198,6 +213,7 @@ struct Stim {
   FuncReq func;
   bool repair_load = false;
   Repair repair;
+  bool ra_clear = false;
 };
 
 // data code of the lane bus, bit b = (lfsr_sel & lfsr[b % 32]) ^ (b odd ? x_odd : x_even)
@@ -216,6 +232,96 @@ static Word expand_read(const LaneOp& op, int width) {
   code.x_even = op.rd_x_even;
   code.x_odd = op.rd_x_odd;
   return expand(code, width);
+}
+
+// ============================================================================
+// ECC code words
+// ============================================================================
+// Data columns 0 to 63 of the parity-check matrix as printed in the code
+// table of the interface specification. Check column 64+i is 1 << i.
+static const char kEccDataColumns[] =
+    "07 0b 0d 0e 13 15 16 19  1a 1c 23 25 26 29 2a 2c "
+    "31 32 34 38 43 45 46 49  4a 4c 51 52 54 58 61 62 "
+    "64 68 70 83 85 86 89 8a  8c 91 92 94 98 a1 a2 a4 "
+    "a8 b0 c1 c2 c4 c8 d0 e0  1f 3e 7c f8 f1 e3 c7 8f";
+
+static const std::vector<uint8_t>& ecc_columns() {
+  static std::vector<uint8_t> cols;
+  if (cols.empty()) {
+    std::istringstream in(kEccDataColumns);
+    unsigned v;
+    while (in >> std::hex >> v) cols.push_back(static_cast<uint8_t>(v));
+    for (int i = 0; i < 8; i++) cols.push_back(static_cast<uint8_t>(1u << i));
+  }
+  return cols;
+}
+
+// syndrome of code word cw of a macro word
+static uint8_t ecc_syndrome(const Word& v, int cw) {
+  uint8_t s = 0;
+  for (int j = 0; j < kCodeW; j++)
+    if (v.get(kCodeW * cw + j)) s ^= ecc_columns()[j];
+  return s;
+}
+
+// check bits of the data bits of code word cw
+static uint8_t ecc_check_bits(const Word& v, int cw) {
+  uint8_t s = 0;
+  for (int j = 0; j < 64; j++)
+    if (v.get(kCodeW * cw + j)) s ^= ecc_columns()[j];
+  return s;
+}
+
+// bit of the code word whose column equals the syndrome, -1 when none
+static int ecc_column(uint8_t syndrome) {
+  for (int j = 0; j < kCodeW; j++)
+    if (ecc_columns()[j] == syndrome) return j;
+  return -1;
+}
+
+// classes of the interface specification
+static constexpr int kClean = 0;
+static constexpr int kCorrectable = 1;
+static constexpr int kUncorrectable = 2;
+
+static int class_by_syndrome(uint8_t syndrome) {
+  if (syndrome == 0) return kClean;
+  return ecc_column(syndrome) >= 0 ? kCorrectable : kUncorrectable;
+}
+
+static int class_by_bits(const Word& diff, int cw) {
+  int n = 0;
+  for (int j = 0; j < kCodeW; j++) n += diff.get(kCodeW * cw + j);
+  return n == 0 ? kClean : (n == 1 ? kCorrectable : kUncorrectable);
+}
+
+// replaces the check bits of every code word with the encoding of its data
+static Word encode_word(Word v) {
+  for (int w = 0; w < kEccWords; w++) {
+    uint8_t chk = ecc_check_bits(v, w);
+    for (int i = 0; i < 8; i++) v.set(kCodeW * w + 64 + i, (chk >> i) & 1);
+  }
+  return v;
+}
+
+// written or expected word of an operation, with the check bits of an ECC
+// operation in the top byte of each code word
+static Word lane_word(const LaneOp& op, int width) {
+  Word d = expand(op, width);
+  if (op.ecc)
+    for (int w = 0; w < kEccWords; w++)
+      for (int i = 0; i < 8; i++) d.set(kCodeW * w + 64 + i, (op.chk >> (8 * w + i)) & 1);
+  return d;
+}
+
+// an ECC operation with the check bits of its data code
+static LaneOp ecc_op(LaneOp op, bool corr) {
+  op.ecc = true;
+  op.ecc_corr = corr;
+  op.chk = 0;
+  Word d = expand(op, MACRO_W);
+  for (int w = 0; w < kEccWords; w++) op.chk |= static_cast<uint32_t>(ecc_check_bits(d, w)) << (8 * w);
+  return op;
 }
 
 static LaneOp random_lane(std::mt19937_64& rng, bool spare_allowed) {
@@ -406,6 +512,15 @@ class Bench {
     dut->c_s_lane_tp = 0;
     dut->c_s_lane_sig_load = 0;
     dut->c_s_lane_sig_check = 0;
+    // ECC operations and the table clear likewise
+    dut->a_s_lane_ecc = 0;
+    dut->a_s_lane_ecc_corr = 0;
+    dut->a_s_lane_chk = 0;
+    dut->a_ra_clear = 0;
+    dut->b_s_lane_ecc = 0;
+    dut->b_s_lane_ecc_corr = 0;
+    dut->b_s_lane_chk = 0;
+    dut->b_ra_clear = 0;
 #ifdef KIND_ROM
     for (auto& w : macro.cells) w = random_word(rng, DATA_W);
 #endif
@@ -438,6 +553,11 @@ class Bench {
   uint64_t tp_bypass_writes = 0;
   uint64_t sig_checks = 0;
   uint64_t sig_fails = 0;
+  uint64_t ecc_reads = 0;
+  uint64_t ecc_removed_reads = 0;
+  uint64_t ecc_tp_fails = 0;
+  uint64_t ecc_state_checks = 0;
+  uint64_t ecc_code_writes = 0;
 
   // fail vector of every cycle with dyn_fail high
   std::map<uint64_t, Word> fails_seen;
@@ -466,7 +586,47 @@ class Bench {
 #endif
 #ifdef KIND_SRAM
   bool spare_fail_sticky() const { return dut->PORT(spare_fail_sticky); }
+  uint32_t ecc_count() const { return dut->PORT(ecc_count); }
+  uint32_t ecc_capture() const { return dut->PORT(ecc_capture); }
+  uint32_t ecc_syndrome_word() const { return dut->PORT(ecc_syndrome); }
+  uint32_t ecc_tolerated() const { return dut->PORT(ecc_tolerated); }
 #endif
+
+  // ECC model: counts, capture and tolerated cells, from the specification
+  struct EccRead {
+    bool pass = false;
+    uint32_t addr = 0;
+    int cls[2] = {0, 0};
+    uint8_t syn[2] = {0, 0};
+  };
+  struct TolCell {
+    uint32_t addr;
+    int word;
+    int bit;
+  };
+  uint32_t model_cor = 0;
+  uint32_t model_unc = 0;
+  bool cap_valid = false;
+  bool cap_unc = false;
+  EccRead cap;
+  std::vector<TolCell> table;
+
+  static int read_class(const EccRead& r) {
+    int c = kClean;
+    for (int w = 0; w < kEccWords; w++) c = std::max(c, r.cls[w]);
+    return c;
+  }
+  uint32_t model_count_word() const { return (model_unc << 16) | model_cor; }
+  uint32_t model_capture_word() const {
+    if (!cap_valid) return 0;
+    return (1u << 31) | (static_cast<uint32_t>(cap.cls[1]) << 18) |
+           (static_cast<uint32_t>(cap.cls[0]) << 16) | (static_cast<uint32_t>(cap.pass) << 13) |
+           cap.addr;
+  }
+  uint32_t model_syndrome_word() const {
+    if (!cap_valid) return 0;
+    return (static_cast<uint32_t>(cap.syn[1]) << 8) | cap.syn[0];
+  }
 
   void step(const Stim& s);
 
@@ -512,6 +672,22 @@ class Bench {
   std::map<uint64_t, Marks> sig_marks_;
   std::map<uint64_t, uint64_t> sig_results_;
 
+  // classified reads by the cycle they reach the counts, transparent ECC
+  // fails by their dyn_fail cycle
+  std::map<uint64_t, EccRead> ecc_events_;
+  std::map<uint64_t, Word> ecc_tp_results_;
+  bool ecc_known_ = false;
+
+  struct TolJob {
+    uint32_t addr;
+    Word diff;
+  };
+  std::map<uint64_t, TolJob> tol_jobs_;
+
+  void ecc_standard_read(const Word& diff, bool spare, uint32_t addr, bool corr);
+  void ecc_tolerate(const TolJob& job, bool clear);
+  Word ecc_transparent_read(const Word& diff, uint32_t addr, bool corr, bool& fail);
+  void ecc_cycle(const Stim& s);
   void drive(const Stim& s);
   void expect_results(const Stim& s);
   void signature_cycle(const Stim& s);
@@ -584,6 +760,20 @@ void Bench::drive(const Stim& s) {
 #endif
 
 #ifdef KIND_SRAM
+  uint8_t ecc = 0;
+  uint8_t ecc_corr = 0;
+  Word chk;
+  const int chk_w = 8 * std::max(kEccWords, 1);
+  for (int c = 0; c < kNumCtrl; c++) {
+    ecc |= s.lane[c].ecc << c;
+    ecc_corr |= s.lane[c].ecc_corr << c;
+    for (int b = 0; b < chk_w; b++) chk.set(c * chk_w + b, (s.lane[c].chk >> b) & 1);
+  }
+  dut->PORT(s_lane_ecc) = ecc;
+  dut->PORT(s_lane_ecc_corr) = ecc_corr;
+  put(dut->PORT(s_lane_chk), chk, kNumCtrl * chk_w);
+  dut->PORT(ra_clear) = s.ra_clear;
+
   dut->PORT(s_func_ce) = s.func.ce;
   dut->PORT(s_func_we) = s.func.we;
   put(dut->PORT(s_func_wmask), s.func.wmask, DATA_W);
@@ -664,10 +854,20 @@ void Bench::expect_results(const Stim& s) {
   // never comes with a comparator result.
   auto sig = sig_results_.find(cycle_);
   bool sig_miss = sig != sig_results_.end();
-  bool miss = (present && it->second.vec.any()) || sig_miss;
+  auto ecc_tp = ecc_tp_results_.find(cycle_);
+  bool ecc_tp_miss = ecc_tp != ecc_tp_results_.end();
+  bool miss = (present && it->second.vec.any()) || sig_miss || ecc_tp_miss;
   check(dut->PORT(dyn_fail) == miss, "dyn_fail %d, expected %d", dut->PORT(dyn_fail), miss);
   check(dut->PORT(fail_valid) == present, "fail_valid %d, expected %d", dut->PORT(fail_valid), present);
   check(!(present && sig_miss), "bench error: signature result meets a read result");
+  check(!(ecc_tp_miss && (present || sig_miss)), "bench error: syndrome fail meets another result");
+  if (ecc_tp_miss) {
+    ecc_tp_fails++;
+    check(take(dut->PORT(fail_vec)) == ecc_tp->second, "syndrome fail_vec %s, expected %s",
+          take(dut->PORT(fail_vec)).hex().c_str(), ecc_tp->second.hex().c_str());
+    exp_fail_ = true;
+    ecc_tp_results_.erase(ecc_tp);
+  }
   if (dut->PORT(dyn_fail)) {
     dyn_fails++;
     fails_seen[cycle_] = take(dut->PORT(fail_vec));
@@ -746,6 +946,127 @@ void Bench::signature_cycle(const Stim& s) {
 }
 #endif
 
+// Standard ECC read: classify by failing bits. A main-pass read with
+// ECC_CORRECT meets the table two cycles after the pins, in the compare's
+// second stage, where its result is still pending.
+void Bench::ecc_standard_read(const Word& diff, bool spare, uint32_t addr, bool corr) {
+  EccRead r;
+  r.pass = !spare;
+  r.addr = addr;
+  for (int w = 0; w < kEccWords; w++) {
+    r.cls[w] = class_by_bits(diff, w);
+    r.syn[w] = ecc_syndrome(diff, w);
+  }
+  ecc_reads++;
+  ecc_events_[cycle_ + kFailDly] = r;
+  if (corr && !spare) tol_jobs_[cycle_ + 2] = {addr, diff};
+}
+
+// Remove the tolerated cells of a read, code word 0 first, and add the
+// lowest new cell of a code word while the table has room. A clear in the
+// same cycle keeps only the cells added with it.
+void Bench::ecc_tolerate(const TolJob& job, bool clear) {
+  Word left = job.diff;
+  std::vector<TolCell> added;
+  for (int w = 0; w < kEccWords; w++) {
+    bool hit = false;
+    for (const TolCell& t : table) {
+      if (t.addr == job.addr && t.word == w) {
+        hit = true;
+        left.set(kCodeW * w + t.bit, false);
+      }
+    }
+    if (hit || static_cast<int>(table.size() + added.size()) >= kEccEntries) continue;
+    for (int j = 0; j < kCodeW; j++) {
+      if (job.diff.get(kCodeW * w + j)) {
+        added.push_back({job.addr, w, j});
+        left.set(kCodeW * w + j, false);
+        break;
+      }
+    }
+  }
+  if (clear) table.clear();
+  table.insert(table.end(), added.begin(), added.end());
+  if (left != job.diff) ecc_removed_reads++;
+  auto result = pending_.find(cycle_ + 1);
+  check(result != pending_.end(), "bench error: no pending result for a tolerated read");
+  if (result != pending_.end()) result->second.vec = left;
+}
+
+// Transparent ECC read: classify by syndrome, fail on an uncorrectable code
+// word or a correctable one without ECC_CORRECT. Returns the word that the
+// signature compacts.
+Word Bench::ecc_transparent_read(const Word& held, uint32_t addr, bool corr, bool& fail) {
+  EccRead r;
+  r.pass = true;
+  r.addr = addr;
+  Word sig_word = held;
+  fail = false;
+  for (int w = 0; w < kEccWords; w++) {
+    r.syn[w] = ecc_syndrome(held, w);
+    r.cls[w] = class_by_syndrome(r.syn[w]);
+    if (r.cls[w] == kUncorrectable || (r.cls[w] == kCorrectable && !corr)) fail = true;
+    if (r.cls[w] == kCorrectable && corr) {
+      int j = kCodeW * w + ecc_column(r.syn[w]);
+      sig_word.set(j, !sig_word.get(j));
+    }
+  }
+  ecc_reads++;
+  ecc_events_[cycle_ + kFailDly] = r;
+  return sig_word;
+}
+
+// Counts and capture take a read three cycles after it is at the pins, after
+// the clear of that cycle. The outputs show the state of the cycle before.
+void Bench::ecc_cycle(const Stim& s) {
+#ifdef KIND_SRAM
+  if (ecc_known_) {
+    ecc_state_checks++;
+    check(ecc_count() == model_count_word(), "ecc_count %08x, expected %08x", ecc_count(),
+          model_count_word());
+    check(ecc_capture() == model_capture_word(), "ecc_capture %08x, expected %08x",
+          ecc_capture(), model_capture_word());
+    check(ecc_syndrome_word() == model_syndrome_word(), "ecc_syndrome %04x, expected %04x",
+          ecc_syndrome_word(), model_syndrome_word());
+  }
+#endif
+  if (!s.rst_n) {
+    model_cor = model_unc = 0;
+    cap_valid = cap_unc = false;
+    cap = EccRead();
+    table.clear();
+    ecc_events_.clear();
+    tol_jobs_.clear();
+    ecc_known_ = kEccWords > 0;
+    return;
+  }
+  auto job = tol_jobs_.find(cycle_);
+  if (job != tol_jobs_.end()) {
+    ecc_tolerate(job->second, s.ra_clear);
+    tol_jobs_.erase(job);
+  } else if (s.ra_clear) {
+    table.clear();
+  }
+  if (s.clear_fail) {
+    model_cor = model_unc = 0;
+    cap_valid = cap_unc = false;
+    cap = EccRead();
+  }
+  auto due = ecc_events_.find(cycle_);
+  if (due != ecc_events_.end()) {
+    const EccRead& r = due->second;
+    int c = read_class(r);
+    if (c == kCorrectable && model_cor < kCountMax) model_cor++;
+    if (c == kUncorrectable && model_unc < kCountMax) model_unc++;
+    if ((c == kCorrectable && !cap_valid) || (c == kUncorrectable && !cap_unc)) {
+      cap = r;
+      cap_valid = true;
+      cap_unc = c == kUncorrectable;
+    }
+    ecc_events_.erase(due);
+  }
+}
+
 void Bench::step(const Stim& s) {
   drive(s);
   dut->clk = 0;
@@ -780,7 +1101,7 @@ void Bench::step(const Stim& s) {
   bool test_cmp = (test_rd && !tp_op) || test_pair;
   bool at_pins_rd = test_cmp || tp_rd;
 #ifndef KIND_ROM
-  Word expected = expand(op, MACRO_W);
+  Word expected = lane_word(op, MACRO_W);
   Word read_expected = test_pair ? expand_read(op, MACRO_W) : expected;
   // A transparent write stores the held word XOR its own pattern. Before
   // the first transparent read the held word is unknown.
@@ -804,7 +1125,7 @@ void Bench::step(const Stim& s) {
     if (mode == kIsoTransparent) {
       // data bits of the write data in the macro input register
       known = have_prev_;
-      want = (p.test_sel ? expand(op, DATA_W) : p.func.wdata) & span(0, DATA_W);
+      want = (p.test_sel ? lane_word(op, DATA_W) : p.func.wdata) & span(0, DATA_W);
     } else if (mode == kIsoFakeWord) {
       want = fake_rdata_;
     }
@@ -843,6 +1164,13 @@ void Bench::step(const Stim& s) {
           check(wdata == expected, "test wdata %s, expected %s", wdata.hex().c_str(),
                 expected.hex().c_str());
         }
+      }
+      // a standard ECC write is a code word at the pins
+      if (test_wr && !tp_wr && op.ecc && kEccWords > 0) {
+        ecc_code_writes++;
+        for (int w = 0; w < kEccWords; w++)
+          check(ecc_syndrome(wdata, w) == 0, "ECC write %s, code word %d has syndrome %02x",
+                wdata.hex().c_str(), w, ecc_syndrome(wdata, w));
       }
       if (test_wr) {
         Word mask = span(0, DATA_W);
@@ -966,6 +1294,7 @@ void Bench::step(const Stim& s) {
     r.vec = (macro.rdata ^ read_expected) & mask;
     r.spare = spare;
     pending_[cycle_ + kFailDly] = r;
+    if (kEccWords > 0 && op.ecc) ecc_standard_read(r.vec, spare, addr, op.ecc_corr);
 #endif
   }
   if (test_wr) test_writes++;
@@ -979,7 +1308,18 @@ void Bench::step(const Stim& s) {
       held_ = (macro.rdata ^ expected) & span(0, DATA_W);
       held_known_ = true;
       last_tp_read_ = cycle_;
-      sig_steps_[cycle_ + 2] = held_;
+      Word sig_word = held_;
+      if (kEccWords > 0 && op.ecc) {
+        bool fail = false;
+        sig_word = ecc_transparent_read(held_, addr, op.ecc_corr, fail);
+        if (fail) {
+          Word syndromes;
+          for (int w = 0; w < kEccWords; w++)
+            for (int i = 0; i < 8; i++) syndromes.set(8 * w + i, (ecc_syndrome(held_, w) >> i) & 1);
+          ecc_tp_results_[cycle_ + kFailDly] = syndromes;
+        }
+      }
+      sig_steps_[cycle_ + 2] = sig_word;
     }
   }
   // a marker at the pins acts two cycles later
@@ -995,7 +1335,9 @@ void Bench::step(const Stim& s) {
   // a reset cycle flushes every result still in the pipeline
   if (!s.rst_n) {
     for (uint64_t c = cycle_ + 1; c <= cycle_ + kFailDly; c++) pending_.erase(c);
+    for (uint64_t c = cycle_ + 1; c <= cycle_ + kFailDly; c++) ecc_tp_results_.erase(c);
   }
+  ecc_cycle(s);
 
   // fake word register and its read data
   if (s.scan_mode && s.rst_n && !s.test_sel && (func_read(s.func) || func_write(s.func)))
@@ -2157,6 +2499,419 @@ static void tp_tests() {
 }
 #endif
 
+
+#ifdef KIND_SRAM
+// ============================================================================
+// ECC-aware test
+// ============================================================================
+static LaneOp solid_code(bool value) {
+  LaneOp code;
+  code.x_even = value;
+  code.x_odd = value;
+  return code;
+}
+
+static LaneOp ecc_access(bool we, uint32_t addr, const LaneOp& code, bool corr, bool spare = false) {
+  LaneOp op = ecc_op(code, corr);
+  op.valid = true;
+  op.we = we;
+  op.addr = addr;
+  op.spare = spare;
+  return op;
+}
+
+// other controllers carry random ECC flags and check bits
+static void ecc_noise(Bench& tb, Stim& s) {
+  for (int c = 0; c < kNumCtrl; c++) {
+    if (c == s.ctrl_sel) continue;
+    s.lane[c] = random_lane(tb.rng, true);
+    s.lane[c].ecc = tb.rng() & 1;
+    s.lane[c].ecc_corr = tb.rng() & 1;
+    s.lane[c].chk = static_cast<uint32_t>(tb.rng());
+  }
+}
+
+static uint64_t run_lane(Bench& tb, const std::vector<LaneOp>& ops) {
+  uint64_t base = tb.now();
+  tb.run(static_cast<int>(ops.size()) + 8, [&](int i, Stim& s) {
+    s.test_sel = true;
+    s.ctrl_sel = kTestCtrl;
+    if (i < static_cast<int>(ops.size())) s.lane[kTestCtrl] = ops[i];
+    ecc_noise(tb, s);
+  });
+  return base;
+}
+
+// dyn_fail cycle of the operation at `index` of a run that started at `base`
+static uint64_t op_fail_cycle(uint64_t base, size_t index) { return base + index + 1 + kFailDly; }
+
+// fail vector seen for the operation, or an empty word when it did not fail
+static Word fail_of(const Bench& tb, uint64_t base, size_t index) {
+  auto it = tb.fails_seen.find(op_fail_cycle(base, index));
+  return it == tb.fails_seen.end() ? Word() : it->second;
+}
+
+static Word bit_word(int b) {
+  Word v;
+  v.set(b, true);
+  return v;
+}
+
+static uint32_t capture_word(uint32_t addr, bool pass, const int cls[2]) {
+  return (1u << 31) | (static_cast<uint32_t>(cls[1]) << 18) | (static_cast<uint32_t>(cls[0]) << 16) |
+         (static_cast<uint32_t>(pass) << 13) | addr;
+}
+
+// stuck cell of code word w, bit j, at the inverse of what an ECC write of
+// the solid code of value v stores there
+static void stick(Bench& tb, uint32_t word, int w, int j, bool v, bool spare_row = false) {
+  int b = kCodeW * w + j;
+  bool stored = lane_word(ecc_op(solid_code(v), false), MACRO_W).get(b);
+  tb.macro.stuck.push_back({spare_row, word, b, !stored});
+}
+
+// random data bit of a random code word, with the solid value of the code
+static int random_code_word(Bench& tb) { return static_cast<int>(tb.rng() % kEccWords); }
+
+static void ecc_tests() {
+  // The encoding tables of the specification follow from its matrix: E, O
+  // and the LFSR bytes G_w(L).
+  add("ecc_lane_check_bits", [](Bench& tb) {
+    static const char kLfsrBytes[2][200] = {
+        "63 63 7d 8d 96 93 9f 93 96 8d b1 b1 be 88 88 88 "
+        "99 82 f5 fa 87 8d 96 a9 55 72 2d aa a5 bb a6 ed",
+        "55 72 2d aa a5 bb a6 ed 63 63 7d 8d 96 93 9f 93 "
+        "96 8d b1 b1 be 88 88 88 99 82 f5 fa 87 8d 96 a9"};
+    for (int w = 0; w < kEccWords; w++) {
+      tb.check(ecc_check_bits(expand(solid_code(true), DATA_W), w) == 0,
+               "all-ones data of code word %d does not encode to zero", w);
+      LaneOp even;
+      even.x_even = true;
+      LaneOp odd;
+      odd.x_odd = true;
+      tb.check(ecc_check_bits(expand(even, DATA_W), w) == 0 &&
+                   ecc_check_bits(expand(odd, DATA_W), w) == 0,
+               "E or O of code word %d is not zero", w);
+      std::istringstream in(kLfsrBytes[w]);
+      for (int k = 0; k < 32; k++) {
+        unsigned want = 0;
+        in >> std::hex >> want;
+        LaneOp code;
+        code.lfsr_sel = true;
+        code.lfsr = 1u << k;
+        unsigned got = ecc_check_bits(expand(code, DATA_W), w);
+        tb.check(got == want, "G_%d of L bit %d is %02x, table %02x", w, k, got, want);
+      }
+    }
+    tb.check(tb.errors == 0 && kEccWords > 0, "no code words");
+  });
+
+  add("ecc_write_code_word", [](Bench& tb) {
+    tb.reset();
+    std::vector<LaneOp> ops;
+    for (int i = 0; i < 300; i++) {
+      LaneOp code = random_code(tb.rng);
+      bool corr = tb.rng() & 1;
+      uint32_t a = static_cast<uint32_t>(tb.rng() % 64);
+      ops.push_back(ecc_access(true, a, code, corr));
+      ops.push_back(ecc_access(false, a, code, corr));
+    }
+    run_lane(tb, ops);
+    tb.check(tb.ecc_code_writes == 300, "%llu ECC writes checked",
+             (unsigned long long)tb.ecc_code_writes);
+    tb.check(tb.dyn_fails == 0 && tb.ecc_count() == 0 && tb.ecc_capture() == 0,
+             "good memory gave %llu fails, counts %08x", (unsigned long long)tb.dyn_fails,
+             tb.ecc_count());
+  });
+
+  add("ecc_stuck_data_bit", [](Bench& tb) {
+    tb.reset();
+    int w = random_code_word(tb);
+    int j = static_cast<int>(tb.rng() % 64);
+    bool v = tb.rng() & 1;
+    stick(tb, 5, w, j, v);
+    std::vector<LaneOp> ops = {ecc_access(true, 5, solid_code(v), false),
+                               ecc_access(false, 5, solid_code(v), false)};
+    uint64_t base = run_lane(tb, ops);
+    tb.check(fail_of(tb, base, 1) == bit_word(kCodeW * w + j), "read of the stuck bit logged %s",
+             fail_of(tb, base, 1).hex().c_str());
+    int cls[2] = {0, 0};
+    cls[w] = kCorrectable;
+    tb.check(tb.ecc_count() == 1, "ecc_count %08x", tb.ecc_count());
+    tb.check(tb.ecc_capture() == capture_word(5, true, cls), "ecc_capture %08x", tb.ecc_capture());
+    tb.check(tb.ecc_syndrome_word() == static_cast<uint32_t>(ecc_columns()[j]) << (8 * w),
+             "ecc_syndrome %04x for bit %d", tb.ecc_syndrome_word(), j);
+    tb.check(tb.fail_sticky(), "stuck data bit did not fail");
+  });
+
+  add("ecc_stuck_check_bit", [](Bench& tb) {
+    tb.reset();
+    int w = random_code_word(tb);
+    int i = static_cast<int>(tb.rng() % 8);
+    LaneOp code = random_code(tb.rng);
+    LaneOp op = ecc_access(true, 9, code, false);
+    bool v = (op.chk >> (8 * w + i)) & 1;
+    tb.macro.stuck.push_back({false, 9, kCodeW * w + 64 + i, !v});
+    uint64_t base = run_lane(tb, {op, ecc_access(false, 9, code, false)});
+    tb.check(fail_of(tb, base, 1) == bit_word(kCodeW * w + 64 + i), "read logged %s",
+             fail_of(tb, base, 1).hex().c_str());
+    int cls[2] = {0, 0};
+    cls[w] = kCorrectable;
+    tb.check(tb.ecc_count() == 1 && tb.ecc_capture() == capture_word(9, true, cls),
+             "count %08x, capture %08x", tb.ecc_count(), tb.ecc_capture());
+    tb.check(tb.ecc_syndrome_word() == (1u << i) << (8 * w), "ecc_syndrome %04x",
+             tb.ecc_syndrome_word());
+  });
+
+  // Five words with one new cell each, the first with a second cell above
+  // it in the same code word. Only the lowest cell of the first word and
+  // the cells of the next three are tolerated.
+  add("ecc_tolerate_fill", [](Bench& tb) {
+    tb.reset();
+    bool v = tb.rng() & 1;
+    int w[5];
+    int j[5];
+    for (int k = 0; k < 5; k++) {
+      w[k] = random_code_word(tb);
+      j[k] = static_cast<int>(tb.rng() % 70);
+      stick(tb, 10 + k, w[k], j[k], v);
+    }
+    stick(tb, 10, w[0], j[0] + 1, v);
+    std::vector<LaneOp> ops;
+    for (int k = 0; k < 5; k++) ops.push_back(ecc_access(true, 10 + k, solid_code(v), true));
+    for (int pass = 0; pass < 2; pass++)
+      for (int k = 0; k < 5; k++) ops.push_back(ecc_access(false, 10 + k, solid_code(v), true));
+    uint64_t base = run_lane(tb, ops);
+    for (int pass = 0; pass < 2; pass++) {
+      size_t first = 5 + 5 * pass;
+      tb.check(fail_of(tb, base, first) == bit_word(kCodeW * w[0] + j[0] + 1),
+               "word 10 logged %s", fail_of(tb, base, first).hex().c_str());
+      for (int k = 1; k < 4; k++)
+        tb.check(!fail_of(tb, base, first + k).any(), "tolerated word %d failed", 10 + k);
+      tb.check(fail_of(tb, base, first + 4) == bit_word(kCodeW * w[4] + j[4]),
+               "fifth word logged %s", fail_of(tb, base, first + 4).hex().c_str());
+    }
+    tb.check(tb.ecc_tolerated() == 4, "%u tolerated cells", tb.ecc_tolerated());
+    tb.check(tb.ecc_count() == ((2u << 16) | 8u), "ecc_count %08x", tb.ecc_count());
+    tb.check(tb.fail_sticky(), "the fifth word did not fail");
+  });
+
+  add("ecc_spare_never_tolerated", [](Bench& tb) {
+    tb.reset();
+    bool v = tb.rng() & 1;
+    int j = static_cast<int>(tb.rng() % 72);
+    stick(tb, 1, 0, j, v, true);
+    std::vector<LaneOp> ops = {ecc_access(true, 1, solid_code(v), true, true),
+                               ecc_access(false, 1, solid_code(v), true, true),
+                               ecc_access(false, 1, solid_code(v), true, true)};
+    uint64_t base = run_lane(tb, ops);
+    tb.check(fail_of(tb, base, 1) == bit_word(j) && fail_of(tb, base, 2) == bit_word(j),
+             "spare-pass reads logged %s and %s", fail_of(tb, base, 1).hex().c_str(),
+             fail_of(tb, base, 2).hex().c_str());
+    tb.check(tb.ecc_tolerated() == 0, "spare pass added %u cells", tb.ecc_tolerated());
+    tb.check(tb.spare_fail_sticky() && !tb.fail_sticky(), "spare fail %d, fail %d",
+             tb.spare_fail_sticky(), tb.fail_sticky());
+    int cls[2] = {kCorrectable, 0};
+    tb.check(tb.ecc_count() == 2 && tb.ecc_capture() == capture_word(1, false, cls),
+             "count %08x, capture %08x", tb.ecc_count(), tb.ecc_capture());
+  });
+
+  // Reads of one word in consecutive cycles, the first adding the cell.
+  add("ecc_back_to_back", [](Bench& tb) {
+    tb.reset();
+    bool v = tb.rng() & 1;
+    stick(tb, 20, random_code_word(tb), static_cast<int>(tb.rng() % 72), v);
+    stick(tb, 21, random_code_word(tb), static_cast<int>(tb.rng() % 72), v);
+    int cells = 2;
+    if (kEccWords > 1) {
+      stick(tb, 22, 0, static_cast<int>(tb.rng() % 72), v);
+      stick(tb, 22, 1, static_cast<int>(tb.rng() % 72), v);
+      cells = 4;
+    }
+    std::vector<LaneOp> ops;
+    for (uint32_t a = 20; a <= 22; a++) ops.push_back(ecc_access(true, a, solid_code(v), true));
+    for (uint32_t a : {20u, 20u, 20u, 21u, 22u, 21u, 22u, 22u})
+      ops.push_back(ecc_access(false, a, solid_code(v), true));
+    run_lane(tb, ops);
+    tb.check(tb.dyn_fails == 0 && !tb.fail_sticky(), "%llu fails with tolerated cells",
+             (unsigned long long)tb.dyn_fails);
+    tb.check(static_cast<int>(tb.ecc_tolerated()) == cells, "%u tolerated cells, expected %d",
+             tb.ecc_tolerated(), cells);
+    tb.check(tb.ecc_removed_reads >= 5, "%llu reads had a cell removed",
+             (unsigned long long)tb.ecc_removed_reads);
+  });
+
+  add("ecc_count_saturation", [](Bench& tb) {
+    tb.reset();
+    bool v = tb.rng() & 1;
+    stick(tb, 30, 0, 3, v);
+    stick(tb, 31, 0, 4, v);
+    stick(tb, 31, 0, 5, v);
+    const int reads = 65540;
+    for (uint32_t a : {30u, 31u}) {
+      std::vector<LaneOp> ops = {ecc_access(true, a, solid_code(v), false)};
+      for (int i = 0; i < reads; i++) ops.push_back(ecc_access(false, a, solid_code(v), false));
+      run_lane(tb, ops);
+      if (a == 30) {
+        tb.check(tb.ecc_count() == 0xffffu, "ecc_count %08x after %d correctable reads",
+                 tb.ecc_count(), reads);
+      }
+    }
+    tb.check(tb.ecc_count() == 0xffffffffu, "ecc_count %08x after %d uncorrectable reads",
+             tb.ecc_count(), reads);
+  });
+
+  add("ecc_capture_replace_once", [](Bench& tb) {
+    tb.reset();
+    bool v = tb.rng() & 1;
+    stick(tb, 40, 0, 7, v);
+    stick(tb, 41, 0, 1, v);
+    stick(tb, 41, 0, 66, v);
+    stick(tb, 42, 0, 2, v);
+    stick(tb, 42, 0, 3, v);
+    stick(tb, 43, 0, 9, v);
+    std::vector<LaneOp> ops;
+    for (uint32_t a = 40; a <= 43; a++) ops.push_back(ecc_access(true, a, solid_code(v), false));
+    for (uint32_t a : {40u, 43u})
+      ops.push_back(ecc_access(false, a, solid_code(v), false));
+    run_lane(tb, ops);
+    int cor[2] = {kCorrectable, 0};
+    tb.check(tb.ecc_capture() == capture_word(40, true, cor), "first capture %08x",
+             tb.ecc_capture());
+    run_lane(tb, {ecc_access(false, 41, solid_code(v), false), ecc_access(false, 42, solid_code(v), false),
+                  ecc_access(false, 40, solid_code(v), false)});
+    int unc[2] = {kUncorrectable, 0};
+    tb.check(tb.ecc_capture() == capture_word(41, true, unc), "replaced capture %08x",
+             tb.ecc_capture());
+    uint32_t syndrome = ecc_columns()[1] ^ ecc_columns()[66];
+    tb.check(tb.ecc_syndrome_word() == syndrome, "ecc_syndrome %04x, expected %04x",
+             tb.ecc_syndrome_word(), syndrome);
+    tb.check(tb.ecc_count() == ((2u << 16) | 3u), "ecc_count %08x", tb.ecc_count());
+  });
+
+  // clear_fail empties counts and capture and leaves the table
+  add("ecc_clear_fail", [](Bench& tb) {
+    tb.reset();
+    bool v = tb.rng() & 1;
+    stick(tb, 50, 0, 11, v);
+    stick(tb, 51, 0, 12, v);
+    stick(tb, 51, 0, 13, v);
+    run_lane(tb, {ecc_access(true, 50, solid_code(v), true), ecc_access(true, 51, solid_code(v), true),
+                  ecc_access(false, 50, solid_code(v), true), ecc_access(false, 51, solid_code(v), true)});
+    tb.check(tb.ecc_count() == ((1u << 16) | 1u) && (tb.ecc_capture() >> 31) &&
+                 tb.ecc_tolerated() == 2,
+             "before clear: count %08x, capture %08x, %u cells", tb.ecc_count(), tb.ecc_capture(),
+             tb.ecc_tolerated());
+    tb.run(3, [&](int i, Stim& s) { s.clear_fail = i == 0; });
+    tb.check(tb.ecc_count() == 0 && tb.ecc_capture() == 0 && tb.ecc_syndrome_word() == 0,
+             "after clear: count %08x, capture %08x", tb.ecc_count(), tb.ecc_capture());
+    tb.check(tb.ecc_tolerated() == 2, "clear_fail changed the table to %u cells",
+             tb.ecc_tolerated());
+  });
+
+  add("ecc_ra_clear", [](Bench& tb) {
+    tb.reset();
+    bool v = tb.rng() & 1;
+    for (uint32_t a = 60; a < 65; a++) stick(tb, a, 0, static_cast<int>(a - 60), v);
+    std::vector<LaneOp> ops;
+    for (uint32_t a = 60; a < 65; a++) ops.push_back(ecc_access(true, a, solid_code(v), true));
+    for (uint32_t a = 60; a < 64; a++) ops.push_back(ecc_access(false, a, solid_code(v), true));
+    run_lane(tb, ops);
+    tb.check(tb.ecc_tolerated() == 4 && tb.dyn_fails == 0, "%u cells, %llu fails",
+             tb.ecc_tolerated(), (unsigned long long)tb.dyn_fails);
+    tb.run(3, [&](int i, Stim& s) { s.ra_clear = i == 0; });
+    tb.check(tb.ecc_tolerated() == 0, "ra_clear left %u cells", tb.ecc_tolerated());
+    run_lane(tb, {ecc_access(false, 64, solid_code(v), true)});
+    tb.check(tb.ecc_tolerated() == 1 && tb.dyn_fails == 0, "fifth word after the clear: %u cells, "
+             "%llu fails", tb.ecc_tolerated(), (unsigned long long)tb.dyn_fails);
+  });
+
+  // The transparent tests run on contents that are code words.
+  auto encode_contents = [](Bench& tb) {
+    fill_random(tb);
+    for (auto& word : tb.macro.main_cells) word = encode_word(word);
+  };
+  auto tp_ecc = [](std::vector<LaneOp> ops, bool corr) {
+    for (auto& op : ops) {
+      bool valid = op.valid;
+      op = ecc_op(op, corr);
+      op.valid = valid;
+    }
+    return ops;
+  };
+
+  add("ecc_tp_syndrome_fail", [=](Bench& tb) {
+    tb.reset();
+    encode_contents(tb);
+    const int words = 32;
+    int w = random_code_word(tb);
+    tb.macro.stuck.push_back({false, 7, kCodeW * w + 3, false});
+    tb.macro.stuck.push_back({false, 7, kCodeW * w + 40, true});
+    TpRun run = tp_program(kTpMarchCp, words, 1, [](int, uint32_t) { return solid_code(true); });
+    run_tp(tb, tp_ecc(run.ops, false));
+    tb.check(tb.ecc_tp_fails > 0 && tb.fail_sticky() && tb.results == 0,
+             "%llu syndrome fails, %llu compare results", (unsigned long long)tb.ecc_tp_fails,
+             (unsigned long long)tb.results);
+    for (const auto& f : tb.fails_seen)
+      if (f.first < tb.now() - 20)
+        tb.check(!f.second.any_in(8 * kEccWords, MACRO_W) || tb.sig_fails > 0,
+                 "fail_vec %s beyond the syndromes", f.second.hex().c_str());
+    tb.check((tb.ecc_capture() >> 31) && ((tb.ecc_capture() >> 13) & 1), "capture %08x",
+             tb.ecc_capture());
+  });
+
+  add("ecc_tp_corrected_signature", [=](Bench& tb) {
+    for (bool corr : {true, false}) {
+      tb.reset();
+      encode_contents(tb);
+      tb.fails_seen.clear();
+      uint64_t sig_fails = tb.sig_fails;
+      uint64_t dyn_fails = tb.dyn_fails;
+      int w = random_code_word(tb);
+      // a data cell, since the solid pattern never flips a check cell
+      tb.macro.stuck.push_back({false, 5, kCodeW * w + static_cast<int>(tb.rng() % 64),
+                                static_cast<bool>(tb.rng() & 1)});
+      TpRun run = tp_program(kTpMarchCp, 16, 1, [](int, uint32_t) { return solid_code(true); });
+      run_tp(tb, tp_ecc(run.ops, corr));
+      if (corr) {
+        tb.check(tb.dyn_fails == dyn_fails && !tb.fail_sticky(),
+                 "corrected stuck cell gave %llu fails", (unsigned long long)(tb.dyn_fails - dyn_fails));
+        tb.check((tb.ecc_count() & 0xffff) > 0, "no correctable read, count %08x", tb.ecc_count());
+      } else {
+        tb.check(tb.dyn_fails > dyn_fails && tb.fail_sticky() && tb.sig_fails > sig_fails,
+                 "stuck cell without ECC_CORRECT: %llu fails, %llu signature fails",
+                 (unsigned long long)(tb.dyn_fails - dyn_fails),
+                 (unsigned long long)(tb.sig_fails - sig_fails));
+      }
+    }
+  });
+
+  add("ecc_random_mix", [](Bench& tb) {
+    tb.reset();
+    for (int k = 0; k < 10; k++)
+      tb.macro.stuck.push_back({SPARE_ROWS > 0 && (tb.rng() % 4 == 0),
+                                static_cast<uint32_t>(tb.rng() % 16),
+                                static_cast<int>(tb.rng() % MACRO_W), static_cast<bool>(tb.rng() & 1)});
+    tb.run(20000, [&](int i, Stim& s) {
+      s.test_sel = (i / 400) % 5 != 0;
+      s.ctrl_sel = kTestCtrl;
+      s.clear_fail = i % 5000 == 4999;
+      s.ra_clear = i % 7000 == 6999;
+      ecc_noise(tb, s);
+      LaneOp code = random_code(tb.rng);
+      LaneOp op = ecc_access(tb.rng() & 1, static_cast<uint32_t>(tb.rng() % 16), code,
+                             (i / 3000) % 2 == 0, tb.rng() % 4 == 0);
+      op.valid = tb.rng() % 4 != 0;
+      op.ecc = (i / 1000) % 4 != 3;
+      s.lane[kTestCtrl] = op;
+    });
+    tb.check(tb.ecc_reads > 3000 && tb.ecc_removed_reads > 20 && tb.ecc_state_checks > 19000,
+             "mix too thin: %llu ECC reads, %llu with removed cells",
+             (unsigned long long)tb.ecc_reads, (unsigned long long)tb.ecc_removed_reads);
+  });
+}
+#endif
+
 // ============================================================================
 // Registration
 // ============================================================================
@@ -2195,6 +2950,13 @@ void register_tests(std::vector<CollarTest>& list) {
 #ifndef KIND_ROM
 void register_tp_tests(std::vector<CollarTest>& list) {
   tp_tests();
+  append(list);
+}
+#endif
+
+#ifdef KIND_SRAM
+void register_ecc_tests(std::vector<CollarTest>& list) {
+  ecc_tests();
   append(list);
 }
 #endif

@@ -18,10 +18,12 @@ struct CollarTest {
 namespace shape_a {
 void register_tests(std::vector<CollarTest>& list);
 void register_tp_tests(std::vector<CollarTest>& list);
+void register_ecc_tests(std::vector<CollarTest>& list);
 }
 namespace shape_b {
 void register_tests(std::vector<CollarTest>& list);
 void register_tp_tests(std::vector<CollarTest>& list);
+void register_ecc_tests(std::vector<CollarTest>& list);
 }
 namespace shape_c {
 void register_tests(std::vector<CollarTest>& list);

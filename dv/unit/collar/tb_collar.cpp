@@ -31,6 +31,9 @@ int main(int argc, char** argv) {
   shape_a::register_tp_tests(tests);
   shape_b::register_tp_tests(tests);
   shape_c::register_tp_tests(tests);
+  // The ECC tests follow for the same reason.
+  shape_a::register_ecc_tests(tests);
+  shape_b::register_ecc_tests(tests);
 
   int passed = 0;
   int failed = 0;
