@@ -36,6 +36,8 @@ module smb_csr #(
     output wire [            `SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl,
     output wire [            `SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog,
     output wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_tp,
+    output wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc,
+    output wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr,
     output wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
     output wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     output wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
@@ -51,10 +53,10 @@ module smb_csr #(
     output wire [NUM_CTRL-1:0] cmd_release,
     output wire [NUM_CTRL-1:0] cmd_resume,
 
-    // register blocks of the log, repair and ROM signature units
+    // register blocks of the log, repair, ROM signature and ECC units
     output wire [       `SMB_NUM_BLK-1:0] blk_req,
     output wire                           blk_write,
-    output wire [   `SMB_BLK_ADDR_W-1:0] blk_addr,
+    output wire [`SMB_ECC_BLK_ADDR_W-1:0] blk_addr,
     output wire [                   31:0] blk_wdata,
     output wire [                    3:0] blk_wstrb,
     output wire                           blk_lock,
@@ -131,6 +133,7 @@ module smb_csr #(
   localparam TOPO_SPAN   = WORD_LO + SHAPE_W;
   localparam UCODE_SPAN  = UC_CTRL_LO + CTRL_W;
   localparam BLK_SPAN    = WORD_LO + `SMB_BLK_ADDR_W;
+  localparam ECC_ADDR_W  = `SMB_ECC_BLK_ADDR_W;
   localparam NUM_BLK     = `SMB_NUM_BLK;
 
   localparam [ADDR_W-1:0] GLOBAL_BASE = `SMB_REG_ID;
@@ -142,6 +145,11 @@ module smb_csr #(
   localparam [ADDR_W-1:0] LOG_BASE    = `SMB_REG_LOG_BASE;
   localparam [ADDR_W-1:0] REPAIR_BASE = `SMB_REG_REPAIR_BASE;
   localparam [ADDR_W-1:0] ROM_BASE    = `SMB_REG_ROM_BASE;
+  localparam [ADDR_W-1:0] ECC_BASE    = `SMB_REG_ECC_BASE;
+
+  // ECC block words, from its base up to the log block
+  localparam [ADDR_W-1:WORD_LO] ECC_FIRST = ECC_BASE[ADDR_W-1:WORD_LO];
+  localparam [ADDR_W-1:WORD_LO] ECC_END   = LOG_BASE[ADDR_W-1:WORD_LO];
 
   // INST_CFG word range, one word per instance
   localparam [ADDR_W-1:WORD_LO] ICFG_COUNT = NI[ADDR_W-WORD_LO-1:0];
@@ -261,6 +269,7 @@ module smb_csr #(
   assign hit_blk[`SMB_BLK_LOG]    = (addr[ADDR_W-1:BLK_SPAN] == LOG_BASE[ADDR_W-1:BLK_SPAN]);
   assign hit_blk[`SMB_BLK_REPAIR] = (addr[ADDR_W-1:BLK_SPAN] == REPAIR_BASE[ADDR_W-1:BLK_SPAN]);
   assign hit_blk[`SMB_BLK_ROM]    = (addr[ADDR_W-1:BLK_SPAN] == ROM_BASE[ADDR_W-1:BLK_SPAN]);
+  assign hit_blk[`SMB_BLK_ECC]    = (addr >= ECC_FIRST) & (addr < ECC_END);
 
   wire mapped = hit_global | hit_gcfg | hit_icfg | hit_ctrl | hit_topo | hit_ucode | (|hit_blk);
 
@@ -291,7 +300,8 @@ module smb_csr #(
 
   // Range checks look only at strobed bytes. Every checked field sits in one
   // byte and the stored value is always legal, so an unstrobed field passes.
-  // The PROG and TRANSPARENT pair is the exception and is checked below.
+  // The PROG and TRANSPARENT pair and the ECC pair are the exceptions and are
+  // checked below.
   wire [WORD_W-1:0] wdata = s_cmd_wdata;
   wire [STRB_W-1:0] strb  = s_cmd_wstrb;
 
@@ -304,12 +314,22 @@ module smb_csr #(
   // the stored entry of its group before the two-port check.
   reg  [`SMB_PROG_W-1:0] group_prog_old;
   reg                    group_tp_old;
+  reg                    group_ecc_old;
+  reg                    group_ecc_corr_old;
 
   wire [`SMB_PROG_W-1:0] group_prog_new = strb[0] ? wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] :
                                                     group_prog_old;
   wire                   group_tp_new   = strb[1] ? wdata[`SMB_GCFG_TP] : group_tp_old;
 
   wire bad_group_tp = hit_gcfg & group_tp_new & (group_prog_new == `SMB_PROG_TWO_PORT);
+
+  // ECC_CORRECT needs ECC. Both share byte 1 with TRANSPARENT, and the merge
+  // keeps the check exact should the fields ever be split across bytes.
+  wire group_ecc_new      = strb[`SMB_GCFG_ECC/8] ? wdata[`SMB_GCFG_ECC] : group_ecc_old;
+  wire group_ecc_corr_new = strb[`SMB_GCFG_ECC_CORR/8] ? wdata[`SMB_GCFG_ECC_CORR] :
+                                                         group_ecc_corr_old;
+
+  wire bad_group_ecc = hit_gcfg & group_ecc_corr_new & ~group_ecc_new;
 
   wire bad_bg_count = hit_ctrl & (c_reg == C_BG_COUNT) & strb[0] &
                       ((bg_count_new == {BG_COUNT_W{1'b0}}) | (bg_count_new > BG_COUNT_MAX));
@@ -352,7 +372,7 @@ module smb_csr #(
   wire accepted = s_cmd_valid & s_cmd_ready;
 
   wire write_err = ~mapped | read_only | (lockable & lock_now) | bad_group_ctrl | bad_group_tp |
-                   bad_bg_count | bad_bg_list | bad_topo | bad_cmd | blk_refused;
+                   bad_group_ecc | bad_bg_count | bad_bg_list | bad_topo | bad_cmd | blk_refused;
   wire read_err = ~mapped | (hit_ucode & lock_now) | blk_refused;
   wire req_err  = s_cmd_write ? write_err : read_err;
 
@@ -420,10 +440,14 @@ module smb_csr #(
   // Register blocks
   // ==========================================================================
   // A block acts on blk_req when its own blk_err is low, and returns read
-  // data in the next cycle.
+  // data in the next cycle. The other blocks take the low bits of the word
+  // index, which the ECC base offset leaves alone.
+  wire [ECC_ADDR_W-1:0] blk_index    = addr[WORD_LO+:ECC_ADDR_W];
+  wire [ECC_ADDR_W-1:0] ecc_first_lo = ECC_FIRST[WORD_LO+:ECC_ADDR_W];
+
   assign blk_req   = {NUM_BLK{accepted}} & hit_blk;
   assign blk_write = s_cmd_write;
-  assign blk_addr  = addr[WORD_LO+:`SMB_BLK_ADDR_W];
+  assign blk_addr  = blk_index - ({ECC_ADDR_W{hit_blk[`SMB_BLK_ECC]}} & ecc_first_lo);
   assign blk_wdata = wdata;
   assign blk_wstrb = strb;
   assign blk_lock  = lock_now;
@@ -434,13 +458,17 @@ module smb_csr #(
   reg [NUM_GROUPS*`SMB_CTRL_W-1:0] group_ctrl_reg;
   reg [NUM_GROUPS*`SMB_PROG_W-1:0] group_prog_reg;
   reg [            NUM_GROUPS-1:0] group_tp_reg;
+  reg [            NUM_GROUPS-1:0] group_ecc_reg;
+  reg [            NUM_GROUPS-1:0] group_ecc_corr_reg;
 
   always @(posedge clk) begin : group_cfg_write
     integer g;
     if (!rst_n) begin
-      group_ctrl_reg <= {(NUM_GROUPS * `SMB_CTRL_W) {1'b0}};
-      group_prog_reg <= {(NUM_GROUPS * `SMB_PROG_W) {1'b0}};
-      group_tp_reg   <= {NUM_GROUPS{1'b0}};
+      group_ctrl_reg     <= {(NUM_GROUPS * `SMB_CTRL_W) {1'b0}};
+      group_prog_reg     <= {(NUM_GROUPS * `SMB_PROG_W) {1'b0}};
+      group_tp_reg       <= {NUM_GROUPS{1'b0}};
+      group_ecc_reg      <= {NUM_GROUPS{1'b0}};
+      group_ecc_corr_reg <= {NUM_GROUPS{1'b0}};
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (wr_ok & hit_gcfg & g_onehot[g] & strb[0]) begin
@@ -448,7 +476,9 @@ module smb_csr #(
           group_prog_reg[g*`SMB_PROG_W+:`SMB_PROG_W] <= wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO];
         end
         if (wr_ok & hit_gcfg & g_onehot[g] & strb[1]) begin
-          group_tp_reg[g] <= wdata[`SMB_GCFG_TP];
+          group_tp_reg[g]       <= wdata[`SMB_GCFG_TP];
+          group_ecc_reg[g]      <= wdata[`SMB_GCFG_ECC];
+          group_ecc_corr_reg[g] <= wdata[`SMB_GCFG_ECC_CORR];
         end
       end
     end
@@ -457,19 +487,25 @@ module smb_csr #(
   // stored entry of the addressed group, for the merged range check
   always @(*) begin : group_cfg_old
     integer g;
-    group_prog_old = {`SMB_PROG_W{1'b0}};
-    group_tp_old   = 1'b0;
+    group_prog_old     = {`SMB_PROG_W{1'b0}};
+    group_tp_old       = 1'b0;
+    group_ecc_old      = 1'b0;
+    group_ecc_corr_old = 1'b0;
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
       if (g_onehot[g]) begin
-        group_prog_old = group_prog_reg[g*`SMB_PROG_W+:`SMB_PROG_W];
-        group_tp_old   = group_tp_reg[g];
+        group_prog_old     = group_prog_reg[g*`SMB_PROG_W+:`SMB_PROG_W];
+        group_tp_old       = group_tp_reg[g];
+        group_ecc_old      = group_ecc_reg[g];
+        group_ecc_corr_old = group_ecc_corr_reg[g];
       end
     end
   end
 
-  assign cfg_group_ctrl = group_ctrl_reg;
-  assign cfg_group_prog = group_prog_reg;
-  assign cfg_group_tp   = group_tp_reg;
+  assign cfg_group_ctrl     = group_ctrl_reg;
+  assign cfg_group_prog     = group_prog_reg;
+  assign cfg_group_tp       = group_tp_reg;
+  assign cfg_group_ecc      = group_ecc_reg;
+  assign cfg_group_ecc_corr = group_ecc_corr_reg;
 
   // ==========================================================================
   // INST_CFG
@@ -608,7 +644,7 @@ module smb_csr #(
   // ==========================================================================
   // Response stage 1
   // ==========================================================================
-  localparam SEL_W      = 9;
+  localparam SEL_W      = 6 + NUM_BLK;
   localparam SEL_GLOBAL = 0;
   localparam SEL_GCFG   = 1;
   localparam SEL_ICFG   = 2;
@@ -718,6 +754,8 @@ module smb_csr #(
         gcfg_word[`SMB_GCFG_CTRL_HI:`SMB_GCFG_CTRL_LO] = group_ctrl_reg[g*`SMB_CTRL_W+:`SMB_CTRL_W];
         gcfg_word[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] = group_prog_reg[g*`SMB_PROG_W+:`SMB_PROG_W];
         gcfg_word[`SMB_GCFG_TP]                        = group_tp_reg[g];
+        gcfg_word[`SMB_GCFG_ECC]                       = group_ecc_reg[g];
+        gcfg_word[`SMB_GCFG_ECC_CORR]                  = group_ecc_corr_reg[g];
       end
     end
   end

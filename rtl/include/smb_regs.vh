@@ -38,11 +38,13 @@
 `define SMB_REG_ROM_BASE         16'h0c00
 `define SMB_REG_UCODE_BASE       16'h1000
 
-// register blocks behind the CSR block port, 512 bytes each
-`define SMB_NUM_BLK              3
+// register blocks behind the CSR block port, 512 bytes each except the ECC
+// block, which spans 0x500 to the log block
+`define SMB_NUM_BLK              4
 `define SMB_BLK_LOG              0
 `define SMB_BLK_REPAIR           1
 `define SMB_BLK_ROM              2
+`define SMB_BLK_ECC              3
 `define SMB_BLK_ADDR_W           7
 `define SMB_REG_UCODE_STRIDE     16'h0100
 
@@ -86,6 +88,9 @@
 `define SMB_ECC_REG_SYNDROME     2'd2
 `define SMB_ECC_REG_TOLERATED    2'd3
 `define SMB_ECC_BLK_ADDR_W       8
+`define SMB_ECC_REG_W            2
+`define SMB_ECC_TOL_LO           0
+`define SMB_ECC_TOL_HI           2
 
 // ECC_COUNT and ECC_CAPTURE fields
 `define SMB_ECC_CORR_LO          0
@@ -97,6 +102,8 @@
 `define SMB_ECC_CAPT_PASS        13
 `define SMB_ECC_CAPT_CLASS0_LO   16
 `define SMB_ECC_CAPT_CLASS1_LO   18
+`define SMB_ECC_SYN0_LO          0
+`define SMB_ECC_SYN1_LO          8
 `define SMB_ECC_CAPT_VALID       31
 
 // INST_CFG[i] at INST_CFG + 4i
