@@ -19,6 +19,8 @@ module smb_scheduler #(
     input wire [            `SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl,
     input wire [            `SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog,
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_tp,
+    input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc,
+    input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr,
     input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
     input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
@@ -40,6 +42,8 @@ module smb_scheduler #(
     output wire [   NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
     output wire [    NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
     output wire [                NUM_CTRL-1:0] ctl_tp,
+    output wire [                NUM_CTRL-1:0] ctl_ecc,
+    output wire [                NUM_CTRL-1:0] ctl_ecc_corr,
     output wire [NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
     output wire                                ctl_abort,
     input  wire [                NUM_CTRL-1:0] ctl_busy,
@@ -229,6 +233,10 @@ module smb_scheduler #(
   reg [NC*PW-1:0] cand_prog_next;
   reg [   NC-1:0] cand_tp_reg;
   reg [   NC-1:0] cand_tp_next;
+  reg [   NC-1:0] cand_ecc_reg;
+  reg [   NC-1:0] cand_ecc_next;
+  reg [   NC-1:0] cand_ecc_corr_reg;
+  reg [   NC-1:0] cand_ecc_corr_next;
   reg [NC*NS-1:0] cand_lanes_reg;
   reg [NC*NS-1:0] cand_lanes_next;
   reg [   NI-1:0] cand_member_reg;
@@ -249,6 +257,10 @@ module smb_scheduler #(
   reg [NC*PW-1:0] ctl_prog_next;
   reg [   NC-1:0] ctl_tp_reg;
   reg [   NC-1:0] ctl_tp_next;
+  reg [   NC-1:0] ctl_ecc_reg;
+  reg [   NC-1:0] ctl_ecc_next;
+  reg [   NC-1:0] ctl_ecc_corr_reg;
+  reg [   NC-1:0] ctl_ecc_corr_next;
   reg [NC*NS-1:0] ctl_lanes_reg;
   reg [NC*NS-1:0] ctl_lanes_next;
   reg [NC*BW-1:0] ctrl_weight_reg;
@@ -454,14 +466,16 @@ module smb_scheduler #(
     integer g;
     integer c;
 
-    cand_valid_next  = {NC{1'b0}};
-    cand_onehot_next = {(NC * NG) {1'b0}};
-    cand_group_next  = {(NC * GW) {1'b0}};
-    cand_weight_next = {(NC * BW) {1'b0}};
-    cand_prog_next   = {(NC * PW) {1'b0}};
-    cand_tp_next     = {NC{1'b0}};
-    cand_lanes_next  = {(NC * NS) {1'b0}};
-    cand_all         = {NG{1'b0}};
+    cand_valid_next    = {NC{1'b0}};
+    cand_onehot_next   = {(NC * NG) {1'b0}};
+    cand_group_next    = {(NC * GW) {1'b0}};
+    cand_weight_next   = {(NC * BW) {1'b0}};
+    cand_prog_next     = {(NC * PW) {1'b0}};
+    cand_tp_next       = {NC{1'b0}};
+    cand_ecc_next      = {NC{1'b0}};
+    cand_ecc_corr_next = {NC{1'b0}};
+    cand_lanes_next    = {(NC * NS) {1'b0}};
+    cand_all           = {NG{1'b0}};
 
     for (c = 0; c < NC; c = c + 1) begin
       cand_mask  = pending_reg & ctrl_groups[c];
@@ -470,6 +484,8 @@ module smb_scheduler #(
       cand_valid_next[c]         = |cand_mask;
       cand_onehot_next[c*NG+:NG] = cand_first;
       cand_tp_next[c]            = |(cand_first & cfg_group_tp);
+      cand_ecc_next[c]           = |(cand_first & cfg_group_ecc);
+      cand_ecc_corr_next[c]      = |(cand_first & cfg_group_ecc_corr);
       cand_all                   = cand_all | cand_first;
       for (g = 0; g < NG; g = g + 1) begin
         cand_group_next[c*GW+:GW]  = cand_group_next[c*GW+:GW] |
@@ -548,22 +564,26 @@ module smb_scheduler #(
   always @(*) begin : budget
     integer c;
 
-    headroom_next    = headroom_reg;
-    start_next       = win;
-    ctl_group_next   = ctl_group_reg;
-    ctl_prog_next    = ctl_prog_reg;
-    ctl_tp_next      = ctl_tp_reg;
-    ctl_lanes_next   = ctl_lanes_reg;
-    ctrl_weight_next = ctrl_weight_reg;
-    ctrl_run_next    = ctrl_run_reg & ~done_valid;
-    ctrl_hold_next   = ctrl_hold_reg;
-    release_next     = release_reg | done_valid;
+    headroom_next     = headroom_reg;
+    start_next        = win;
+    ctl_group_next    = ctl_group_reg;
+    ctl_prog_next     = ctl_prog_reg;
+    ctl_tp_next       = ctl_tp_reg;
+    ctl_ecc_next      = ctl_ecc_reg;
+    ctl_ecc_corr_next = ctl_ecc_corr_reg;
+    ctl_lanes_next    = ctl_lanes_reg;
+    ctrl_weight_next  = ctrl_weight_reg;
+    ctrl_run_next     = ctrl_run_reg & ~done_valid;
+    ctrl_hold_next    = ctrl_hold_reg;
+    release_next      = release_reg | done_valid;
 
     for (c = 0; c < NC; c = c + 1) begin
       if (win[c]) begin
         ctl_group_next[c*GW+:GW]   = cand_group_reg[c*GW+:GW];
         ctl_prog_next[c*PW+:PW]    = cand_prog_reg[c*PW+:PW];
         ctl_tp_next[c]             = cand_tp_reg[c];
+        ctl_ecc_next[c]            = cand_ecc_reg[c];
+        ctl_ecc_corr_next[c]       = cand_ecc_corr_reg[c];
         ctl_lanes_next[c*NS+:NS]   = cand_lanes_reg[c*NS+:NS];
         ctrl_weight_next[c*BW+:BW] = cand_weight_reg[c*BW+:BW];
       end
@@ -732,6 +752,8 @@ module smb_scheduler #(
       cand_weight_reg     <= {(NC * BW) {1'b0}};
       cand_prog_reg       <= {(NC * PW) {1'b0}};
       cand_tp_reg         <= {NC{1'b0}};
+      cand_ecc_reg        <= {NC{1'b0}};
+      cand_ecc_corr_reg   <= {NC{1'b0}};
       cand_lanes_reg      <= {(NC * NS) {1'b0}};
       cand_member_reg     <= {NI{1'b0}};
       headroom_reg        <= {BW{1'b0}};
@@ -740,6 +762,8 @@ module smb_scheduler #(
       ctl_group_reg       <= {(NC * GW) {1'b0}};
       ctl_prog_reg        <= {(NC * PW) {1'b0}};
       ctl_tp_reg          <= {NC{1'b0}};
+      ctl_ecc_reg         <= {NC{1'b0}};
+      ctl_ecc_corr_reg    <= {NC{1'b0}};
       ctl_lanes_reg       <= {(NC * NS) {1'b0}};
       ctrl_weight_reg     <= {(NC * BW) {1'b0}};
       ctrl_run_reg        <= {NC{1'b0}};
@@ -786,6 +810,8 @@ module smb_scheduler #(
       cand_weight_reg     <= cand_weight_next;
       cand_prog_reg       <= cand_prog_next;
       cand_tp_reg         <= cand_tp_next;
+      cand_ecc_reg        <= cand_ecc_next;
+      cand_ecc_corr_reg   <= cand_ecc_corr_next;
       cand_lanes_reg      <= cand_lanes_next;
       cand_member_reg     <= cand_member_next;
       headroom_reg        <= headroom_next;
@@ -794,6 +820,8 @@ module smb_scheduler #(
       ctl_group_reg       <= ctl_group_next;
       ctl_prog_reg        <= ctl_prog_next;
       ctl_tp_reg          <= ctl_tp_next;
+      ctl_ecc_reg         <= ctl_ecc_next;
+      ctl_ecc_corr_reg    <= ctl_ecc_corr_next;
       ctl_lanes_reg       <= ctl_lanes_next;
       ctrl_weight_reg     <= ctrl_weight_next;
       ctrl_run_reg        <= ctrl_run_next;
@@ -811,12 +839,14 @@ module smb_scheduler #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign ctl_start   = start_reg;
-  assign ctl_group   = ctl_group_reg;
-  assign ctl_prog    = ctl_prog_reg;
-  assign ctl_tp      = ctl_tp_reg;
-  assign ctl_lane_en = ctl_lanes_reg;
-  assign ctl_abort   = ctl_abort_reg;
+  assign ctl_start    = start_reg;
+  assign ctl_group    = ctl_group_reg;
+  assign ctl_prog     = ctl_prog_reg;
+  assign ctl_tp       = ctl_tp_reg;
+  assign ctl_ecc      = ctl_ecc_reg;
+  assign ctl_ecc_corr = ctl_ecc_corr_reg;
+  assign ctl_lane_en  = ctl_lanes_reg;
+  assign ctl_abort    = ctl_abort_reg;
 
   assign inst_test_active = test_active_reg;
   assign inst_test_sel    = test_sel_reg;
