@@ -9,8 +9,11 @@
 // zero on its bus and tags and never becomes active.
 /* verilator lint_off UNUSEDPARAM */
 module smb_controller #(
-    parameter                       CTRL_ID = 0,
-    parameter [`SMB_NUM_SHAPES-1:0] LANES   = {`SMB_NUM_SHAPES{1'b1}}
+    parameter CTRL_ID = 0,
+    parameter [`SMB_NUM_SHAPES-1:0] LANES = {`SMB_NUM_SHAPES{1'b1}},
+    // derived, check bits of lanes A and B
+    parameter CHK_W_A = `SMB_ECC_CHECK_W * `SMB_SLOTS(`SMB_ECC_WORDS(`SMB_A_DATA_W)),
+    parameter CHK_W_B = `SMB_ECC_CHECK_W * `SMB_SLOTS(`SMB_ECC_WORDS(`SMB_B_DATA_W))
 ) (
     /* verilator lint_on UNUSEDPARAM */
     input  wire                                             clk,
@@ -21,6 +24,8 @@ module smb_controller #(
     input  wire [                          `SMB_PROG_W-1:0] start_prog,
     input  wire [                      `SMB_NUM_SHAPES-1:0] start_lane_en,
     input  wire                                             start_tp,
+    input  wire                                             start_ecc,
+    input  wire                                             start_ecc_corr,
     // The port keeps the name used by the scheduler and the top level, which
     // lint reports because abort is also a C library function.
     /* verilator lint_off SYMRSVDWORD */
@@ -65,6 +70,9 @@ module smb_controller #(
     output wire                                             m_lane_a_tp,
     output wire                                             m_lane_a_sig_load,
     output wire                                             m_lane_a_sig_check,
+    output wire                                             m_lane_a_ecc,
+    output wire                                             m_lane_a_ecc_corr,
+    output wire [                              CHK_W_A-1:0] m_lane_a_chk,
     // lane bus, shape B
     output wire                                             m_lane_b_valid,
     output wire                                             m_lane_b_we,
@@ -77,6 +85,9 @@ module smb_controller #(
     output wire                                             m_lane_b_tp,
     output wire                                             m_lane_b_sig_load,
     output wire                                             m_lane_b_sig_check,
+    output wire                                             m_lane_b_ecc,
+    output wire                                             m_lane_b_ecc_corr,
+    output wire [                              CHK_W_B-1:0] m_lane_b_chk,
     // lane bus, shape C
     output wire                                             m_lane_c_valid,
     output wire                                             m_lane_c_we,
@@ -316,13 +327,16 @@ module smb_controller #(
           .COL_BITS      (`SMB_A_COL_BITS),
           .HAS_SPARE     (1),
           .SPARE_ROW_BITS(1),
-          .BG_LIST_W     (BG_LIST_W)
+          .BG_LIST_W     (BG_LIST_W),
+          .ECC_WORDS     (`SMB_ECC_WORDS(`SMB_A_DATA_W))
       ) u_lane_a (
           .clk             (clk),
           .rst_n           (rst_n),
           .init            (start_accept),
           .lane_en         (start_lane_en[`SMB_SHAPE_A]),
           .transparent     (start_tp),
+          .ecc             (start_ecc),
+          .ecc_corr        (start_ecc_corr),
           .abort           (lane_abort),
           .defer           (lane_defer),
           .tag_drop        (tag_drop),
@@ -349,6 +363,9 @@ module smb_controller #(
           .m_lane_tp       (m_lane_a_tp),
           .m_lane_sig_load (m_lane_a_sig_load),
           .m_lane_sig_check(m_lane_a_sig_check),
+          .m_lane_ecc      (m_lane_a_ecc),
+          .m_lane_ecc_corr (m_lane_a_ecc_corr),
+          .m_lane_chk      (m_lane_a_chk),
           .m_lane_rd_en    (rd_en),
           .m_lane_rd_addr  (rd_addr),
           .m_lane_rd_x_even(rd_x_even),
@@ -379,6 +396,9 @@ module smb_controller #(
       assign m_lane_a_tp                     = 1'b0;
       assign m_lane_a_sig_load               = 1'b0;
       assign m_lane_a_sig_check              = 1'b0;
+      assign m_lane_a_ecc                    = 1'b0;
+      assign m_lane_a_ecc_corr               = 1'b0;
+      assign m_lane_a_chk                    = {CHK_W_A{1'b0}};
       assign m_tag_a_valid                   = 1'b0;
       assign m_tag_a_pass                    = 1'b0;
       assign m_tag_a_bg                      = {`SMB_BG_IDX_W{1'b0}};
@@ -412,13 +432,16 @@ module smb_controller #(
           .COL_BITS      (`SMB_B_COL_BITS),
           .HAS_SPARE     (1),
           .SPARE_ROW_BITS(0),
-          .BG_LIST_W     (BG_LIST_W)
+          .BG_LIST_W     (BG_LIST_W),
+          .ECC_WORDS     (`SMB_ECC_WORDS(`SMB_B_DATA_W))
       ) u_lane_b (
           .clk             (clk),
           .rst_n           (rst_n),
           .init            (start_accept),
           .lane_en         (start_lane_en[`SMB_SHAPE_B]),
           .transparent     (start_tp),
+          .ecc             (start_ecc),
+          .ecc_corr        (start_ecc_corr),
           .abort           (lane_abort),
           .defer           (lane_defer),
           .tag_drop        (tag_drop),
@@ -445,6 +468,9 @@ module smb_controller #(
           .m_lane_tp       (m_lane_b_tp),
           .m_lane_sig_load (m_lane_b_sig_load),
           .m_lane_sig_check(m_lane_b_sig_check),
+          .m_lane_ecc      (m_lane_b_ecc),
+          .m_lane_ecc_corr (m_lane_b_ecc_corr),
+          .m_lane_chk      (m_lane_b_chk),
           .m_lane_rd_en    (rd_en),
           .m_lane_rd_addr  (rd_addr),
           .m_lane_rd_x_even(rd_x_even),
@@ -475,6 +501,9 @@ module smb_controller #(
       assign m_lane_b_tp                     = 1'b0;
       assign m_lane_b_sig_load               = 1'b0;
       assign m_lane_b_sig_check              = 1'b0;
+      assign m_lane_b_ecc                    = 1'b0;
+      assign m_lane_b_ecc_corr               = 1'b0;
+      assign m_lane_b_chk                    = {CHK_W_B{1'b0}};
       assign m_tag_b_valid                   = 1'b0;
       assign m_tag_b_pass                    = 1'b0;
       assign m_tag_b_bg                      = {`SMB_BG_IDX_W{1'b0}};
@@ -495,6 +524,13 @@ module smb_controller #(
 
   generate
     if (LANES[`SMB_SHAPE_C]) begin : g_lane_c
+      // no code words
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                        lane_ecc;
+      wire                        lane_ecc_corr;
+      wire [`SMB_ECC_CHECK_W-1:0] lane_chk;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       smb_ctrl_lane #(
           .ADDR_W        (`SMB_C_ADDR_W),
           .COL_BITS      (`SMB_C_COL_BITS),
@@ -508,6 +544,8 @@ module smb_controller #(
           .init            (start_accept),
           .lane_en         (start_lane_en[`SMB_SHAPE_C]),
           .transparent     (start_tp),
+          .ecc             (1'b0),
+          .ecc_corr        (1'b0),
           .abort           (lane_abort),
           .defer           (lane_defer),
           .tag_drop        (tag_drop),
@@ -534,6 +572,9 @@ module smb_controller #(
           .m_lane_tp       (m_lane_c_tp),
           .m_lane_sig_load (m_lane_c_sig_load),
           .m_lane_sig_check(m_lane_c_sig_check),
+          .m_lane_ecc      (lane_ecc),
+          .m_lane_ecc_corr (lane_ecc_corr),
+          .m_lane_chk      (lane_chk),
           .m_lane_rd_en    (m_lane_c_rd_en),
           .m_lane_rd_addr  (m_lane_c_rd_addr),
           .m_lane_rd_x_even(m_lane_c_rd_x_even),
@@ -590,13 +631,16 @@ module smb_controller #(
     if (LANES[`SMB_SHAPE_D]) begin : g_lane_d
       // one read port, so no concurrent read, and never transparent
       /* verilator lint_off UNUSEDSIGNAL */
-      wire                     rd_en;
-      wire [`SMB_D_ADDR_W-1:0] rd_addr;
-      wire                     rd_x_even;
-      wire                     rd_x_odd;
-      wire                     lane_tp;
-      wire                     sig_load;
-      wire                     sig_check;
+      wire                        rd_en;
+      wire [   `SMB_D_ADDR_W-1:0] rd_addr;
+      wire                        rd_x_even;
+      wire                        rd_x_odd;
+      wire                        lane_tp;
+      wire                        sig_load;
+      wire                        sig_check;
+      wire                        lane_ecc;
+      wire                        lane_ecc_corr;
+      wire [`SMB_ECC_CHECK_W-1:0] lane_chk;
       /* verilator lint_on UNUSEDSIGNAL */
 
       smb_ctrl_lane #(
@@ -611,6 +655,8 @@ module smb_controller #(
           .init            (start_accept),
           .lane_en         (start_lane_en[`SMB_SHAPE_D]),
           .transparent     (1'b0),
+          .ecc             (1'b0),
+          .ecc_corr        (1'b0),
           .abort           (lane_abort),
           .defer           (lane_defer),
           .tag_drop        (tag_drop),
@@ -637,6 +683,9 @@ module smb_controller #(
           .m_lane_tp       (lane_tp),
           .m_lane_sig_load (sig_load),
           .m_lane_sig_check(sig_check),
+          .m_lane_ecc      (lane_ecc),
+          .m_lane_ecc_corr (lane_ecc_corr),
+          .m_lane_chk      (lane_chk),
           .m_lane_rd_en    (rd_en),
           .m_lane_rd_addr  (rd_addr),
           .m_lane_rd_x_even(rd_x_even),

@@ -10,7 +10,10 @@ module smb_ctrl_lane #(
     parameter HAS_SPARE      = 1,
     parameter SPARE_ROW_BITS = 1,
     parameter BG_LIST_W      = 32,
-    parameter TWO_PORT       = 0
+    parameter TWO_PORT       = 0,
+    parameter ECC_WORDS      = 0,
+    // derived, check bits of the lane
+    parameter CHK_W          = `SMB_ECC_CHECK_W * `SMB_SLOTS(ECC_WORDS)
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -18,6 +21,8 @@ module smb_ctrl_lane #(
     input  wire                       init,
     input  wire                       lane_en,
     input  wire                       transparent,
+    input  wire                       ecc,
+    input  wire                       ecc_corr,
     input  wire                       abort,
     input  wire                       defer,
     input  wire                       tag_drop,
@@ -50,6 +55,9 @@ module smb_ctrl_lane #(
     output wire                       m_lane_tp,
     output wire                       m_lane_sig_load,
     output wire                       m_lane_sig_check,
+    output wire                       m_lane_ecc,
+    output wire                       m_lane_ecc_corr,
+    output wire [          CHK_W-1:0] m_lane_chk,
     output wire                       m_lane_rd_en,
     output wire [         ADDR_W-1:0] m_lane_rd_addr,
     output wire                       m_lane_rd_x_even,
@@ -95,6 +103,25 @@ module smb_ctrl_lane #(
       scr_row_reg        <= topo[`SMB_TOPO_SCR_ROW];
       scr_col_reg        <= topo[`SMB_TOPO_SCR_COL];
       word_last_main_reg <= ~(ONES << main_bits);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // ECC group
+  // --------------------------------------------------------------------------
+  // A shape without code words never runs as an ECC lane.
+  localparam HAS_ECC = (ECC_WORDS > 0);
+
+  reg lane_ecc_reg;
+  reg lane_ecc_corr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane_ecc_reg      <= 1'b0;
+      lane_ecc_corr_reg <= 1'b0;
+    end else if (init) begin
+      lane_ecc_reg      <= HAS_ECC & lane_en & ecc;
+      lane_ecc_corr_reg <= HAS_ECC & lane_en & ecc & ecc_corr;
     end
   end
 
@@ -260,7 +287,8 @@ module smb_ctrl_lane #(
   smb_data_gen #(
       .ADDR_W   (ADDR_W),
       .BG_LIST_W(BG_LIST_W),
-      .TWO_PORT (TWO_PORT)
+      .TWO_PORT (TWO_PORT),
+      .ECC_WORDS(ECC_WORDS)
   ) u_data_gen (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -274,6 +302,7 @@ module smb_ctrl_lane #(
       .scr_col           (scr_col_reg),
       .solid_only        (solid_only),
       .transparent       (lane_tp),
+      .ecc               (lane_ecc_reg),
       .stage2_valid      (stage2_valid),
       .stage2_we         (stage2_we),
       .stage2_invert     (stage2_invert),
@@ -300,6 +329,7 @@ module smb_ctrl_lane #(
       .issue_x_even      (m_lane_x_even),
       .issue_x_odd       (m_lane_x_odd),
       .issue_lfsr        (m_lane_lfsr),
+      .issue_chk         (m_lane_chk),
       .issue_pass        (issue_pass),
       .issue_bg          (issue_bg),
       .issue_instr       (issue_instr),
@@ -326,6 +356,9 @@ module smb_ctrl_lane #(
   assign m_lane_tp        = m_lane_valid & lane_tp;
   assign m_lane_sig_load  = issue_pass_end & marker_live;
   assign m_lane_sig_check = issue_main_end & marker_live;
+
+  assign m_lane_ecc       = m_lane_valid & lane_ecc_reg;
+  assign m_lane_ecc_corr  = m_lane_valid & lane_ecc_corr_reg;
 
   // --------------------------------------------------------------------------
   // Tag line

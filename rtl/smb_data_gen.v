@@ -2,11 +2,15 @@
 // smb_data_gen.v : lane data code, LFSR and issue register
 // ============================================================================
 `include "smb_defs.vh"
+`include "smb_ecc_h.vh"
 
 module smb_data_gen #(
     parameter ADDR_W    = 13,
     parameter BG_LIST_W = 32,
-    parameter TWO_PORT  = 0
+    parameter TWO_PORT  = 0,
+    parameter ECC_WORDS = 0,
+    // derived, check bits of the lane
+    parameter CHK_W     = `SMB_ECC_CHECK_W * `SMB_SLOTS(ECC_WORDS)
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -21,6 +25,7 @@ module smb_data_gen #(
     input  wire                      scr_col,
     input  wire                      solid_only,
     input  wire                      transparent,
+    input  wire                      ecc,
     // address stage
     input  wire                      stage2_valid,
     input  wire                      stage2_we,
@@ -49,6 +54,7 @@ module smb_data_gen #(
     output wire                      issue_x_even,
     output wire                      issue_x_odd,
     output wire [   `SMB_LFSR_W-1:0] issue_lfsr,
+    output wire [         CHK_W-1:0] issue_chk,
     output wire                      issue_pass,
     output wire [ `SMB_BG_IDX_W-1:0] issue_bg,
     output wire [`SMB_UC_ADDR_W-1:0] issue_instr,
@@ -141,6 +147,79 @@ module smb_data_gen #(
   wire lfsr_kind = (kind == `SMB_BG_LFSR);
 
   // --------------------------------------------------------------------------
+  // Check bits
+  // --------------------------------------------------------------------------
+  localparam CW = `SMB_ECC_CHECK_W;
+  localparam NW = `SMB_SLOTS(ECC_WORDS);
+  localparam DATA_BITS = `SMB_ECC_DATA_BITS;
+  localparam WORD_BITS = `SMB_ECC_WORD_W;
+  localparam [WORD_BITS*CW-1:0] ECC_H = `SMB_ECC_H;
+
+  // encoding of the data word with only the even (parity 0) or only the odd
+  // (parity 1) data bits set
+  function [CW-1:0] parity_check;
+    input [WORD_BITS*CW-1:0] h;
+    input parity;
+    integer j;
+    begin
+      parity_check = {CW{1'b0}};
+      for (j = 0; j < DATA_BITS; j = j + 1) begin
+        if (j[0] == parity) begin
+          parity_check = parity_check ^ h[j*CW+:CW];
+        end
+      end
+    end
+  endfunction
+
+  // Bit k of mask w*CW+i selects L[k] into check bit i of code word w, whose
+  // data bit j carries L[(WORD_BITS*w + j) mod LW].
+  function [CHK_W*LW-1:0] lfsr_masks;
+    input [WORD_BITS*CW-1:0] h;
+    integer w;
+    integer j;
+    integer i;
+    integer k;
+    begin
+      lfsr_masks = {(CHK_W * LW) {1'b0}};
+      for (w = 0; w < NW; w = w + 1) begin
+        for (j = 0; j < DATA_BITS; j = j + 1) begin
+          k = (WORD_BITS * w + j) % LW;
+          for (i = 0; i < CW; i = i + 1) begin
+            lfsr_masks[(w*CW+i)*LW+k] = lfsr_masks[(w*CW+i)*LW+k] ^ h[j*CW+i];
+          end
+        end
+      end
+    end
+  endfunction
+
+  localparam [CW-1:0] CHK_EVEN = parity_check(ECC_H, 1'b0);
+  localparam [CW-1:0] CHK_ODD = parity_check(ECC_H, 1'b1);
+  localparam [CHK_W*LW-1:0] LFSR_MASKS = lfsr_masks(ECC_H);
+
+  function [CHK_W-1:0] lfsr_check;
+    input [LW-1:0] word;
+    integer b;
+    begin
+      lfsr_check = {CHK_W{1'b0}};
+      for (b = 0; b < CHK_W; b = b + 1) begin
+        lfsr_check[b] = ^(word & LFSR_MASKS[b*LW+:LW]);
+      end
+    end
+  endfunction
+
+  // G(L) follows every load of the LFSR word, so the issue register sees
+  // only an AND-XOR of the data code with it.
+  reg [CHK_W-1:0] lfsr_chk_reg;
+
+  wire [LW-1:0] lfsr_load = (init | stage2_pass_end) ? lfsr_start : lfsr_step;
+
+  always @(posedge clk) begin
+    if (init | (~stall & (stage2_pass_end | stage2_loop_step))) begin
+      lfsr_chk_reg <= lfsr_check(lfsr_load);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Issue register
   // --------------------------------------------------------------------------
   reg issue_valid_reg;
@@ -157,6 +236,15 @@ module smb_data_gen #(
   reg [`SMB_OP_IDX_W-1:0] issue_index_reg;
   reg issue_pass_end_reg;
   reg issue_main_end_reg;
+  reg [CHK_W-1:0] issue_chk_reg;
+
+  wire issue_lfsr_sel_next = lfsr_kind & (~transparent | stage2_invert);
+  wire issue_x_even_next = transparent ? pattern_even : (code_even ^ stage2_invert);
+  wire issue_x_odd_next = transparent ? pattern_odd : (code_odd ^ stage2_invert);
+
+  wire [CHK_W-1:0] issue_chk_next = {NW{{CW{issue_x_even_next}} & CHK_EVEN}} ^
+                                    {NW{{CW{issue_x_odd_next}} & CHK_ODD}} ^
+                                    ({CHK_W{issue_lfsr_sel_next}} & lfsr_chk_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -179,14 +267,23 @@ module smb_data_gen #(
       issue_we_reg       <= stage2_we;
       issue_spare_reg    <= (stage2_pass == `SMB_PASS_SPARE);
       issue_addr_reg     <= stage2_addr;
-      issue_lfsr_sel_reg <= lfsr_kind & (~transparent | stage2_invert);
-      issue_x_even_reg   <= transparent ? pattern_even : (code_even ^ stage2_invert);
-      issue_x_odd_reg    <= transparent ? pattern_odd : (code_odd ^ stage2_invert);
+      issue_lfsr_sel_reg <= issue_lfsr_sel_next;
+      issue_x_even_reg   <= issue_x_even_next;
+      issue_x_odd_reg    <= issue_x_odd_next;
       issue_lfsr_reg     <= lfsr_reg;
       issue_pass_reg     <= stage2_pass;
       issue_bg_reg       <= stage2_bg;
       issue_instr_reg    <= stage2_instr;
       issue_index_reg    <= stage2_index;
+    end
+  end
+
+  // Reset so that a lane outside an ECC group never shows stale check bits.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_chk_reg <= {CHK_W{1'b0}};
+    end else if (~stall) begin
+      issue_chk_reg <= {CHK_W{ecc}} & issue_chk_next;
     end
   end
 
@@ -198,6 +295,7 @@ module smb_data_gen #(
   assign issue_x_even   = issue_x_even_reg;
   assign issue_x_odd    = issue_x_odd_reg;
   assign issue_lfsr     = issue_lfsr_reg;
+  assign issue_chk      = issue_chk_reg;
   assign issue_pass     = issue_pass_reg;
   assign issue_bg       = issue_bg_reg;
   assign issue_instr    = issue_instr_reg;
