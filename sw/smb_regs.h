@@ -84,6 +84,9 @@
 #define SMB_PROG_TWO_PORT       3u
 /* transparent in-field test, refused with SMB_PROG_TWO_PORT */
 #define SMB_GCFG_TRANSPARENT    (1u << 8)
+/* ECC-aware test of shapes A and B, ECC_CORRECT is refused without ECC */
+#define SMB_GCFG_ECC            (1u << 9)
+#define SMB_GCFG_ECC_CORRECT    (1u << 10)
 
 #define SMB_ICFG(group, weight) (1u | (((uint32_t)(group) & 0xFu) << 4) | \
                                  (((uint32_t)(weight) & 0xFFu) << 8))
@@ -220,6 +223,30 @@
 #define SMB_EXP_SIG_HI(r)       (0x0C04u + 0x10u * (uint32_t)(r))
 #define SMB_SIG_LO(r)           (0x0C08u + 0x10u * (uint32_t)(r))
 #define SMB_SIG_HI(r)           (0x0C0Cu + 0x10u * (uint32_t)(r))
+
+/* ---------------------------------------------------------------------------
+ * ECC block, i = instance number, read-only
+ * --------------------------------------------------------------------------- */
+#define SMB_ECC_BASE(i)         (0x0500u + 0x10u * (uint32_t)(i))
+#define SMB_ECC_COUNT(i)        (SMB_ECC_BASE(i) + 0x00u)
+#define SMB_ECC_CAPTURE(i)      (SMB_ECC_BASE(i) + 0x04u)
+#define SMB_ECC_SYNDROME(i)     (SMB_ECC_BASE(i) + 0x08u)
+#define SMB_ECC_TOLERATED(i)    (SMB_ECC_BASE(i) + 0x0Cu)
+
+#define SMB_ECC_CORR(v)         ((v) & 0xFFFFu)
+#define SMB_ECC_UNCORR(v)       (((v) >> 16) & 0xFFFFu)
+
+#define SMB_ECC_CAPT_ADDR(v)    ((v) & 0x1FFFu)
+#define SMB_ECC_CAPT_PASS       (1u << 13)
+#define SMB_ECC_CAPT_CLASS(v, w) (((v) >> (16 + 2 * (w))) & 0x3u)
+#define SMB_ECC_CAPT_VALID      (1u << 31)
+
+#define SMB_ECC_SYN(v, w)       (((v) >> (8 * (w))) & 0xFFu)
+#define SMB_ECC_TOL_COUNT(v)    ((v) & 0x7u)
+
+#define SMB_ECC_CLEAN           0u
+#define SMB_ECC_CORRECTABLE     1u
+#define SMB_ECC_UNCORRECTABLE   2u
 
 /* ---------------------------------------------------------------------------
  * Fuse image
