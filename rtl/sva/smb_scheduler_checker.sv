@@ -16,6 +16,8 @@ module smb_scheduler_checker #(
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_enable,
     input wire [            `SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl,
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_tp,
+    input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc,
+    input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr,
     input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
     input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
@@ -23,6 +25,8 @@ module smb_scheduler_checker #(
     input wire [                               NUM_CTRL-1:0] ctl_start,
     input wire [                  NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
     input wire [                               NUM_CTRL-1:0] ctl_tp,
+    input wire [                               NUM_CTRL-1:0] ctl_ecc,
+    input wire [                               NUM_CTRL-1:0] ctl_ecc_corr,
     input wire [               NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
     input wire                                               ctl_abort,
     input wire [                               NUM_CTRL-1:0] ctl_busy,
@@ -212,6 +216,16 @@ module smb_scheduler_checker #(
       assert property (@(posedge clk) disable iff (!rst_n)
           ctl_start[gc] |-> ctl_tp[gc] == cfg_group_tp[start_group]);
 
+      a_start_ecc :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctl_start[gc] |-> ctl_ecc[gc] == cfg_group_ecc[start_group] &&
+                            ctl_ecc_corr[gc] == cfg_group_ecc_corr[start_group]);
+
+      // the start fields stay with the controller until its next start
+      a_start_fields_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctl_start[gc] || $stable({ctl_tp[gc], ctl_ecc[gc], ctl_ecc_corr[gc]}));
+
       a_done_reported :
       assert property (@(posedge clk) disable iff (!rst_n)
           ctl_done[gc] && !ctl_error[gc] && outstanding_reg[gc] && !ctl_start[gc] && run_busy
@@ -353,6 +367,8 @@ bind smb_scheduler smb_scheduler_checker #(
     .cfg_group_enable(cfg_group_enable),
     .cfg_group_ctrl  (cfg_group_ctrl),
     .cfg_group_tp    (cfg_group_tp),
+    .cfg_group_ecc   (cfg_group_ecc),
+    .cfg_group_ecc_corr(cfg_group_ecc_corr),
     .cfg_inst_en     (cfg_inst_en),
     .cfg_inst_group  (cfg_inst_group),
     .cfg_inst_weight (cfg_inst_weight),
@@ -360,6 +376,8 @@ bind smb_scheduler smb_scheduler_checker #(
     .ctl_start       (ctl_start),
     .ctl_group       (ctl_group),
     .ctl_tp          (ctl_tp),
+    .ctl_ecc         (ctl_ecc),
+    .ctl_ecc_corr    (ctl_ecc_corr),
     .ctl_lane_en     (ctl_lane_en),
     .ctl_abort       (ctl_abort),
     .ctl_busy        (ctl_busy),

@@ -330,6 +330,9 @@ void SchedModel::observe(uint64_t n, const PortView& v) {
       error(n, format("group %d lanes %x, expected %x", g, v.ctl_lane_en[c], cfg_->group_lanes(g)));
     if (v.ctl_prog[c] != cfg_->group_prog[g]) error(n, format("group %d program wrong", g));
     if ((bool)(v.ctl_tp >> c & 1) != cfg_->group_tp[g]) error(n, format("group %d TRANSPARENT wrong", g));
+    if ((bool)(v.ctl_ecc >> c & 1) != cfg_->group_ecc[g]) error(n, format("group %d ECC wrong", g));
+    if ((bool)(v.ctl_ecc_corr >> c & 1) != cfg_->group_ecc_corr[g])
+      error(n, format("group %d ECC_CORRECT wrong", g));
     for (int h = 0; h < g; ++h)
       if ((runnable_set_ >> h & 1) && cfg_->group_ctrl[h] == c && !(done_ >> h & 1))
         error(n, format("group %d started before group %d on controller %d", g, h, c));

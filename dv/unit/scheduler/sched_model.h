@@ -21,6 +21,8 @@ struct SchedConfig {
   int group_ctrl[kGroups] = {};
   int group_prog[kGroups] = {};
   bool group_tp[kGroups] = {};
+  bool group_ecc[kGroups] = {};
+  bool group_ecc_corr[kGroups] = {};
   std::vector<bool> inst_en;
   std::vector<int> inst_group;
   std::vector<int> inst_weight;
@@ -39,7 +41,7 @@ struct PortView {
   std::vector<bool> inst_fail, inst_spare_fail;
   unsigned ctl_busy = 0, ctl_done = 0, ctl_error = 0, ctl_defer = 0;
 
-  unsigned ctl_start = 0, ctl_tp = 0;
+  unsigned ctl_start = 0, ctl_tp = 0, ctl_ecc = 0, ctl_ecc_corr = 0;
   int ctl_group[kCtrls] = {}, ctl_prog[kCtrls] = {};
   unsigned ctl_lane_en[kCtrls] = {};
   bool ctl_abort = false;

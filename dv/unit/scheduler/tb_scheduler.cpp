@@ -100,12 +100,20 @@ class Harness {
     cfg.group_ctrl[g] = ctrl;
     cfg.group_prog[g] = prog;
     cfg.group_tp[g] = tp;
+    cfg.group_ecc[g] = false;
+    cfg.group_ecc_corr[g] = false;
     rule_error[g] = false;
+  }
+  void ecc_group(int g, bool correct) {
+    cfg.group_ecc[g] = true;
+    cfg.group_ecc_corr[g] = correct;
   }
   void clear_config() {
     cfg.enable = 0;
     for (int g = 0; g < kGroups; ++g) {
       cfg.group_tp[g] = false;
+      cfg.group_ecc[g] = false;
+      cfg.group_ecc_corr[g] = false;
       rule_error[g] = false;
     }
     for (int i = 0; i < ni; ++i) cfg.inst_en[i] = false;
@@ -185,6 +193,8 @@ class Harness {
       put_bits(t.cfg_group_ctrl, 2 * g, 2, cfg.group_ctrl[g]);
       put_bits(t.cfg_group_prog, 2 * g, 2, cfg.group_prog[g]);
       put_bits(t.cfg_group_tp, g, 1, cfg.group_tp[g]);
+      put_bits(t.cfg_group_ecc, g, 1, cfg.group_ecc[g]);
+      put_bits(t.cfg_group_ecc_corr, g, 1, cfg.group_ecc_corr[g]);
     }
     for (int i = 0; i < ni; ++i) {
       put_bits(t.cfg_inst_en, i, 1, cfg.inst_en[i]);
@@ -225,6 +235,8 @@ class Harness {
     v.ctl_defer = t.ctl_defer;
     v.ctl_start = t.ctl_start;
     v.ctl_tp = t.ctl_tp;
+    v.ctl_ecc = t.ctl_ecc;
+    v.ctl_ecc_corr = t.ctl_ecc_corr;
     for (int c = 0; c < kCtrls; ++c) {
       v.ctl_group[c] = (int)get_bits(t.ctl_group, 4 * c, 4);
       v.ctl_prog[c] = (int)get_bits(t.ctl_prog, 2 * c, 2);
@@ -385,6 +397,26 @@ static void test_concurrent(Harness& h) {
   expect_order(h, {0, 1, 2, 3});
   h.check(h.model.min_start_spacing() == 2, "spacing %lld", (long long)h.model.min_start_spacing());
   std::printf("  admission spacing %lld cycles\n", (long long)h.model.min_start_spacing());
+}
+
+// Every combination of ECC and ECC_CORRECT, with and without TRANSPARENT, on
+// the controllers in turn, and a second run that swaps them, so a start never
+// keeps the bits of the group before it.
+static void test_ecc_fields(Harness& h) {
+  const bool ecc[] = {false, true, true, true};
+  const bool corr[] = {false, false, true, true};
+  for (int run = 0; run < 2; ++run) {
+    h.clear_config();
+    for (int g = 0; g < 4; ++g) {
+      const int k = run == 0 ? g : 3 - g;
+      h.group(g, g, 0, k == 3);
+      if (ecc[k]) h.ecc_group(g, corr[k]);
+      h.add(g, g, 20);
+      h.duration[g] = 40;
+    }
+    invoke_and_finish(h);
+  }
+  expect_order(h, {0, 1, 2, 3, 0, 1, 2, 3});
 }
 
 static void test_banked(Harness& h) {
@@ -805,6 +837,9 @@ static void random_runs(Harness& h, int runs, int busy_tail_max, bool transparen
         h.cfg.group_tp[g] = rng() % 2;
         h.rule_error[g] = h.cfg.group_tp[g] && rng() % 4 == 0;
       }
+      // The ECC bits follow from the run and group numbers, which leaves the
+      // random stream of the other fields as it was.
+      if ((r + 3 * g) % 4 >= 2) h.ecc_group(g, (r + g) % 2 == 1);
     }
     for (int i = 0; i < h.ni; ++i) {
       if (rng() % 4 == 0) continue;
@@ -855,6 +890,7 @@ int main(int argc, char** argv) {
   std::vector<Test> tests = {
       {"single_group", test_single_group},
       {"concurrent", test_concurrent},
+      {"ecc_fields", test_ecc_fields},
       {"banked", test_banked},
       {"budget_contention", test_budget_contention},
       {"error_and_empty", test_error_and_empty},
