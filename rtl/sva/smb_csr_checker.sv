@@ -8,7 +8,8 @@ module smb_csr_checker #(
     parameter NUM_CTRL   = `SMB_NUM_CTRL,
     parameter CFG_W      = 1,
     parameter TOPO_W     = 12,
-    parameter BG_COUNT_W = 4
+    parameter BG_COUNT_W = 4,
+    parameter GCFG_W     = 1
 ) (
     input wire                                   clk,
     input wire                                   rst_n,
@@ -31,6 +32,10 @@ module smb_csr_checker #(
     input wire [        NUM_CTRL*BG_COUNT_W-1:0] cfg_bg_count,
     input wire [`SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog,
     input wire [            `SMB_NUM_GROUPS-1:0] cfg_group_tp,
+    input wire [            `SMB_NUM_GROUPS-1:0] cfg_group_ecc,
+    input wire [            `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr,
+    input wire [                     GCFG_W-1:0] group_cfg,
+    input wire                                   group_cfg_refused,
     input wire [                   NUM_CTRL-1:0] ucode_rd_en,
     input wire                                   ucode_merge,
     input wire                                   ucode_write_accepted,
@@ -142,8 +147,15 @@ module smb_csr_checker #(
       a_no_transparent_two_port :
       assert property (!(cfg_group_tp[g] &&
                          cfg_group_prog[g*`SMB_PROG_W+:`SMB_PROG_W] == `SMB_PROG_TWO_PORT));
+
+      a_ecc_correct_needs_ecc :
+      assert property (!(cfg_group_ecc_corr[g] && !cfg_group_ecc[g]));
     end
   endgenerate
+
+  // a refused GROUP_CFG write leaves every field of every group as it was
+  a_group_cfg_refused_no_effect :
+  assert property (group_cfg_refused |=> $stable(group_cfg));
 
   genvar s;
   generate
@@ -161,11 +173,12 @@ endmodule
 // ============================================================================
 bind smb_csr smb_csr_checker #(
     .NUM_CTRL  (NUM_CTRL),
-    .CFG_W     (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (2 + `SMB_CTRL_W + `SMB_PROG_W) +
+    .CFG_W     (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (4 + `SMB_CTRL_W + `SMB_PROG_W) +
                 NI * (1 + `SMB_GROUP_W + `SMB_WEIGHT_W) +
                 NUM_CTRL * (BG_COUNT_W + BG_LIST_W + LFSR_W) + `SMB_NUM_SHAPES * TOPO_W),
     .TOPO_W    (TOPO_W),
-    .BG_COUNT_W(BG_COUNT_W)
+    .BG_COUNT_W(BG_COUNT_W),
+    .GCFG_W    (`SMB_NUM_GROUPS * (3 + `SMB_CTRL_W + `SMB_PROG_W))
 ) u_csr_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -186,6 +199,8 @@ bind smb_csr smb_csr_checker #(
       cfg_group_ctrl,
       cfg_group_prog,
       cfg_group_tp,
+      cfg_group_ecc,
+      cfg_group_ecc_corr,
       cfg_inst_en,
       cfg_inst_group,
       cfg_inst_weight,
@@ -198,6 +213,10 @@ bind smb_csr smb_csr_checker #(
     .cfg_bg_count(cfg_bg_count),
     .cfg_group_prog(cfg_group_prog),
     .cfg_group_tp(cfg_group_tp),
+    .cfg_group_ecc(cfg_group_ecc),
+    .cfg_group_ecc_corr(cfg_group_ecc_corr),
+    .group_cfg({cfg_group_ctrl, cfg_group_prog, cfg_group_tp, cfg_group_ecc, cfg_group_ecc_corr}),
+    .group_cfg_refused(s_cmd_valid & s_cmd_ready & s_cmd_write & hit_gcfg & write_err),
     .ucode_rd_en(ucode_rd_en),
     .ucode_merge(u_ucode.pend_write_reg),
     .ucode_write_accepted(s_cmd_valid & s_cmd_ready & s_cmd_write & (|ucode_rd_en)),
