@@ -11,3 +11,4 @@ rtl/sva/smb_tap_checker.sv
 rtl/sva/smb_top_checker.sv
 rtl/sva/smb_cover.sv
 rtl/sva/smb_two_port_checker.sv
+rtl/sva/smb_lane_ecc_checker.sv

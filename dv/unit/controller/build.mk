@@ -13,6 +13,7 @@ UNIT_VFLAGS := rtl/smb_controller.v \
                rtl/smb_data_gen.v \
                rtl/smb_march_rom.v \
                rtl/smb_ram_1r1w.v \
-               rtl/sva/smb_controller_checker.sv
+               rtl/sva/smb_controller_checker.sv \
+               rtl/sva/smb_lane_ecc_checker.sv
 UNIT_CPP    := dv/unit/controller/tb_controller.cpp
 UNIT_CFLAGS := -O2

@@ -161,6 +161,9 @@ struct Op {
   bool rd_x_even = false, rd_x_odd = false;
   // transparent lane flag on the lane bus
   bool tp = false;
+  // ECC qualifiers and check bits, lanes A and B only
+  bool ecc = false, ecc_corr = false;
+  uint32_t chk = 0;
   // model only
   int kind = 0;
   bool inv = false, rd_inv = false;
@@ -227,6 +230,52 @@ bool pattern_bit(const LaneCfg& cfg, uint32_t addr, int b, int kind, uint32_t lf
     case kLfsr: return ((lfsr >> (b % 32)) & 1) != 0;
     default: return true;
   }
+}
+
+// ----------------------------------------------------------------------------
+// Code words
+// ----------------------------------------------------------------------------
+// Data columns 0 to 63 of the parity-check matrix, as section 23.1 lists them.
+constexpr uint8_t kEccColumn[64] = {
+    0x07, 0x0b, 0x0d, 0x0e, 0x13, 0x15, 0x16, 0x19, 0x1a, 0x1c, 0x23, 0x25, 0x26, 0x29, 0x2a, 0x2c,
+    0x31, 0x32, 0x34, 0x38, 0x43, 0x45, 0x46, 0x49, 0x4a, 0x4c, 0x51, 0x52, 0x54, 0x58, 0x61, 0x62,
+    0x64, 0x68, 0x70, 0x83, 0x85, 0x86, 0x89, 0x8a, 0x8c, 0x91, 0x92, 0x94, 0x98, 0xa1, 0xa2, 0xa4,
+    0xa8, 0xb0, 0xc1, 0xc2, 0xc4, 0xc8, 0xd0, 0xe0, 0x1f, 0x3e, 0x7c, 0xf8, 0xf1, 0xe3, 0xc7, 0x8f};
+
+// Bytes of G_w(L) for L bits 0 to 31, as section 23.3 lists them.
+constexpr uint8_t kEccLfsrBytes[2][32] = {
+    {0x63, 0x63, 0x7d, 0x8d, 0x96, 0x93, 0x9f, 0x93, 0x96, 0x8d, 0xb1, 0xb1, 0xbe, 0x88, 0x88, 0x88,
+     0x99, 0x82, 0xf5, 0xfa, 0x87, 0x8d, 0x96, 0xa9, 0x55, 0x72, 0x2d, 0xaa, 0xa5, 0xbb, 0xa6, 0xed},
+    {0x55, 0x72, 0x2d, 0xaa, 0xa5, 0xbb, 0xa6, 0xed, 0x63, 0x63, 0x7d, 0x8d, 0x96, 0x93, 0x9f, 0x93,
+     0x96, 0x8d, 0xb1, 0xb1, 0xbe, 0x88, 0x88, 0x88, 0x99, 0x82, 0xf5, 0xfa, 0x87, 0x8d, 0x96, 0xa9}};
+
+// code words per macro word: data width 72 holds one and 144 two
+int ecc_words(int shape) {
+  const int data_w = kGeom[shape].macro_w - (shape < 2 ? 2 : 0);
+  return data_w == 72 ? 1 : data_w == 144 ? 2 : 0;
+}
+
+// Check bits of every code word of a word whose data bit b is bit(b).
+uint32_t ecc_encode(int shape, const std::function<bool(int)>& bit) {
+  uint32_t chk = 0;
+  for (int w = 0; w < ecc_words(shape); ++w) {
+    uint32_t c = 0;
+    for (int j = 0; j < 64; ++j)
+      if (bit(72 * w + j)) c ^= kEccColumn[j];
+    chk |= c << (8 * w);
+  }
+  return chk;
+}
+
+uint32_t ecc_lfsr_check(int shape, uint32_t lfsr) {
+  uint32_t chk = 0;
+  for (int w = 0; w < ecc_words(shape); ++w) {
+    uint32_t c = 0;
+    for (int k = 0; k < 32; ++k)
+      if ((lfsr >> k) & 1) c ^= kEccLfsrBytes[w][k];
+    chk |= c << (8 * w);
+  }
+  return chk;
 }
 
 // One lane, interpreted instruction by instruction. Cycles are offsets from
@@ -566,6 +615,8 @@ class Bench {
     dut->rst_n = 0;
     dut->start = 0;
     dut->start_tp = 0;
+    dut->start_ecc = 0;
+    dut->start_ecc_corr = 0;
     abort_pin() = 0;
     dut->hold_pin = 0;
     dut->sw_hold = 0;
@@ -595,6 +646,7 @@ class Bench {
     error_cycles.clear();
     stray_rd.clear();
     stray_marker.clear();
+    stray_ecc.clear();
   }
 
   ~Bench() {
@@ -647,9 +699,12 @@ class Bench {
   }
 
   // start pulse in the current cycle, returns its cycle
-  int64_t start(int prog, unsigned lanes, int group = 5, bool transparent = false) {
+  int64_t start(int prog, unsigned lanes, int group = 5, bool transparent = false, bool ecc = false,
+                bool ecc_corr = false) {
     dut->start = 1;
     dut->start_tp = transparent;
+    dut->start_ecc = ecc;
+    dut->start_ecc_corr = ecc_corr;
     dut->start_prog = prog;
     dut->start_lane_en = lanes;
     dut->start_group = group;
@@ -668,6 +723,7 @@ class Bench {
   std::vector<int64_t> sig_load[3], sig_check[3];  // marker END cycles at the pins
   std::vector<int64_t> stray_rd;      // lane C rd_en without a valid write
   std::vector<int64_t> stray_marker;  // lane_tp without an op, or a marker with one
+  std::vector<int64_t> stray_ecc;     // an ECC qualifier without an op
   std::map<int64_t, bool> defer_at;
   std::map<int64_t, bool> busy_at, paused_at, frozen_at;
   std::map<int64_t, uint32_t> status_at;
@@ -703,6 +759,8 @@ class Bench {
     marks(0, c, dut->m_lane_a_valid, dut->m_lane_a_tp, dut->m_lane_a_sig_load, dut->m_lane_a_sig_check);
     marks(1, c, dut->m_lane_b_valid, dut->m_lane_b_tp, dut->m_lane_b_sig_load, dut->m_lane_b_sig_check);
     marks(2, c, dut->m_lane_c_valid, dut->m_lane_c_tp, dut->m_lane_c_sig_load, dut->m_lane_c_sig_check);
+    ecc_fields(0, c, dut->m_lane_a_valid, dut->m_lane_a_ecc, dut->m_lane_a_ecc_corr, dut->m_lane_a_chk);
+    ecc_fields(1, c, dut->m_lane_b_valid, dut->m_lane_b_ecc, dut->m_lane_b_ecc_corr, dut->m_lane_b_chk);
     if (dut->done) done_cycles.push_back(c);
     if (dut->error) error_cycles.push_back(c);
     defer_at[c] = dut->defer;
@@ -717,6 +775,15 @@ class Bench {
     if ((tp && !valid) || (valid && (load || check))) stray_marker.push_back(c);
     if (load) sig_load[x].push_back(c + 1);
     if (check) sig_check[x].push_back(c + 1);
+  }
+
+  void ecc_fields(int x, int64_t c, bool valid, bool ecc, bool ecc_corr, uint32_t chk) {
+    if ((ecc || ecc_corr) && !valid) stray_ecc.push_back(c);
+    if (!valid) return;
+    Op& op = rec[x].back();
+    op.ecc = ecc;
+    op.ecc_corr = ecc_corr;
+    op.chk = chk;
   }
 
   // an op on the lane bus in cycle c is at the pins in c+1
@@ -852,6 +919,7 @@ struct Case {
   int64_t abort_rel = -1;
   bool exact = true;
   bool transparent = false;
+  bool ecc = false, ecc_corr = false;
 };
 
 Case base_case(int prog, unsigned lanes, int row_bits = 1) {
@@ -911,12 +979,38 @@ Outcome run_case(Case& c, int64_t lead = 3) {
   for (int64_t r : o.model.release) tb.release_cycles.insert(o.s + r);
   if (c.abort_rel >= 0) tb.abort_cycle = t + c.abort_rel;
 
-  tb.start(c.prog, c.lane_en, 5, c.transparent);
+  tb.start(c.prog, c.lane_en, 5, c.transparent, c.ecc, c.ecc_corr);
   const int64_t bound = o.s + std::max(o.model.end_max, o.model.error_t) + 64 +
                         int64_t(c.hold_rel.size() + c.sw_hold_rel.size()) +
                         (c.exact ? 0 : kFetchStall * o.model.executed);
   while (tb.cyc < bound) tb.step();
   return o;
+}
+
+// The check bits are the encoding of the data bits that the op writes or
+// expects (its pattern in a transparent lane), taken from the cell
+// definitions and the column table. The closed form of section 23.3 gives
+// them again from the LFSR word: zero for every other background, and for a
+// transparent lane zero on a true op.
+void check_ecc(const Case& c, const Op& exp, const Op& got, int x, size_t i) {
+  const std::string where = fmt("lane %s op %zu (model cycle %lld)", kGeom[x].name, i, (long long)exp.cycle);
+  const LaneCfg& cfg = c.lanes[x];
+  const bool ecc = c.ecc && ecc_words(x) > 0;
+  require(got.ecc == ecc, where + fmt(": lane_ecc %d expected %d", got.ecc, ecc));
+  require(got.ecc_corr == (ecc && c.ecc_corr), where + fmt(": lane_ecc_corr %d", got.ecc_corr));
+  if (!ecc) {
+    require(got.chk == 0, where + fmt(": lane_chk %04x outside an ECC group", got.chk));
+    return;
+  }
+  const uint32_t want = ecc_encode(x, [&](int b) {
+    return exp.tp ? pattern_bit(cfg, exp.addr, b, exp.kind, exp.lfsr, exp.inv)
+                  : pin_bit(cfg, exp.spare, exp.addr, b, exp.kind, exp.lfsr, exp.inv);
+  });
+  require(got.chk == want, where + fmt(": lane_chk %04x, the data bits encode to %04x (kind %d inv %d tp %d)",
+                                       got.chk, want, exp.kind, exp.inv, exp.tp));
+  const bool lfsr_term = exp.kind == kLfsr && (!exp.tp || exp.inv);
+  const uint32_t closed = lfsr_term ? ecc_lfsr_check(x, exp.lfsr) : 0;
+  require(got.chk == closed, where + fmt(": lane_chk %04x, section 23.3 gives %04x", got.chk, closed));
 }
 
 // Every lane bus op, every tag, busy and the done pulse against the model.
@@ -940,6 +1034,8 @@ void check_exact(Case& c, Outcome& o) {
     require(tb.rec[x].size() == exp.size(),
             fmt("lane %s: %zu ops at the pins, expected %zu", kGeom[x].name, tb.rec[x].size(), exp.size()));
     for (size_t i = 0; i < exp.size(); ++i) check_op(c.lanes[x], exp[i], tb.rec[x][i], x, i);
+    if (x < 2)
+      for (size_t i = 0; i < exp.size(); ++i) check_ecc(c, exp[i], tb.rec[x][i], x, i);
 
     // signature markers at the pins in the cycle of their END
     auto pin_of = [&](int64_t p) { return p < 0 ? int64_t(-1) : fm.bus(o.s + p - 1) + 1; };
@@ -959,6 +1055,8 @@ void check_exact(Case& c, Outcome& o) {
     }
     check_tags(tb, exp, x, check_at);
   }
+  require(tb.stray_ecc.empty(), fmt("lane_ecc or lane_ecc_corr without an op in cycle %lld",
+                                    (long long)(tb.stray_ecc.empty() ? 0 : tb.stray_ecc[0])));
   require(tb.stray_marker.empty(), fmt("lane_tp or a marker out of place in cycle %lld",
                                        (long long)(tb.stray_marker.empty() ? 0 : tb.stray_marker[0])));
 
@@ -2196,6 +2294,122 @@ TEST(tp_abort_pause_wait_loop) {
 }
 
 }  // namespace
+
+// ----------------------------------------------------------------------------
+// ECC-aware test
+// ----------------------------------------------------------------------------
+// The tables of sections 23.1 and 23.3 agree: G_w(L) of one set bit k is the
+// encoding of the data bits that carry L[k].
+TEST(ecc_tables) {
+  for (int shape = 0; shape < 2; ++shape) {
+    for (int k = 0; k < 32; ++k) {
+      const uint32_t direct = ecc_encode(shape, [&](int b) { return b % 32 == k; });
+      require(ecc_lfsr_check(shape, 1u << k) == direct, fmt("shape %s, L bit %d", kGeom[shape].name, k));
+    }
+    const uint32_t even = ecc_encode(shape, [](int b) { return (b & 1) == 0; });
+    const uint32_t odd = ecc_encode(shape, [](int b) { return (b & 1) == 1; });
+    require(even == 0 && odd == 0, fmt("shape %s: E %04x O %04x", kGeom[shape].name, even, odd));
+  }
+  require(ecc_words(0) == 1 && ecc_words(1) == 2 && ecc_words(2) == 0 && ecc_words(3) == 0, "code words per shape");
+}
+
+// Every background kind, two LFSR backgrounds among them, on all four lanes
+// with spare and main passes, under several topologies.
+TEST(ecc_march_cp_every_background) {
+  for (int combo = 0; combo < 4; ++combo) {
+    Case c = base_case(kMarchCp, 0xF, 2);
+    set_bgs(c, {kSolid, kLfsr, kChecker, kRowStripe, kColStripe, kLfsr}, 0x5EED0000u + uint32_t(combo) * 0x1357u);
+    for (auto& l : c.lanes) {
+      l.topo.twist = combo & 1;
+      l.topo.mirror = combo & 2;
+      l.topo.scr_row = combo & 1;
+      l.topo.scr_col = combo & 2;
+    }
+    c.ecc = true;
+    c.ecc_corr = combo & 1;
+    run_exact(c);
+  }
+}
+
+// The LFSR word over eight backgrounds, so seven taken LOOPs per pass, with
+// a zero seed and a seed with bit 31 set, and held cycles around the loops.
+TEST(ecc_lfsr_loops_and_holds) {
+  for (uint32_t seed : {0x00000000u, 0x80000001u}) {
+    Case c = base_case(kMarchCp, 0x3, 1);
+    set_bgs(c, {kLfsr, kLfsr, kLfsr, kLfsr, kLfsr, kLfsr, kLfsr, kLfsr}, seed);
+    c.ecc = true;
+    GroupResult g = model_case(c);
+    std::mt19937_64 rng(seed + 11);
+    for (int k = 0; k < 60; ++k) c.hold_rel.insert(int64_t(rng() % uint64_t(g.end_max + 20)));
+    Outcome o = run_case(c);
+    check_exact(c, o);
+    std::set<uint32_t> words;
+    for (const Op& op : o.tb->rec[1]) words.insert(op.lfsr);
+    require(words.size() == 8, fmt("seed %08x: %zu LFSR words on lane B", seed, words.size()));
+  }
+}
+
+// A user program whose LOOP is taken inside a pass, after a PAUSE.
+TEST(ecc_user_program) {
+  Case c = base_case(kUser, 0xF, 2);
+  set_bgs(c, {kLfsr, kChecker, kLfsr}, 0xC0FFEE11u);
+  c.ucode = {elem(0, false, {"w0", "r0"}, true), elem(2, true, {"r0", "w1", "r1"}), pause_word(8),
+             elem(1, false, {"r1", "w0"}), loop_word(), end_word()};
+  c.ecc = true;
+  c.ecc_corr = true;
+  c.exact = false;
+  Outcome o = run_case(c);
+  GroupResult g = o.model;
+  require(!o.tb->rec[0].empty() && !o.tb->rec[1].empty(), "no op on lanes A and B");
+  for (int x = 0; x < 2; ++x)
+    for (size_t i = 0; i < o.tb->rec[x].size() && i < g.ops[x].size(); ++i) {
+      Op e = g.ops[x][i];
+      e.cycle = o.tb->rec[x][i].cycle;
+      check_ecc(c, e, o.tb->rec[x][i], x, i);
+    }
+  require(o.tb->stray_ecc.empty(), "lane_ecc without an op");
+}
+
+// Transparent ECC groups, with and without ECC_CORRECT: the check bits
+// follow the pattern, so a true op and every prediction read carry zero.
+TEST(ecc_transparent) {
+  for (int combo = 0; combo < 4; ++combo) {
+    Case c = tp_case(kMarchCp, 0xF, 1 + combo % 2);
+    set_bgs(c, {kLfsr, kSolid, kChecker, kRowStripe, kColStripe, kLfsr}, 0xA5A50F0Fu + uint32_t(combo));
+    for (auto& l : c.lanes) {
+      l.topo.mirror = combo & 1;
+      l.topo.scr_row = combo & 2;
+    }
+    c.ecc = true;
+    c.ecc_corr = combo >= 2;
+    run_exact(c);
+  }
+}
+
+// An ECC group followed by a standard group on the same controller: the
+// second start clears the qualifiers and the check bits.
+TEST(ecc_then_standard_group) {
+  Case c = base_case(kMarchCp, 0xF, 1);
+  set_bgs(c, {kLfsr, kChecker}, 0x600DF00Du);
+  c.ecc = true;
+  c.ecc_corr = true;
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  Bench& tb = *o.tb;
+  while (tb.cyc < tb.done_cycles[0] + 1) tb.step();
+  tb.clear_records();
+  Case plain = c;
+  plain.ecc = false;
+  plain.ecc_corr = false;
+  Outcome again;
+  again.model = model_case(plain);
+  again.t = tb.cyc;
+  again.s = again.t + kStartToPin;
+  tb.start(kMarchCp, 0xF);
+  while (tb.cyc < again.s + again.model.end_max + 40) tb.step();
+  again.tb = std::move(o.tb);
+  check_exact(plain, again);
+}
 
 // ----------------------------------------------------------------------------
 // Runner
