@@ -16,6 +16,7 @@ rtl/smb_diag_log.v
 rtl/smb_ecc_count.v
 rtl/smb_ecc_decode.v
 rtl/smb_ecc_lowest.v
+rtl/smb_ecc_regs.v
 rtl/smb_ecc_syndrome.v
 rtl/smb_ecc_tolerate.v
 rtl/smb_fail_tree.v

@@ -183,6 +183,15 @@ module smb_top #(
   localparam IW_A = `SMB_A_IO_IDX_W;
   localparam IW_B = `SMB_B_IO_IDX_W;
 
+  // check bits of the lane buses of shapes A and B
+  localparam CHK_W_A = `SMB_ECC_CHECK_W * `SMB_SLOTS(`SMB_ECC_WORDS(DW_A));
+  localparam CHK_W_B = `SMB_ECC_CHECK_W * `SMB_SLOTS(`SMB_ECC_WORDS(DW_B));
+
+  // collar ECC results
+  localparam ECC_WORD_W = 32;
+  localparam ECC_SYN_W  = `SMB_ECC_MAX_WORDS * `SMB_ECC_CHECK_W;
+  localparam ECC_TOL_W  = `SMB_ECC_TOL_COUNT_W;
+
   // ==========================================================================
   // Configuration limits
   // ==========================================================================
@@ -413,6 +422,8 @@ module smb_top #(
   wire [`SMB_NUM_GROUPS*`SMB_CTRL_W-1:0] cfg_group_ctrl;
   wire [`SMB_NUM_GROUPS*`SMB_PROG_W-1:0] cfg_group_prog;
   wire [            `SMB_NUM_GROUPS-1:0] cfg_group_tp;
+  wire [            `SMB_NUM_GROUPS-1:0] cfg_group_ecc;
+  wire [            `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr;
   wire [                         NI-1:0] cfg_inst_en;
   wire [            NI*`SMB_GROUP_W-1:0] cfg_inst_group;
   wire [           NI*`SMB_WEIGHT_W-1:0] cfg_inst_weight;
@@ -427,17 +438,20 @@ module smb_top #(
   wire [NUM_CTRL-1:0] cmd_release;
   wire [NUM_CTRL-1:0] cmd_resume;
 
-  // register blocks of the log, repair and ROM signature units
+  // register blocks of the log, repair, ROM signature and ECC units
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [   `SMB_NUM_BLK-1:0] blk_req;
-  wire                       blk_write;
-  wire [`SMB_BLK_ADDR_W-1:0] blk_addr;
-  wire [               31:0] blk_wdata;
-  wire [                3:0] blk_wstrb;
-  wire                       blk_lock;
+  wire [       `SMB_NUM_BLK-1:0] blk_req;
+  wire                           blk_write;
+  wire [`SMB_ECC_BLK_ADDR_W-1:0] blk_addr;
+  wire [                   31:0] blk_wdata;
+  wire [                    3:0] blk_wstrb;
+  wire                           blk_lock;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [   `SMB_NUM_BLK-1:0] blk_err;
-  wire [`SMB_NUM_BLK*32-1:0] blk_rdata;
+  wire [       `SMB_NUM_BLK-1:0] blk_err;
+  wire [    `SMB_NUM_BLK*32-1:0] blk_rdata;
+
+  // the log, repair and ROM signature blocks take the low word index bits
+  wire [    `SMB_BLK_ADDR_W-1:0] blk_word = blk_addr[`SMB_BLK_ADDR_W-1:0];
 
   wire [                31:0] log_blk_rdata;
   wire [                31:0] rom_blk_rdata;
@@ -448,6 +462,16 @@ module smb_top #(
   assign blk_rdata[`SMB_BLK_LOG*32+:32]          = log_blk_rdata;
   assign blk_err[`SMB_BLK_ROM]                   = rom_blk_err;
   assign blk_rdata[`SMB_BLK_ROM*32+:32]          = rom_blk_rdata;
+
+  // ECC counts and capture of the collars of shapes A and B
+  wire [NUM_A*ECC_WORD_W-1:0] ecc_count_a;
+  wire [NUM_A*ECC_WORD_W-1:0] ecc_capture_a;
+  wire [ NUM_A*ECC_SYN_W-1:0] ecc_syndrome_a;
+  wire [ NUM_A*ECC_TOL_W-1:0] ecc_tolerated_a;
+  wire [NUM_B*ECC_WORD_W-1:0] ecc_count_b;
+  wire [NUM_B*ECC_WORD_W-1:0] ecc_capture_b;
+  wire [ NUM_B*ECC_SYN_W-1:0] ecc_syndrome_b;
+  wire [ NUM_B*ECC_TOL_W-1:0] ecc_tolerated_b;
 
   // controllers stopped by the log, waiting for RESUME
   wire [NUM_CTRL-1:0] log_stopped;
@@ -530,6 +554,8 @@ module smb_top #(
       .cfg_group_ctrl    (cfg_group_ctrl),
       .cfg_group_prog    (cfg_group_prog),
       .cfg_group_tp      (cfg_group_tp),
+      .cfg_group_ecc     (cfg_group_ecc),
+      .cfg_group_ecc_corr(cfg_group_ecc_corr),
       .cfg_inst_en       (cfg_inst_en),
       .cfg_inst_group    (cfg_inst_group),
       .cfg_inst_weight   (cfg_inst_weight),
@@ -587,6 +613,8 @@ module smb_top #(
   wire [   NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group;
   wire [    NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog;
   wire [                NUM_CTRL-1:0] ctl_tp;
+  wire [                NUM_CTRL-1:0] ctl_ecc;
+  wire [                NUM_CTRL-1:0] ctl_ecc_corr;
   wire [NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en;
   wire                                ctl_abort;
   wire [                      NI-1:0] inst_test_active;
@@ -609,6 +637,8 @@ module smb_top #(
       .cfg_group_ctrl  (cfg_group_ctrl),
       .cfg_group_prog  (cfg_group_prog),
       .cfg_group_tp    (cfg_group_tp),
+      .cfg_group_ecc   (cfg_group_ecc),
+      .cfg_group_ecc_corr(cfg_group_ecc_corr),
       .cfg_inst_en     (cfg_inst_en),
       .cfg_inst_group  (cfg_inst_group),
       .cfg_inst_weight (cfg_inst_weight),
@@ -622,6 +652,8 @@ module smb_top #(
       .ctl_group       (ctl_group),
       .ctl_prog        (ctl_prog),
       .ctl_tp          (ctl_tp),
+      .ctl_ecc         (ctl_ecc),
+      .ctl_ecc_corr    (ctl_ecc_corr),
       .ctl_lane_en     (ctl_lane_en),
       .ctl_abort       (ctl_abort),
       .ctl_busy        (ctrl_busy),
@@ -709,6 +741,9 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_a_tp;
   wire [       NUM_CTRL-1:0] lane_a_sig_load;
   wire [       NUM_CTRL-1:0] lane_a_sig_check;
+  wire [       NUM_CTRL-1:0] lane_a_ecc;
+  wire [       NUM_CTRL-1:0] lane_a_ecc_corr;
+  wire [NUM_CTRL*CHK_W_A-1:0] lane_a_chk;
 
   wire [       NUM_CTRL-1:0] lane_b_valid;
   wire [       NUM_CTRL-1:0] lane_b_we;
@@ -721,6 +756,9 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_b_tp;
   wire [       NUM_CTRL-1:0] lane_b_sig_load;
   wire [       NUM_CTRL-1:0] lane_b_sig_check;
+  wire [       NUM_CTRL-1:0] lane_b_ecc;
+  wire [       NUM_CTRL-1:0] lane_b_ecc_corr;
+  wire [NUM_CTRL*CHK_W_B-1:0] lane_b_chk;
 
   wire [       NUM_CTRL-1:0] lane_c_valid;
   wire [       NUM_CTRL-1:0] lane_c_we;
@@ -794,6 +832,8 @@ module smb_top #(
           .start_group      (ctl_group[c*`SMB_GROUP_W+:`SMB_GROUP_W]),
           .start_prog       (ctl_prog[c*`SMB_PROG_W+:`SMB_PROG_W]),
           .start_tp         (ctl_tp[c]),
+          .start_ecc        (ctl_ecc[c]),
+          .start_ecc_corr   (ctl_ecc_corr[c]),
           .start_lane_en    (ctl_lane_en[c*`SMB_NUM_SHAPES+:`SMB_NUM_SHAPES]),
           .abort            (ctl_abort),
           .hold_pin         (mbist_hold[c]),
@@ -830,6 +870,9 @@ module smb_top #(
           .m_lane_a_tp       (lane_a_tp[c]),
           .m_lane_a_sig_load (lane_a_sig_load[c]),
           .m_lane_a_sig_check(lane_a_sig_check[c]),
+          .m_lane_a_ecc    (lane_a_ecc[c]),
+          .m_lane_a_ecc_corr(lane_a_ecc_corr[c]),
+          .m_lane_a_chk    (lane_a_chk[c*CHK_W_A+:CHK_W_A]),
           .m_lane_b_valid   (lane_b_valid[c]),
           .m_lane_b_we      (lane_b_we[c]),
           .m_lane_b_spare   (lane_b_spare[c]),
@@ -841,6 +884,9 @@ module smb_top #(
           .m_lane_b_tp       (lane_b_tp[c]),
           .m_lane_b_sig_load (lane_b_sig_load[c]),
           .m_lane_b_sig_check(lane_b_sig_check[c]),
+          .m_lane_b_ecc    (lane_b_ecc[c]),
+          .m_lane_b_ecc_corr(lane_b_ecc_corr[c]),
+          .m_lane_b_chk    (lane_b_chk[c*CHK_W_B+:CHK_W_B]),
           .m_lane_c_valid   (lane_c_valid[c]),
           .m_lane_c_we      (lane_c_we[c]),
           .m_lane_c_spare   (lane_c_spare[c]),
@@ -945,6 +991,10 @@ module smb_top #(
           .s_lane_tp        (lane_a_tp),
           .s_lane_sig_load  (lane_a_sig_load),
           .s_lane_sig_check (lane_a_sig_check),
+          .s_lane_ecc       (lane_a_ecc),
+          .s_lane_ecc_corr  (lane_a_ecc_corr),
+          .s_lane_chk       (lane_a_chk),
+          .ra_clear         (ra_clear),
           .s_func_ce        (s_func_a_ce[i]),
           .s_func_we        (s_func_a_we[i]),
           .s_func_wmask     (s_func_a_wmask[i*DW_A+:DW_A]),
@@ -973,7 +1023,11 @@ module smb_top #(
           .fail_valid       (fail_valid),
           .fail_vec         (fail_vec_a[i*MW_A+:MW_A]),
           .fail_pass        (fail_pass),
-          .fail_addr        (fail_addr)
+          .fail_addr        (fail_addr),
+          .ecc_count        (ecc_count_a[i*ECC_WORD_W+:ECC_WORD_W]),
+          .ecc_capture      (ecc_capture_a[i*ECC_WORD_W+:ECC_WORD_W]),
+          .ecc_syndrome     (ecc_syndrome_a[i*ECC_SYN_W+:ECC_SYN_W]),
+          .ecc_tolerated    (ecc_tolerated_a[i*ECC_TOL_W+:ECC_TOL_W])
       );
 
       // redundancy analysis
@@ -1115,6 +1169,10 @@ module smb_top #(
           .s_lane_tp        (lane_b_tp),
           .s_lane_sig_load  (lane_b_sig_load),
           .s_lane_sig_check (lane_b_sig_check),
+          .s_lane_ecc       (lane_b_ecc),
+          .s_lane_ecc_corr  (lane_b_ecc_corr),
+          .s_lane_chk       (lane_b_chk),
+          .ra_clear         (ra_clear),
           .s_func_ce        (s_func_b_ce[i]),
           .s_func_we        (s_func_b_we[i]),
           .s_func_wmask     (s_func_b_wmask[i*DW_B+:DW_B]),
@@ -1143,7 +1201,11 @@ module smb_top #(
           .fail_valid       (fail_valid),
           .fail_vec         (fail_vec_b[i*MW_B+:MW_B]),
           .fail_pass        (fail_pass),
-          .fail_addr        (fail_addr)
+          .fail_addr        (fail_addr),
+          .ecc_count        (ecc_count_b[i*ECC_WORD_W+:ECC_WORD_W]),
+          .ecc_capture      (ecc_capture_b[i*ECC_WORD_W+:ECC_WORD_W]),
+          .ecc_syndrome     (ecc_syndrome_b[i*ECC_SYN_W+:ECC_SYN_W]),
+          .ecc_tolerated    (ecc_tolerated_b[i*ECC_TOL_W+:ECC_TOL_W])
       );
 
       // redundancy analysis
@@ -1326,7 +1388,7 @@ module smb_top #(
           .rst_n    (rst_n_sync),
           .blk_req  (blk_req[`SMB_BLK_ROM]),
           .blk_write(blk_write),
-          .blk_addr (blk_addr),
+          .blk_addr (blk_word),
           .blk_wdata(blk_wdata),
           .blk_wstrb(blk_wstrb),
           .blk_lock (blk_lock),
@@ -1412,7 +1474,7 @@ module smb_top #(
       .rst_n          (rst_n_sync),
       .blk_req        (blk_req[`SMB_BLK_LOG]),
       .blk_write      (blk_write),
-      .blk_addr       (blk_addr),
+      .blk_addr       (blk_word),
       .blk_wdata      (blk_wdata),
       .blk_wstrb      (blk_wstrb),
       .blk_lock       (blk_lock),
@@ -1523,7 +1585,7 @@ module smb_top #(
       .rst_n          (rst_n_sync),
       .blk_req        (blk_req[`SMB_BLK_REPAIR]),
       .blk_write      (blk_write),
-      .blk_addr       (blk_addr),
+      .blk_addr       (blk_word),
       .blk_wdata      (blk_wdata),
       .blk_wstrb      (blk_wstrb),
       .blk_lock       (blk_lock),
@@ -1551,6 +1613,30 @@ module smb_top #(
       .cmd_program    (fuse_cmd_program),
       .cfg_pulse      (fuse_cfg_pulse),
       .cfg_retry      (fuse_cfg_retry)
+  );
+
+  // ==========================================================================
+  // ECC block
+  // ==========================================================================
+  smb_ecc_regs #(
+      .NUM_A(NUM_A),
+      .NUM_B(NUM_B)
+  ) u_ecc_regs (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .blk_req        (blk_req[`SMB_BLK_ECC]),
+      .blk_write      (blk_write),
+      .blk_addr       (blk_addr),
+      .blk_err        (blk_err[`SMB_BLK_ECC]),
+      .blk_rdata      (blk_rdata[`SMB_BLK_ECC*32+:32]),
+      .ecc_count_a    (ecc_count_a),
+      .ecc_capture_a  (ecc_capture_a),
+      .ecc_syndrome_a (ecc_syndrome_a),
+      .ecc_tolerated_a(ecc_tolerated_a),
+      .ecc_count_b    (ecc_count_b),
+      .ecc_capture_b  (ecc_capture_b),
+      .ecc_syndrome_b (ecc_syndrome_b),
+      .ecc_tolerated_b(ecc_tolerated_b)
   );
 
 endmodule
