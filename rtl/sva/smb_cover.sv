@@ -39,6 +39,15 @@ module smb_cover #(
     input wire [`SMB_FUSE_RETRY_W-1:0] fuse_retry_next,
     // TAP crossing, TCK side
     input wire                         tap_refused,
+    // ECC-aware test, lanes A and B
+    input wire [         NUM_CTRL-1:0] lane_a_ecc,
+    input wire [         NUM_CTRL-1:0] lane_a_ecc_corr,
+    input wire [         NUM_CTRL-1:0] lane_a_tp,
+    input wire [         NUM_CTRL-1:0] lane_b_ecc,
+    input wire [         NUM_CTRL-1:0] lane_b_ecc_corr,
+    input wire [         NUM_CTRL-1:0] lane_b_lfsr_sel,
+    input wire                         gcfg_ecc_refused,
+    input wire                         ecc_blk_read,
     // scan and APB
     input wire                         scan_mode,
     input wire [                  1:0] scan_iso_mode,
@@ -269,6 +278,24 @@ module smb_cover #(
   c_ecc_syndrome_fail :
   cover property (@(posedge clk) rst_n && |ecc_syndrome_fail);
 
+  c_ecc_lane_a :
+  cover property (@(posedge clk) rst_n && |lane_a_ecc);
+
+  c_ecc_lane_b_lfsr :
+  cover property (@(posedge clk) rst_n && |(lane_b_ecc & lane_b_lfsr_sel));
+
+  c_ecc_lane_correct :
+  cover property (@(posedge clk) rst_n && |(lane_a_ecc_corr | lane_b_ecc_corr));
+
+  c_ecc_lane_transparent :
+  cover property (@(posedge clk) rst_n && |(lane_a_ecc & lane_a_tp));
+
+  c_ecc_correct_refused :
+  cover property (@(posedge clk) rst_n && gcfg_ecc_refused);
+
+  c_ecc_block_read :
+  cover property (@(posedge clk) rst_n && ecc_blk_read);
+
   // ==========================================================================
   // Scheduling and run control
   // ==========================================================================
@@ -375,6 +402,14 @@ bind smb_top smb_cover #(
     .fuse_retry       (u_fuse_ctrl.retry_reg),
     .fuse_retry_next  (u_fuse_ctrl.retry_next),
     .tap_refused      (u_tap_cdc.refused_reg),
+    .lane_a_ecc       (lane_a_ecc),
+    .lane_a_ecc_corr  (lane_a_ecc_corr),
+    .lane_a_tp        (lane_a_tp),
+    .lane_b_ecc       (lane_b_ecc),
+    .lane_b_ecc_corr  (lane_b_ecc_corr),
+    .lane_b_lfsr_sel  (lane_b_lfsr_sel),
+    .gcfg_ecc_refused (u_csr.accepted & u_csr.s_cmd_write & u_csr.bad_group_ecc),
+    .ecc_blk_read     (blk_req[`SMB_BLK_ECC] & ~blk_write),
     .scan_mode        (scan_mode),
     .scan_iso_mode    (scan_iso_mode),
     .s_apb_psel       (s_apb_psel),
