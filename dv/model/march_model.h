@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "bits.h"
+#include "ecc_model.h"
 #include "mem_model.h"
 
 // ----------------------------------------------------------------------------
@@ -139,6 +140,11 @@ struct LaneCfg {
   // A lane that stops at once issues the ops at offsets below abort_offset.
   // Standard lanes and shape D always stop at once.
   uint64_t abort_offset = UINT64_MAX;
+  // ECC-aware test (section 23), on shapes A and B with code words only.
+  // ecc_table is the tolerated-cell table at the start of the run.
+  bool     ecc = false;
+  bool     ecc_correct = false;
+  EccTable ecc_table;
 };
 
 struct ModelOp {
@@ -170,6 +176,8 @@ struct ModelFail {
   int      instr;
   int      op;
   uint32_t addr;
+  // a transparent ECC read fail: failing_bits holds syndrome s_w at 8w+7:8w
+  bool     syndromes = false;
   uint64_t dyn_offset() const { return offset + kFailDelay; }
 };
 
@@ -201,6 +209,7 @@ struct LaneResult {
   uint64_t test_start = 0;          // first cycle of the test pass
   bool     aborted = false;         // stopped by abort_offset (at once or at a restore point)
   uint64_t stop_offset = 0;         // last cycle of an aborted lane (its last op or restore point)
+  EccResult ecc;                    // counts, capture and the tolerated-cell table after the run
   // An aborted lane has the cost up to its stop and ends at stop_offset, and a
   // lane that broke a rule ends at error_offset.
   bool inst_fail() const;

@@ -496,6 +496,8 @@ void Tb::snoop_write(uint16_t addr, uint32_t data, uint8_t strb) {
     auto merge = [&](uint32_t& value) { value = (value & ~lanes) | (data & lanes); };
     uint16_t word = addr & 0xFFFC;
     if (word == reg::GROUP_ENABLE) merge(shadow_group_enable_);
+    if (word == reg::RA_CMD && (strb & 1u) && (data & reg::RA_CMD_CLEAR))
+        for (Inst& inst : inst_) inst.ecc_table.clear();
     for (int i = 0; i < NUM_INST; ++i)
         if (word == reg::inst_cfg(i)) merge(shadow_inst_cfg_[i]);
 }
@@ -506,6 +508,8 @@ void Tb::snoop_write(uint16_t addr, uint32_t data, uint8_t strb) {
 void Tb::drive_inputs() {
     if (rst_history_.size() <= cycle_) rst_history_.resize(cycle_ + 1);
     rst_history_[cycle_] = rst_n_pin_;
+    if (internal_reset_low(cycle_))
+        for (Inst& inst : inst_) inst.ecc_table.clear();
 
     top_->rst_n = rst_n_pin_;
     top_->mbist_hold = hold_ & 0xFu;

@@ -13,6 +13,7 @@
 
 #include "bitmap_sink.h"
 #include "bits.h"
+#include "ecc_model.h"
 #include "fuse_model.h"
 #include "mem_model.h"
 #include "pin_agent.h"
@@ -59,6 +60,8 @@ constexpr uint16_t SPARE_FAIL_HI = 0x03C;
 constexpr uint16_t LOG_BASE      = 0x800;
 constexpr uint16_t REPAIR_BASE   = 0xA00;
 constexpr uint16_t ROM_BASE      = 0xC00;
+constexpr uint16_t ECC_BASE      = 0x500;
+constexpr uint16_t RA_CMD        = REPAIR_BASE + 0x00;
 
 constexpr uint16_t group_cfg(int g) { return uint16_t(0x040 + 4 * g); }
 constexpr uint16_t inst_cfg(int i) { return uint16_t(0x080 + 4 * i); }
@@ -69,6 +72,12 @@ constexpr uint16_t bg_list(int c) { return uint16_t(ctrl_base(c) + 0x8); }
 constexpr uint16_t ctrl_status(int c) { return uint16_t(ctrl_base(c) + 0xC); }
 constexpr uint16_t topo(int s) { return uint16_t(0x400 + 4 * s); }
 constexpr uint16_t ucode(int c, int k) { return uint16_t(0x1000 + 0x100 * c + 4 * k); }
+
+// ECC block, four registers per instance of shape A or B
+constexpr uint16_t ecc_count(int i) { return uint16_t(ECC_BASE + 16 * i + 0x0); }
+constexpr uint16_t ecc_capture(int i) { return uint16_t(ECC_BASE + 16 * i + 0x4); }
+constexpr uint16_t ecc_syndrome(int i) { return uint16_t(ECC_BASE + 16 * i + 0x8); }
+constexpr uint16_t ecc_tolerated(int i) { return uint16_t(ECC_BASE + 16 * i + 0xC); }
 
 constexpr uint32_t ID_VALUE = 0x534D4201u;
 
@@ -88,6 +97,25 @@ constexpr uint32_t ST_INVOKE_PENDING = 1u << 5;
 constexpr uint32_t ST_REPAIR_READY   = 1u << 6;
 constexpr uint32_t ST_REPAIR_ERROR   = 1u << 7;
 constexpr uint32_t ST_SPARE_FAIL     = 1u << 8;
+
+// GROUP_CFG
+constexpr uint32_t GCFG_TRANSPARENT = 1u << 8;
+constexpr uint32_t GCFG_ECC         = 1u << 9;
+constexpr uint32_t GCFG_ECC_CORRECT = 1u << 10;
+
+// RA_CMD
+constexpr uint32_t RA_CMD_CLEAR = 1u << 0;
+constexpr uint32_t RA_CMD_APPLY = 1u << 1;
+
+// ECC_COUNT, ECC_CAPTURE, ECC_SYNDROME and ECC_TOLERATED fields
+constexpr uint32_t ecc_correctable(uint32_t count) { return count & 0xFFFFu; }
+constexpr uint32_t ecc_uncorrectable(uint32_t count) { return count >> 16; }
+constexpr uint32_t ecc_capture_addr(uint32_t capture) { return capture & 0x1FFFu; }
+constexpr uint32_t ecc_capture_pass(uint32_t capture) { return (capture >> 13) & 1u; }
+constexpr uint32_t ecc_capture_class(uint32_t capture, int w) { return (capture >> (16 + 2 * w)) & 3u; }
+constexpr bool     ecc_capture_valid(uint32_t capture) { return (capture >> 31) & 1u; }
+constexpr uint32_t ecc_syndrome_of(uint32_t syndrome, int w) { return (syndrome >> (8 * w)) & 0xFFu; }
+constexpr uint32_t ecc_tolerated_count(uint32_t tolerated) { return tolerated & 7u; }
 
 // field builders
 constexpr uint32_t group_cfg_value(int ctrl, int prog) { return uint32_t(ctrl & 3) | (uint32_t(prog & 3) << 4); }
@@ -234,6 +262,12 @@ class Tb {
     bool ra_dirty(int inst) const { return (ra_dirty_ >> inst) & 1u; }
     void mark_ra_dirty(int inst) { ra_dirty_ |= 1ull << inst; }
 
+    // tolerated-cell table of each collar as the model keeps it. The harness
+    // empties it during reset and on an accepted APB write of RA_CMD.CLEAR;
+    // a test that clears through the TAP must clear it itself.
+    EccTable& ecc_table(int inst) { return inst_[inst].ecc_table; }
+    const EccTable& ecc_table(int inst) const { return inst_[inst].ecc_table; }
+
     // pin agents, called in the order they were added
     void add_agent(std::shared_ptr<PinAgent> agent) { agents_.push_back(std::move(agent)); }
     BitmapSink& bitmap() { return *bitmap_; }
@@ -294,6 +328,7 @@ class Tb {
         bool prev_repair_ready = false;
         Bits rdata;
         PinSample pins;
+        EccTable ecc_table;
     };
 
     void drive_inputs();

@@ -63,6 +63,12 @@ std::vector<uint32_t> march_program_words(const MarchGroup& plan) {
   return plan.ucode;
 }
 
+uint32_t march_group_cfg(const MarchGroup& plan) {
+  return reg::group_cfg_value(plan.ctrl, plan.prog) |
+         (plan.transparent ? reg::GCFG_TRANSPARENT : 0u) | (plan.ecc ? reg::GCFG_ECC : 0u) |
+         (plan.ecc_correct ? reg::GCFG_ECC_CORRECT : 0u);
+}
+
 LaneCfg march_lane_cfg(const MarchGroup& plan, Shape shape) {
   LaneCfg cfg;
   cfg.shape = shape;
@@ -77,6 +83,8 @@ LaneCfg march_lane_cfg(const MarchGroup& plan, Shape shape) {
   // the two-port program runs the solid background whatever BG_COUNT and BG_LIST hold
   cfg.solid_only = plan.prog == reg::PROG_TWO_PORT;
   cfg.transparent = plan.transparent;
+  cfg.ecc = plan.ecc;
+  cfg.ecc_correct = plan.ecc_correct;
   return cfg;
 }
 
@@ -93,9 +101,7 @@ void march_program(Tb& tb, TestCtx& ctx, const MarchGroup& plan) {
     apb_write_ok(tb, ctx, reg::inst_cfg(inst),
              members.count(inst) ? reg::inst_cfg_value(true, plan.group, 1) : 0u);
 
-  apb_write_ok(tb, ctx, reg::group_cfg(plan.group),
-               reg::group_cfg_value(plan.ctrl, plan.prog) |
-                   (plan.transparent ? SMB_GCFG_TRANSPARENT : 0u));
+  apb_write_ok(tb, ctx, reg::group_cfg(plan.group), march_group_cfg(plan));
   apb_write_ok(tb, ctx, reg::GROUP_ENABLE, 1u << plan.group);
 
   uint32_t bg_list = 0;
@@ -129,7 +135,11 @@ void march_invoke(Tb& tb, TestCtx& ctx, MarchRun& run) {
   run.signature.clear();
   run.end_cycle = 0;
   run.started = false;
-  for (int inst : run.plan.members) run.before.emplace(inst, tb.mem(inst));
+  run.ecc_before.clear();
+  for (int inst : run.plan.members) {
+    run.before.emplace(inst, tb.mem(inst));
+    run.ecc_before[inst] = tb.ecc_table(inst);
+  }
 
   // ops-only lanes give the first visible op of each shape
   run.cmax = 0;
@@ -194,8 +204,12 @@ void march_evaluate(Tb& tb, MarchRun& run) {
   for (int inst : run.plan.members) {
     LaneCfg cfg = march_lane_cfg(run.plan, tb.shape_of(inst));
     cfg.base_cycle = run.s;
+    const auto table = run.ecc_before.find(inst);
+    if (table != run.ecc_before.end()) cfg.ecc_table = table->second;
     MacroModel mem = run.before.at(inst);
     run.result[inst] = run_lane(cfg, &mem, run.frozen);
+    // the table carries over to the next invoke until RA_CMD.CLEAR or reset
+    if (run.result[inst].ecc.active) tb.ecc_table(inst) = run.result[inst].ecc.table;
     run.after.emplace(inst, std::move(mem));
     end = std::max(end, run.result[inst].end_offset);
     if (tb.shape_of(inst) == Shape::D)
@@ -760,6 +774,51 @@ bool march_check_contents(Tb& tb, TestCtx& ctx, const MarchRun& run) {
     same &= same_cells(ctx, inst, tb.mem(inst), found->second, "the contents at the invoke");
   }
   return same;
+}
+
+// ============================================================================
+// ECC-aware test
+// ============================================================================
+EccRegs march_read_ecc(Tb& tb, TestCtx& ctx, int inst) {
+  EccRegs regs;
+  regs.count = apb_read_ok(tb, ctx, reg::ecc_count(inst), "ECC_COUNT");
+  regs.capture = apb_read_ok(tb, ctx, reg::ecc_capture(inst), "ECC_CAPTURE");
+  regs.syndrome = apb_read_ok(tb, ctx, reg::ecc_syndrome(inst), "ECC_SYNDROME");
+  regs.tolerated = apb_read_ok(tb, ctx, reg::ecc_tolerated(inst), "ECC_TOLERATED");
+  return regs;
+}
+
+EccRegs march_model_ecc(const EccResult& result) {
+  EccRegs regs;
+  regs.count = result.count_word();
+  regs.capture = result.capture_word();
+  regs.syndrome = result.syndrome_word();
+  regs.tolerated = result.tolerated_word();
+  return regs;
+}
+
+void march_check_ecc(Tb& tb, TestCtx& ctx, const MarchRun& run) {
+  for (int inst = 0; inst < tb.num_inst(); ++inst) {
+    const Shape shape = tb.shape_of(inst);
+    const bool coded = ecc_code_words(shape) > 0;
+    EccRegs want;
+    // counts and capture belong to the invoke, the table outlives it
+    if (coded) want.tolerated = static_cast<uint32_t>(tb.ecc_table(inst).count());
+    const auto found = run.result.find(inst);
+    if (coded && found != run.result.end() && found->second.ecc.active) {
+      want = march_model_ecc(found->second.ecc);
+      ctx.check(tb.ecc_table(inst) == found->second.ecc.table,
+                "inst %d: harness table %s, lane result %s", inst,
+                ecc_table_text(tb.ecc_table(inst)).c_str(),
+                ecc_table_text(found->second.ecc.table).c_str());
+    }
+    const EccRegs seen = march_read_ecc(tb, ctx, inst);
+    ctx.check(seen.count == want.count && seen.capture == want.capture &&
+                  seen.syndrome == want.syndrome && seen.tolerated == want.tolerated,
+              "inst %d: ECC_COUNT 0x%08x ECC_CAPTURE 0x%08x ECC_SYNDROME 0x%04x ECC_TOLERATED %u, "
+              "model 0x%08x 0x%08x 0x%04x %u", inst, seen.count, seen.capture, seen.syndrome,
+              seen.tolerated, want.count, want.capture, want.syndrome, want.tolerated);
+  }
 }
 
 // ============================================================================

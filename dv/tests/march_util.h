@@ -30,7 +30,12 @@ struct MarchGroup {
   uint32_t seed = 1;
   std::vector<uint32_t> ucode;      // user program for PROG_USER
   bool     transparent = false;     // GROUP_CFG.TRANSPARENT
+  bool     ecc = false;             // GROUP_CFG.ECC
+  bool     ecc_correct = false;     // GROUP_CFG.ECC_CORRECT, needs ecc
 };
+
+// GROUP_CFG as march_program writes it
+uint32_t march_group_cfg(const MarchGroup& plan);
 
 // TOPO reset values with ROW_BITS cut to `row_bits` (0 keeps the full depth)
 MarchGroup march_group(int ctrl, int group, const std::vector<int>& members, int row_bits);
@@ -56,6 +61,7 @@ struct MarchRun {
   std::map<int, uint64_t> exp_sig;     // per ROM member, as programmed
   std::map<int, uint64_t> signature;   // per ROM member, from the reads of its macro
   uint64_t end_cycle = 0;              // e, main-pass END of the slowest lane
+  std::map<int, EccTable> ecc_before;  // per member, the tolerated-cell table at the invoke
 };
 
 // writes every register of the run and replaces nothing else, EXP_SIG of
@@ -134,6 +140,24 @@ std::vector<PinOp> march_test_ops(const Tb& tb, int inst);
 
 
 std::string march_cycles_text(const std::vector<uint64_t>& cycles, size_t limit = 12);
+
+// ----------------------------------------------------------------------------
+// ECC-aware test
+// ----------------------------------------------------------------------------
+// ECC_COUNT, ECC_CAPTURE, ECC_SYNDROME and ECC_TOLERATED of every instance
+// against the model: members of shapes A and B from their lane results,
+// every other offset zero, and each entry's table against tb.ecc_table()
+void march_check_ecc(Tb& tb, TestCtx& ctx, const MarchRun& run);
+
+// the four ECC block registers of one instance as read over APB
+struct EccRegs {
+  uint32_t count = 0;
+  uint32_t capture = 0;
+  uint32_t syndrome = 0;
+  uint32_t tolerated = 0;
+};
+EccRegs march_read_ecc(Tb& tb, TestCtx& ctx, int inst);
+EccRegs march_model_ecc(const EccResult& result);
 
 // ----------------------------------------------------------------------------
 // ROM signature
