@@ -593,6 +593,100 @@ TransparentEnd walk_transparent(const LaneCfg& cfg, const std::vector<uint32_t>&
   return end;
 }
 
+// ----------------------------------------------------------------------------
+// ECC classification
+// ----------------------------------------------------------------------------
+EccClass worst_class(const EccRead& read, int code_words) {
+  EccClass worst = EccClass::Clean;
+  for (int w = 0; w < code_words; ++w)
+    if (read.word_class[w] > worst) worst = read.word_class[w];
+  return worst;
+}
+
+// Classifies a transparent read by the syndromes of `value` (read data XOR
+// pattern), records a failing read and returns the word to compact.
+Bits transparent_ecc_read(const LaneCfg& cfg, const ModelOp& op, const Bits& value, bool predict,
+                          LaneResult& result) {
+  const int code_words = ecc_code_words(cfg.shape);
+  EccRead read;
+  read.offset = op.offset;
+  read.pass = 1;
+  read.addr = op.addr;
+  read.predict = predict;
+  Bits corrected = value;
+  bool correctable = false;
+  for (int w = 0; w < code_words; ++w) {
+    read.syndrome[w] = ecc_word_syndrome(value, w);
+    read.word_class[w] = ecc_class(read.syndrome[w]);
+    if (read.word_class[w] != EccClass::Correctable) continue;
+    correctable = true;
+    const int bit = kEccWordBits * w + ecc_error_bit(read.syndrome[w]);
+    corrected.set(bit, !corrected.get(bit));
+  }
+  read.cls = worst_class(read, code_words);
+  if (read.cls == EccClass::Clean) return value;
+
+  read.failed = read.cls == EccClass::Uncorrectable || (correctable && !cfg.ecc_correct);
+  result.ecc.reads.push_back(read);
+  ecc_account(result.ecc, read, code_words);
+  if (read.failed) {
+    ModelFail fail;
+    fail.offset = op.offset;
+    for (int w = 0; w < code_words; ++w) fail.failing_bits.set_field(8 * w, 8, read.syndrome[w]);
+    fail.spare_fail = false;
+    fail.pass = 1;
+    fail.bg = op.bg;
+    fail.instr = op.instr;
+    fail.op = op.op;
+    fail.addr = op.addr;
+    fail.syndromes = true;
+    result.fails.push_back(fail);
+  }
+  return cfg.ecc_correct ? corrected : value;
+}
+
+// Classifies a standard read by its failing bits per code word and, with
+// ECC_CORRECT in the main pass, removes the tolerated cells. Returns the
+// failing vector that the fail rules see.
+Bits standard_ecc_read(const LaneCfg& cfg, const ModelOp& op, const Bits& diff, LaneResult& result) {
+  const int code_words = ecc_code_words(cfg.shape);
+  EccRead read;
+  read.offset = op.offset;
+  read.pass = op.pass;
+  read.addr = op.addr;
+  read.raw = diff;
+  for (int w = 0; w < code_words; ++w) {
+    read.syndrome[w] = ecc_word_syndrome(diff, w);
+    read.word_class[w] = ecc_class_of_count((diff & ecc_code_word_mask(w)).popcount());
+  }
+  read.cls = worst_class(read, code_words);
+
+  Bits remaining = diff;
+  if (cfg.ecc_correct && !op.spare) {
+    EccTable& table = result.ecc.table;
+    // code word 0 first, so it takes the last free entry
+    for (int w = 0; w < code_words; ++w) {
+      const Bits failing = remaining & ecc_code_word_mask(w);
+      int bit = -1;
+      if (const EccTolerated* entry = table.find(op.addr, w)) {
+        bit = kEccWordBits * w + entry->bit;
+      } else if (failing.any() && !table.full()) {
+        bit = failing.first_set();
+        table.entries.push_back({op.addr, w, bit - kEccWordBits * w});
+      }
+      if (bit < 0) continue;
+      if (remaining.get(bit)) read.tolerated.set(bit, true);
+      remaining.set(bit, false);
+    }
+  }
+  read.failed = remaining.any();
+  if (read.cls != EccClass::Clean) {
+    result.ecc.reads.push_back(read);
+    ecc_account(result.ecc, read, code_words);
+  }
+  return remaining;
+}
+
 LaneResult run_transparent(const LaneCfg& cfg, MacroModel* mem,
                            const std::vector<uint64_t>& frozen) {
   const std::vector<uint32_t> words = padded_program(cfg.program);
@@ -602,6 +696,9 @@ LaneResult run_transparent(const LaneCfg& cfg, MacroModel* mem,
 
   LaneResult result;
   result.transparent = true;
+  const int code_words = cfg.ecc ? ecc_code_words(cfg.shape) : 0;
+  result.ecc.active = code_words > 0;
+  result.ecc.table = cfg.ecc_table;
   FreezeMap freeze(frozen);
   const uint64_t abort_at =
       cfg.abort_offset == UINT64_MAX ? UINT64_MAX : freeze.unfrozen_of(cfg.abort_offset);
@@ -633,7 +730,8 @@ LaneResult run_transparent(const LaneCfg& cfg, MacroModel* mem,
     for (uint32_t k = 0; k < pass.words && !cut; ++k) {
       const uint32_t index = instr.down ? pass.words - 1 - k : k;
       const uint32_t addr = order_address(pass, instr.order, index);
-      const Bits pattern = transparent_pattern(cfg.shape, cfg.topo, pass, addr, kind_code, lfsr);
+      Bits pattern = transparent_pattern(cfg.shape, cfg.topo, pass, addr, kind_code, lfsr);
+      if (code_words) pattern = ecc_encoded(pattern, code_words);
       // the read data XOR its pattern, which is d on a good memory
       Bits held;
       for (int j = 0; j < instr.nops; ++j) {
@@ -669,7 +767,9 @@ LaneResult run_transparent(const LaneCfg& cfg, MacroModel* mem,
         }
         const Bits seen = mem ? mem->read(cycle, addr, false) : Bits();
         const Bits value = predict ? seen : seen ^ own;
-        signature = transparent_misr_step(signature, value, data_w);
+        const Bits compacted =
+            mem && code_words ? transparent_ecc_read(cfg, op, value, predict, result) : value;
+        signature = transparent_misr_step(signature, compacted, data_w);
         held = value & data_mask;
       }
     }
@@ -757,6 +857,9 @@ LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uin
   }
 
   LaneResult result;
+  const int code_words = cfg.ecc ? ecc_code_words(cfg.shape) : 0;
+  result.ecc.active = code_words > 0;
+  result.ecc.table = cfg.ecc_table;
   FreezeMap freeze(frozen);
   PassWalker walker{cfg, words};
   uint64_t time = 0;
@@ -787,7 +890,8 @@ LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uin
 
       // compares a read (plain or concurrent) and records its fail
       auto compare = [&](const ModelOp& op, const Bits& seen) {
-        const Bits diff = (seen ^ op.data) & full_mask;
+        Bits diff = (seen ^ op.data) & full_mask;
+        if (code_words && diff.any()) diff = standard_ecc_read(cfg, op, diff, result);
         if (diff.popcount() == 0) return;
         ModelFail fail;
         fail.offset = op.offset;
@@ -826,6 +930,7 @@ LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uin
           op.spare = geom.spare;
           op.addr = addr;
           op.data = instr.invert[j] ? (background ^ full_mask) : background;
+          if (code_words) op.data = ecc_encoded(op.data, code_words);
           op.pass = pass_index;
           op.bg = bg;
           op.instr = pc;
