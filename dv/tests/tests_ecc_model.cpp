@@ -372,6 +372,23 @@ SMB_TEST(ecc_model_standard_classes, CFG_BOTH) {
   if (!stuck_one.fails.empty())
     ctx.check(stuck_one.ecc.syndrome_word() == 0x04, "check bit 2 syndrome 0x%02x",
               stuck_one.ecc.syndrome_word());
+
+  // LFSR seed 1 writes data bits 0 and 32, so the check bits are
+  // 0x07 ^ 0x64 = 0x63 in the true and the inverted operations
+  for (int check_bit : {0, 2}) {
+    MacroModel lfsr_mem(Shape::A, topo, 5);
+    lfsr_mem.add_fault(stuck_pin(lfsr_mem, addr, 64 + check_bit, 0));
+    LaneCfg cfg = ecc_lane(Shape::A, topo, false);
+    cfg.bg_kind[0] = 4;
+    cfg.seed = 1;
+    const LaneResult result = run_lane(cfg, &lfsr_mem);
+    const size_t expected = (0x63 >> check_bit) & 1 ? 9 : 0;
+    ctx.check(result.fails.size() == expected, "LFSR, check bit %d stuck at 0: %zu fails, expected %zu",
+              check_bit, result.fails.size(), expected);
+    for (const ModelFail& fail : result.fails)
+      ctx.check(fail.failing_bits == bit_of(64 + check_bit), "LFSR fail bits %s",
+                fail.failing_bits.to_hex(74).c_str());
+  }
 }
 
 SMB_TEST(ecc_model_tolerate_one_per_word, CFG_BOTH) {
