@@ -204,8 +204,10 @@ void march_evaluate(Tb& tb, MarchRun& run) {
   for (int inst : run.plan.members) {
     LaneCfg cfg = march_lane_cfg(run.plan, tb.shape_of(inst));
     cfg.base_cycle = run.s;
-    const auto table = run.ecc_before.find(inst);
-    if (table != run.ecc_before.end()) cfg.ecc_table = table->second;
+    // RA_CMD is refused while BUSY, so a run invoked without a snapshot takes
+    // the harness table, which still holds the table of the invoke
+    if (!run.ecc_before.count(inst)) run.ecc_before[inst] = tb.ecc_table(inst);
+    cfg.ecc_table = run.ecc_before.at(inst);
     MacroModel mem = run.before.at(inst);
     run.result[inst] = run_lane(cfg, &mem, run.frozen);
     // the table carries over to the next invoke until RA_CMD.CLEAR or reset

@@ -9,6 +9,7 @@
 #include "../model/ecc_model.h"
 #include "../model/march_model.h"
 #include "../model/repair_model.h"
+#include "march_util.h"
 #include "mem_model.h"
 #include "runner.h"
 
@@ -738,4 +739,56 @@ SMB_TEST(ecc_model_transparent_uncorrectable, CFG_BOTH) {
                 result.ecc.capture_word() == (addr | (1u << 13) | (2u << 18) | (1u << 31)),
             "%u uncorrectable reads, ECC_CAPTURE 0x%08x", result.ecc.uncorrectable,
             result.ecc.capture_word());
+}
+
+// ============================================================================
+// Register names and group fields
+// ============================================================================
+SMB_TEST(ecc_model_register_names, CFG_BOTH) {
+  ctx.check(reg::ecc_count(0) == 0x500 && reg::ecc_capture(0) == 0x504 &&
+                reg::ecc_syndrome(0) == 0x508 && reg::ecc_tolerated(0) == 0x50C,
+            "ECC block of instance 0");
+  ctx.check(reg::ecc_count(5) == 0x550 && reg::ecc_tolerated(39) == 0x500 + 16 * 39 + 12,
+            "ECC block stride");
+  ctx.check(reg::GCFG_TRANSPARENT == 0x100 && reg::GCFG_ECC == 0x200 &&
+                reg::GCFG_ECC_CORRECT == 0x400,
+            "GROUP_CFG bits");
+
+  MarchGroup plan = march_group(2, 7, {0, 4}, 2);
+  plan.prog = reg::PROG_USER;
+  plan.ecc = true;
+  ctx.check(march_group_cfg(plan) == (2u | (2u << 4) | 0x200u), "GROUP_CFG 0x%08x with ECC",
+            march_group_cfg(plan));
+  plan.ecc_correct = true;
+  plan.transparent = true;
+  ctx.check(march_group_cfg(plan) == (2u | (2u << 4) | 0x700u),
+            "GROUP_CFG 0x%08x with ECC, ECC_CORRECT and TRANSPARENT", march_group_cfg(plan));
+  const LaneCfg lane = march_lane_cfg(plan, Shape::B);
+  ctx.check(lane.ecc && lane.ecc_correct && lane.transparent, "lane configuration drops ECC");
+
+  EccResult result;
+  result.correctable = 0x1234;
+  result.uncorrectable = 0xFFFF;
+  result.capture.valid = true;
+  result.capture.addr = 0x1ABC;
+  result.capture.pass = 1;
+  result.capture.cls[0] = EccClass::Uncorrectable;
+  result.capture.cls[1] = EccClass::Correctable;
+  result.capture.syndrome[0] = 0x5A;
+  result.capture.syndrome[1] = 0xC3;
+  result.table.entries = {{1, 0, 2}, {3, 1, 4}, {5, 0, 70}};
+  ctx.check(result.count_word() == 0xFFFF1234u, "ECC_COUNT 0x%08x", result.count_word());
+  ctx.check(result.capture_word() == 0x80063ABCu, "ECC_CAPTURE 0x%08x", result.capture_word());
+  ctx.check(result.syndrome_word() == 0xC35Au, "ECC_SYNDROME 0x%08x", result.syndrome_word());
+  ctx.check(result.tolerated_word() == 3, "ECC_TOLERATED %u", result.tolerated_word());
+  ctx.check(reg::ecc_uncorrectable(result.count_word()) == 0xFFFF &&
+                reg::ecc_correctable(result.count_word()) == 0x1234 &&
+                reg::ecc_capture_addr(result.capture_word()) == 0x1ABC &&
+                reg::ecc_capture_pass(result.capture_word()) == 1 &&
+                reg::ecc_capture_class(result.capture_word(), 0) == 2 &&
+                reg::ecc_capture_class(result.capture_word(), 1) == 1 &&
+                reg::ecc_capture_valid(result.capture_word()) &&
+                reg::ecc_syndrome_of(result.syndrome_word(), 1) == 0xC3 &&
+                reg::ecc_tolerated_count(result.tolerated_word()) == 3,
+            "register field helpers");
 }
