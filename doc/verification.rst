@@ -204,10 +204,15 @@ the share of a new feature is drawn (M052 to M057 for the two-port access,
 seed 95, since 95a68ca). M055 survives and is equivalent: it changes the
 constant read address of a one-port lane, which nothing reads, and eqy
 proved the flattened ``smb_controller`` unchanged with the default and the
-layout defines. That proof's configuration tried eqy's ``sat`` strategy
-first, which later passed a control copy known to differ, so the M055 proof
-is to be repeated with the SymbiYosys strategy alone, as the proofs of M066
-and M067 were. The script finds a row's line by its text, taking
+layout defines. The first proof tried eqy's ``sat`` strategy first, which
+later passed a control copy known to differ, so it was repeated with the
+SymbiYosys strategy alone (engine ``abc pdr``, unbounded), and checked
+again with ``smtbmc bitwuzla`` by k-induction. Both netlists are read with
+``read_slang``, flattened, their memories mapped to logic and their unread
+nets removed (``opt_clean -purge``), so the proof shows that the changed
+constant reaches no output or register. With the same configuration a
+control copy whose constant drives the write address, and mutant M053,
+were found not equivalent. The script finds a row's line by its text, taking
 the nearest copy when the line has moved, so when an RTL change moves a
 statement past another line of the same text the row's line number is
 updated to follow its statement (M002 and M032 after the two-port change,

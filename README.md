@@ -352,5 +352,4 @@ table.
 | The layout of section 6 is of the release netlist | `make pnr` takes about three hours and was not run after the two later features were added. The two-port access changed the layout build's synthesized netlist by 353 cells, and the transparent test adds collar and controller logic that the layout build contains. |
 | An abort of a transparent group in its test pass can keep the group for up to one background iteration of the test pass | The restore point is the next LOOP or END (section 22.7 of the interface specification), so the bound grows with the depth of the memory. |
 | CONC is ignored in a transparent group | The prediction pass issues no write to pair a concurrent read with (section 22.4 of the interface specification). |
-| The eqy proof of mutant M055 has not been repeated with the SymbiYosys strategy alone | Its configuration tried eqy's `sat` strategy first, which passed a control copy known to differ when the transparent mutants were proved. The reasoning in its table row still holds, but the proof is to be run again. |
 | `tb_controller` and `tb_ra` do not take the runner's `--seed` | They use fixed generator seeds and, in `tb_ra`, seeds by map index. `tb_ra --target-seeds` widens its fault maps. |
