@@ -2136,12 +2136,17 @@ The correctable count counts reads by class whether or not a cell was
 tolerated. The collar also captures the first read since the invoke whose
 class is not clean: its logical address, its pass (0 spare, 1 main, and 1
 in both transparent passes), and the class and syndrome of each code word.
+The class of the capture and of the counts is the class of the read before
+any cell is tolerated.
 A later uncorrectable read replaces a captured correctable read, once, and
 the capture then stays. Counts and capture are cleared when an invoke is
 accepted, and are kept through an abort.
 
-They are read in the ECC block at 0x500, which holds the four registers of
-the following table for each instance i of shape A or B at 0x500 + 16i.
+They are read in the ECC block at 0x500 to 0x7FF, which holds the four
+registers of the following table for each instance i of shape A or B at
+0x500 + 16i. The block reaches instance numbers up to 47, which covers the
+40 instances of shapes A and B in the tile. A read anywhere in the block is
+never refused.
 Offsets of instances of shape C or D, of instance numbers without an
 instance and of shapes without code words read zero. Every
 write to the block is refused.

@@ -220,7 +220,8 @@ SMB_TEST(apb_refused_unmapped, CFG_BOTH) {
     unmapped(tb, ctx, uint16_t(reg::ctrl_base(3) + 0x3C), "end of controller block 3");
     unmapped(tb, ctx, 0x0300, "after the controller blocks");
     unmapped(tb, ctx, reg::topo(4), "TOPO past shape D");
-    unmapped(tb, ctx, 0x0600, "gap before the log block");
+    unmapped(tb, ctx, 0x0480, "gap after the TOPO registers");
+    unmapped(tb, ctx, 0x04FC, "gap before the ECC block");
     unmapped(tb, ctx, 0x1400, "UCODE past controller 3");
     unmapped(tb, ctx, 0x2000, "above the UCODE blocks");
     unmapped(tb, ctx, 0xFFFC, "top of the address space");
