@@ -30,13 +30,13 @@ module smb_ecc_regs #(
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam WORD_W  = 32;
-  localparam SYN_W   = 2 * `SMB_ECC_CHECK_W;
-  localparam TOL_W   = `SMB_ECC_TOL_COUNT_W;
-  localparam BLK_W   = `SMB_ECC_BLK_ADDR_W;
-  localparam REG_W   = `SMB_ECC_REG_W;
-  localparam INST_W  = BLK_W - REG_W;
-  localparam NUM_AB  = NUM_A + NUM_B;
+  localparam WORD_W = 32;
+  localparam SYN_W = 2 * `SMB_ECC_CHECK_W;
+  localparam TOL_W = `SMB_ECC_TOL_COUNT_W;
+  localparam BLK_W = `SMB_ECC_BLK_ADDR_W;
+  localparam REG_W = `SMB_ECC_REG_W;
+  localparam INST_W = BLK_W - REG_W;
+  localparam NUM_AB = NUM_A + NUM_B;
 
   // shapes without code words keep their collars' ECC outputs out of the map
   localparam HAS_A = (`SMB_ECC_WORDS(`SMB_A_DATA_W) > 0);
@@ -68,10 +68,10 @@ module smb_ecc_regs #(
     tolerated_word = {(NUM_AB * WORD_W) {1'b0}};
     for (i = 0; i < NUM_A; i = i + 1) begin
       if (HAS_A) begin
-        count_word[i*WORD_W+:WORD_W]     = ecc_count_a[i*WORD_W+:WORD_W];
-        capture_word[i*WORD_W+:WORD_W]   = ecc_capture_a[i*WORD_W+:WORD_W];
-        syndrome_word[i*WORD_W+:SYN_W]   = ecc_syndrome_a[i*SYN_W+:SYN_W];
-        tolerated_word[i*WORD_W+:TOL_W]  = ecc_tolerated_a[i*TOL_W+:TOL_W];
+        count_word[i*WORD_W+:WORD_W]    = ecc_count_a[i*WORD_W+:WORD_W];
+        capture_word[i*WORD_W+:WORD_W]  = ecc_capture_a[i*WORD_W+:WORD_W];
+        syndrome_word[i*WORD_W+:SYN_W]  = ecc_syndrome_a[i*SYN_W+:SYN_W];
+        tolerated_word[i*WORD_W+:TOL_W] = ecc_tolerated_a[i*TOL_W+:TOL_W];
       end
     end
     for (i = 0; i < NUM_B; i = i + 1) begin

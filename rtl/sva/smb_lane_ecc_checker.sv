@@ -38,7 +38,7 @@ module smb_lane_ecc_checker #(
   // Expands the data code of every data bit and XORs the columns of the set
   // bits, which is the plain 64-bit encoder the lane avoids.
   function automatic logic [CHK_W-1:0] encode(input logic lfsr_sel, input logic x_even,
-                                               input logic x_odd, input logic [LW-1:0] lfsr);
+                                              input logic x_odd, input logic [LW-1:0] lfsr);
     logic [CHK_W-1:0] chk;
     logic bit_value;
     int bit_index;
