@@ -275,11 +275,13 @@ formal:
 # .ci/run makes ci-checks with -j and -k, then test-summary, so that every
 # check runs even after a failure and the test summary closes the log. The
 # longest targets come first, because make starts the prerequisites in this
-# order.
+# order. The full tile's instrumented build is named ahead of the test run,
+# so that it starts before the other builds when job slots are short.
 CI_GATESIM := ci-gatesim-rtl ci-gatesim-layout-rtl
+CI_FIRST   := $(if $(COV_ON),$(COV_DIR)/full/tb_full)
 
 .PHONY: ci-checks $(CI_GATESIM)
-ci-checks: test-run mutants formal $(CI_GATESIM) lint elab
+ci-checks: $(CI_FIRST) test-run mutants formal $(CI_GATESIM) lint elab
 
 ci-gatesim-rtl:
 	$(MAKE) --no-print-directory gatesim GATE_SOURCE=rtl
