@@ -64,22 +64,22 @@ $(COV_VLT): $(COV_WAIVERS) FORCE
 # ----------------------------------------------------------------------------
 # Coverage builds
 # ----------------------------------------------------------------------------
-# The full tile's model is compiled one generated file at a time, with no
+# The top-level models are compiled one generated file at a time, with no
 # function over 1,000 statements. Verilator otherwise joins the files into one
-# unit per build job, and GCC at -Os spends about 800 CPU seconds on the unit
-# that holds the long top-level sequential functions, ten times as long as on
-# any other unit.
-COV_FULL_FLAGS := --output-groups 0 --output-split-cfuncs 1000
+# unit per build job, and GCC at -Os spent about 800 CPU seconds on the full
+# tile's unit that holds the long top-level sequential functions, ten times as
+# long as on any other unit.
+COV_SPLIT_FLAGS := --output-groups 0 --output-split-cfuncs 1000
 
 $(COV_DIR)/reduced/tb_reduced: $(COV_VLT) FORCE
 	@mkdir -p $(@D)
-	$(COV_SIM) --top-module $(TOP) --Mdir $(@D) -o $(@F) \
+	$(COV_SIM) $(COV_SPLIT_FLAGS) --top-module $(TOP) --Mdir $(@D) -o $(@F) \
 	  -f $(REDUCED_F) -f $(SVA_F) \
 	  -CFLAGS "$(CXX_FLAGS) -DSMB_CFG_REDUCED" $(TB_CPP)
 
 $(COV_DIR)/full/tb_full: $(COV_VLT) FORCE
 	@mkdir -p $(@D)
-	$(COV_SIM) $(COV_FULL_FLAGS) --top-module $(TOP) --Mdir $(@D) -o $(@F) \
+	$(COV_SIM) $(COV_SPLIT_FLAGS) --top-module $(TOP) --Mdir $(@D) -o $(@F) \
 	  -f $(TILE_F) -f $(SVA_F) \
 	  -CFLAGS "$(CXX_FLAGS) -DSMB_CFG_FULL" $(TB_CPP)
 
