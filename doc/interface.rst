@@ -1211,9 +1211,12 @@ ecc_syndrome     collar, ECC   the ECC_SYNDROME word, bits 15:0
                  block
 ecc_tolerated    collar, ECC   entries of the tolerated-cell table, 2:0
                  block
-ra_clear         CSR, slices   one-cycle RA_CMD.CLEAR, also to the collars of
-                 and collars   shapes A and B, which empty their tolerated-cell
-                               tables
+ra_clear         fuse          one-cycle clear of the RA slices (RA_CMD.CLEAR,
+                 controller,   and the clears after the boot load and after
+                 slices        APPLY)
+cmd_clear        repair        one-cycle RA_CMD.CLEAR alone, also to the
+                 block,        collars of shapes A and B, which empty their
+                 collars       tolerated-cell tables
 ===============  ============  ===============================================
 
 15 Requests that meet
