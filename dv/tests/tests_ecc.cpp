@@ -1,0 +1,550 @@
+// ============================================================================
+// tests_ecc.cpp : standard ECC groups against the model
+// ============================================================================
+#include <string>
+#include <vector>
+
+#include "ecc_util.h"
+
+namespace {
+
+constexpr int kRowBits = 3;
+
+constexpr int kSolid   = 0;
+constexpr int kChecker = 1;
+constexpr int kRowStr  = 2;
+constexpr int kColStr  = 3;
+constexpr int kLfsr    = 4;
+
+int inst_a(int k) { return k; }
+int inst_b(const Tb& tb, int k) { return tb.first_of(Shape::B) + k; }
+
+std::vector<int> coded_members(const Tb& tb) {
+  std::vector<int> members = march_members_of(tb, Shape::A);
+  for (int inst : march_members_of(tb, Shape::B)) members.push_back(inst);
+  return members;
+}
+
+void fill_code_words(Tb& tb, uint64_t seed) {
+  for (int inst : coded_members(tb)) ecc_fill_random(tb.mem(inst), seed + uint64_t(inst));
+}
+
+const char* mode_name(bool correct) { return correct ? "ECC_CORRECT" : "ECC"; }
+
+std::string label(const char* what, bool correct) {
+  return std::string(what) + ", " + mode_name(correct);
+}
+
+uint32_t word_at(Shape shape, int row, int column) {
+  return uint32_t(row) << shape_full_col_bits(shape) | uint32_t(column);
+}
+
+bool model_says(TestCtx& ctx, bool cond, const char* what) {
+  return ctx.check(cond, "model: %s, the case relies on it", what);
+}
+
+ra::RaState ra_state(const EccBench& bench, int inst) { return bench.ra.result(inst).state; }
+
+}  // namespace
+
+// ============================================================================
+// ECC block map
+// ============================================================================
+SMB_TEST(ecc_block_access, CFG_REDUCED) {
+  for (int inst = 0; inst < 64; ++inst) {
+    for (int offset = 0; offset < 16; offset += 4) {
+      const uint16_t addr = uint16_t(reg::ECC_BASE + 16 * inst + offset);
+      bool err = false;
+      const uint32_t value = tb.apb_read(addr, &err);
+      ctx.check(!err && value == 0, "read of 0x%04x after reset: 0x%08x, refused %d", addr, value,
+                err);
+    }
+  }
+
+  // every write is refused, coded or not, built or not
+  const int targets[] = {inst_a(0), inst_b(tb, 1), tb.first_of(Shape::C), tb.first_of(Shape::D),
+                         NUM_INST};
+  for (int inst : targets) {
+    for (int offset = 0; offset < 16; offset += 4) {
+      const uint16_t addr = uint16_t(reg::ECC_BASE + 16 * inst + offset);
+      bool err = false;
+      tb.apb_write(addr, 0xFFFFFFFFu, &err);
+      ctx.check(err, "write of 0x%04x accepted", addr);
+      ctx.check(tb.apb_read(addr) == 0, "0x%04x changed by a refused write", addr);
+    }
+  }
+}
+
+// ============================================================================
+// Fault-free groups
+// ============================================================================
+SMB_TEST(ecc_fault_free_backgrounds, CFG_REDUCED) {
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  struct Case {
+    const char* name;
+    int count;
+    int kinds[kMaxBg];
+    uint32_t seed;
+  };
+  const Case cases[] = {
+      {"solid", 1, {kSolid}, 1},
+      {"checkerboard", 1, {kChecker}, 1},
+      {"row stripe", 1, {kRowStr}, 1},
+      {"column stripe", 1, {kColStr}, 1},
+      {"LFSR", 1, {kLfsr}, 0x8E31C4A5u},
+      {"LFSR over 8 loops", 8, {kLfsr, kLfsr, kLfsr, kLfsr, kLfsr, kLfsr, kLfsr, kLfsr}, 0x0000F00Du},
+      {"mixed list", 8, {kLfsr, kSolid, kChecker, kLfsr, kRowStr, kColStr, kLfsr, kChecker}, 0},
+  };
+  for (bool correct : {false, true}) {
+    for (const Case& item : cases) {
+      MarchRun run;
+      run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+      run.plan.bg_count = item.count;
+      for (int k = 0; k < item.count; ++k) run.plan.bg_kind[k] = item.kinds[k];
+      run.plan.seed = item.seed;
+      const std::string when = label(item.name, correct);
+      if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+      for (int inst : run.plan.members)
+        model_says(ctx, ecc_failing_reads(run, inst) == 0, "a fault-free member never fails");
+    }
+  }
+
+  // one deeper LFSR run of both shapes
+  MarchRun deep;
+  deep.plan = ecc_group(coded_members(tb), 6, true);
+  deep.plan.bg_count = 2;
+  deep.plan.bg_kind[0] = kLfsr;
+  deep.plan.bg_kind[1] = kLfsr;
+  deep.plan.seed = 0x12345679u;
+  ecc_run(tb, ctx, bench, deep, "LFSR, 64 rows, ECC_CORRECT");
+}
+
+// ============================================================================
+// Single cells
+// ============================================================================
+SMB_TEST(ecc_stuck_data_bit, CFG_REDUCED) {
+  const int a = inst_a(0);
+  const int b = inst_b(tb, 0);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+  tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), word_at(Shape::A, 1, 5), 21, 1));
+  tb.mem(b).add_fault(ecc_stuck_pin(tb.mem(b), word_at(Shape::B, 6, 2), kEccWordBits + 40, 0));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    run.plan.bg_count = 2;
+    run.plan.bg_kind[1] = kChecker;
+    const std::string when = label("stuck data bit", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+
+    model_says(ctx, ecc_inst_fail(run, a) != correct && ecc_inst_fail(run, b) != correct,
+               "a single data cell fails only without ECC_CORRECT");
+    model_says(ctx, ra_state(bench, a) == (correct ? ra::RaState::Clean : ra::RaState::Repaired),
+               "instance A0 is repaired only without ECC_CORRECT");
+    model_says(ctx, run.result.at(b).ecc.correctable > 0 && run.result.at(b).ecc.uncorrectable == 0,
+               "B0 counts correctable reads only");
+  }
+}
+
+SMB_TEST(ecc_stuck_check_bit, CFG_REDUCED) {
+  const int found = inst_a(1);
+  const int hidden = inst_a(2);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  // Check cells hold zero under the solid background, so a cell stuck at a
+  // pin value of 1 is found and one stuck at 0 is not.
+  tb.mem(found).add_fault(ecc_stuck_pin(tb.mem(found), word_at(Shape::A, 2, 4), 66, 1));
+  tb.mem(hidden).add_fault(ecc_stuck_pin(tb.mem(hidden), word_at(Shape::A, 3, 1), 69, 0));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    const std::string when = label("stuck check bit, solid", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+    model_says(ctx, ecc_inst_fail(run, found) != correct, "check bit 66 stuck at 1 is found");
+    model_says(ctx, ecc_failing_reads(run, hidden) == 0 && run.result.at(hidden).ecc.reads.empty(),
+               "check bit 69 stuck at 0 is never seen under the solid background");
+  }
+
+  // An LFSR word whose G_0 has bit 5 set makes the hidden cell hold 1.
+  uint32_t seed = 1;
+  while (!((ecc_lfsr_check(0, lfsr_seed_value(seed)) >> 5) & 1u)) ++seed;
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    run.plan.bg_kind[0] = kLfsr;
+    run.plan.seed = seed;
+    const std::string when = label("stuck check bit, LFSR", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+    model_says(ctx, ecc_inst_fail(run, hidden) != correct,
+               "check bit 69 stuck at 0 is found where G_0 sets it");
+  }
+
+  // standard groups remain the test of the check cells
+  ecc_clear(tb, ctx, bench);
+  MarchRun plain;
+  plain.plan = march_group(0, 0, coded_members(tb), kRowBits);
+  if (!ecc_run(tb, ctx, bench, plain, "stuck check bit, group without ECC")) return;
+  model_says(ctx, ecc_inst_fail(plain, hidden) && ecc_inst_fail(plain, found),
+             "a March C+ without ECC finds both check cells");
+}
+
+// ============================================================================
+// Two cells of one code word
+// ============================================================================
+SMB_TEST(ecc_two_cells_never_together, CFG_REDUCED) {
+  const int a = inst_a(0);
+  const uint32_t addr = word_at(Shape::A, 0, 2);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+  tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), addr, 3, 0));
+  tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), addr, 35, 1));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    const std::string when = label("bits 3 and 35 of one code word", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+
+    bool together = false;
+    for (const EccRead& read : run.result.at(a).ecc.reads)
+      together |= read.cls == EccClass::Uncorrectable;
+    model_says(ctx, !together, "the two cells never fail in one read");
+    model_says(ctx, ecc_inst_fail(run, a) && ra_state(bench, a) == ra::RaState::Repaired,
+               "A0 fails and is repaired in both modes");
+    if (correct) {
+      const EccTable& table = run.result.at(a).ecc.table;
+      model_says(ctx, table.count() == 1 && table.entries[0].bit == 35,
+                 "bit 35 fails first and is tolerated");
+      for (const ModelFail& fail : run.result.at(a).fails)
+        model_says(ctx, fail.failing_bits == Bits(1ull << 3), "only bit 3 is reported");
+    }
+  }
+}
+
+SMB_TEST(ecc_cell_per_code_word, CFG_REDUCED) {
+  const int b = inst_b(tb, 0);
+  const uint32_t addr = word_at(Shape::B, 5, 3);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+  tb.mem(b).add_fault(ecc_stuck_pin(tb.mem(b), addr, 10, 1));
+  tb.mem(b).add_fault(ecc_stuck_pin(tb.mem(b), addr, kEccWordBits + 50, 1));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    run.plan.bg_count = 2;
+    run.plan.bg_kind[1] = kColStr;
+    const std::string when = label("one cell in each code word of B0", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+    model_says(ctx, ecc_inst_fail(run, b) != correct,
+               "B0 fails only without ECC_CORRECT");
+    model_says(ctx, run.result.at(b).ecc.uncorrectable == 0, "no code word has two failing bits");
+    if (correct)
+      model_says(ctx, run.result.at(b).ecc.table.count() == 2, "one entry per code word");
+  }
+}
+
+// ============================================================================
+// Table limits
+// ============================================================================
+SMB_TEST(ecc_five_words_table_of_four, CFG_REDUCED) {
+  const int a = inst_a(3);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+  // check bit 70 must be stuck at 1 to be seen under the solid background
+  const int bits[5] = {4, 19, 38, 57, 70};
+  const int values[5] = {0, 1, 0, 1, 1};
+  for (int k = 0; k < 5; ++k)
+    tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), word_at(Shape::A, k + 1, 7 - k), bits[k], values[k]));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    const std::string when = label("five single-cell words", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+    model_says(ctx, ecc_inst_fail(run, a), "A3 fails in both modes");
+    if (!correct) continue;
+    model_says(ctx, run.result.at(a).ecc.table.count() == kEccTableSize, "the table is full");
+    uint32_t failing = ~0u;
+    bool one_word = true;
+    for (const ModelFail& fail : run.result.at(a).fails) {
+      if (failing == ~0u) failing = fail.addr;
+      one_word &= fail.addr == failing;
+    }
+    model_says(ctx, one_word, "only the fifth word fails");
+    model_says(ctx, ra_state(bench, a) == ra::RaState::Repaired, "the fifth word is repaired");
+  }
+}
+
+SMB_TEST(ecc_stuck_word, CFG_REDUCED) {
+  const int b = inst_b(tb, 1);
+  const int a = inst_a(2);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  Fault word_b;
+  word_b.kind = Fault::StuckWord;
+  word_b.addr = word_at(Shape::B, 4, 1);
+  for (int bit = 0; bit < shape_macro_width(Shape::B); ++bit)
+    word_b.word.set(bit, ((bit * 7) >> 2) & 1);
+  tb.mem(b).add_fault(word_b);
+  Fault word_a = word_b;
+  word_a.addr = word_at(Shape::A, 6, 6);
+  word_a.word = Bits();
+  tb.mem(a).add_fault(word_a);
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    run.plan.bg_count = 2;
+    run.plan.bg_kind[1] = kLfsr;
+    run.plan.seed = 0xACE1u;
+    const std::string when = label("stuck-at word", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+    model_says(ctx, ecc_inst_fail(run, a) && ecc_inst_fail(run, b), "both stuck words fail");
+    model_says(ctx, run.result.at(b).ecc.uncorrectable > 0, "B1 counts uncorrectable reads");
+  }
+}
+
+SMB_TEST(ecc_triple_error, CFG_REDUCED) {
+  const int a = inst_a(2);
+  const uint32_t addr = word_at(Shape::A, 2, 6);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  // Check bit 70 holds 0 and fails on every read. The data cells fail only
+  // on the inverted reads, so a correctable read is captured first and the
+  // first triple error replaces it.
+  tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), addr, 5, 0));
+  tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), addr, 40, 0));
+  tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), addr, 70, 1));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    const std::string when = label("triple error", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+    const EccResult& ecc = run.result.at(a).ecc;
+    model_says(ctx, ecc.capture.replaced && ecc.capture.cls[0] == EccClass::Uncorrectable,
+               "an uncorrectable read replaces the captured correctable one");
+    model_says(ctx, ecc_inst_fail(run, a), "A2 fails in both modes");
+  }
+}
+
+// ============================================================================
+// Spares
+// ============================================================================
+SMB_TEST(ecc_faulty_spare_row, CFG_REDUCED) {
+  const int a = inst_a(1);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  // Spare row 0 holds one stuck cell. Row 2 holds three words with two
+  // cells each, so it needs a spare row in both modes.
+  tb.mem(a).add_fault(ecc_stuck_spare_pin(tb.mem(a), 0, 2, 7, 1));
+  const int pairs[3][2] = {{12, 50}, {20, 61}, {33, 66}};
+  for (int k = 0; k < 3; ++k)
+    for (int bit : pairs[k])
+      tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), word_at(Shape::A, 2, k), bit, 1));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    const std::string when = label("faulty spare row 0", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+
+    bool spare_reads = false;
+    for (const ModelFail& fail : run.result.at(a).fails) spare_reads |= fail.pass == 0;
+    model_says(ctx, spare_reads && ecc_spare_fail(run, a), "the spare row fails its own test");
+    if (correct)
+      model_says(ctx, run.result.at(a).ecc.table.count() == 3,
+                 "the table takes the three main words and never the spare row");
+    model_says(ctx, ra_state(bench, a) == ra::RaState::Repaired, "row 2 is repaired");
+    ctx.note("%s: A1 %s", when.c_str(), bench.ra.result(a).text(ra::RaShape::a()).c_str());
+  }
+}
+
+SMB_TEST(ecc_spare_column_beside_tolerated, CFG_REDUCED) {
+  const int a = inst_a(2);
+  const uint32_t addr = word_at(Shape::A, 5, 4);
+  const int spare_io = shape_data_width(Shape::A);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+  tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), addr, 9, 1));
+  tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), addr, spare_io, 1));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    const std::string when = label("spare column 0 beside a data cell", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+    model_says(ctx, ecc_spare_fail(run, a) == correct,
+               "spare column 0 sets SPARE_FAIL only when the data cell is tolerated");
+    model_says(ctx, ecc_inst_fail(run, a) != correct, "the data cell fails only without ECC_CORRECT");
+    model_says(ctx, (bench.ra.result(a).col_bad & 1u) != 0, "spare column 0 is bad");
+    model_says(ctx, ra_state(bench, a) == (correct ? ra::RaState::Clean : ra::RaState::Repaired),
+               "the data cell is repaired only without ECC_CORRECT");
+  }
+}
+
+// ============================================================================
+// Repair under ECC_CORRECT
+// ============================================================================
+SMB_TEST(ecc_four_rows_two_by_two, CFG_REDUCED) {
+  const int a = inst_a(0);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  // Both cells of a word fail in the same reads, so the lower one is tolerated.
+  const int rows[4] = {1, 3, 5, 7};
+  const int pairs[4][2] = {{2, 30}, {4, 33}, {6, 45}, {8, 60}};
+  for (int k = 0; k < 4; ++k)
+    for (int bit : pairs[k])
+      tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), word_at(Shape::A, rows[k], 2 * k), bit, 1));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group(coded_members(tb), kRowBits, correct);
+    const std::string when = label("four rows with a two-bit word", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+    model_says(ctx, ra_state(bench, a) == (correct ? ra::RaState::Repaired : ra::RaState::Unrepairable),
+               "two rows and two columns cover the map only with ECC_CORRECT");
+  }
+
+  // soft repair, then the table and the repair together pass the word
+  const std::vector<RepairFields> want = bench.ra.fields();
+  apb_write_ok(tb, ctx, reg::RA_CMD, reg::RA_CMD_APPLY, "RA_CMD");
+  tb.tick(4);
+  check_pins(tb, ctx, want, "after APPLY");
+  const bool applied = pin_fields(tb, a).canonical() == want[size_t(a)].canonical();
+  bench.ra.clear_all(tb);
+  MarchRun again;
+  again.plan = ecc_group(coded_members(tb), kRowBits, true);
+  if (!ecc_run(tb, ctx, bench, again, "repeat after APPLY, ECC_CORRECT")) return;
+  if (applied) model_says(ctx, !ecc_inst_fail(again, a), "the repaired instance passes");
+  model_says(ctx, again.result.at(a).ecc.table.count() == kEccTableSize,
+             "APPLY leaves the table as it is");
+}
+
+// ============================================================================
+// Table across invocations
+// ============================================================================
+SMB_TEST(ecc_table_across_invokes, CFG_REDUCED) {
+  const int a = inst_a(1);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+  for (int k = 0; k < 4; ++k)
+    tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), word_at(Shape::A, 2 * k + 1, k), 11 * k + 3, 1));
+
+  MarchRun first;
+  first.plan = ecc_group(coded_members(tb), kRowBits, true);
+  if (!ecc_run(tb, ctx, bench, first, "first invoke, four cells")) return;
+  model_says(ctx, !ecc_inst_fail(first, a) && first.result.at(a).ecc.table.count() == 4,
+             "four cells tolerated on the first invoke");
+
+  // The new cell sits in word 0, read before the others, so it would take an
+  // entry if the table had been emptied.
+  tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), word_at(Shape::A, 0, 0), 27, 1));
+  MarchRun second;
+  second.plan = first.plan;
+  if (!ecc_run(tb, ctx, bench, second, "second invoke, a fifth cell")) return;
+  bool fifth_only = ecc_inst_fail(second, a);
+  for (const ModelFail& fail : second.result.at(a).fails) fifth_only &= fail.addr == 0;
+  model_says(ctx, fifth_only, "only the new cell fails on the second invoke");
+
+  // RA_CMD.CLEAR empties every table
+  ecc_clear(tb, ctx, bench);
+  for (int inst : coded_members(tb)) {
+    const uint32_t held = apb_read_ok(tb, ctx, reg::ecc_tolerated(inst), "ECC_TOLERATED");
+    ctx.check(held == 0, "inst %d: ECC_TOLERATED %u after RA_CMD.CLEAR", inst, held);
+  }
+
+  MarchRun third;
+  third.plan = ecc_group(coded_members(tb), kRowBits, false);
+  if (!ecc_run(tb, ctx, bench, third, "third invoke, ECC_CORRECT clear")) return;
+  model_says(ctx, ecc_inst_fail(third, a) && third.result.at(a).ecc.table.count() == 0,
+             "every cell fails again and the table stays empty");
+
+  MarchRun fourth;
+  fourth.plan = first.plan;
+  if (!ecc_run(tb, ctx, bench, fourth, "fourth invoke, ECC_CORRECT again")) return;
+  model_says(ctx, fourth.result.at(a).ecc.table.count() == 4 && ecc_inst_fail(fourth, a),
+             "the table refills and one of the five cells fails");
+}
+
+// ============================================================================
+// Counts and capture
+// ============================================================================
+SMB_TEST(ecc_counts_and_capture, CFG_REDUCED) {
+  const int a = inst_a(3);
+  const int b = inst_b(tb, 0);
+  constexpr int kDeepRows = 5;
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  // One I/O of A3 stuck in every tested word. B0 has triple errors in code
+  // word 1 of four words, on even bits so that they fail together, and one
+  // single cell.
+  const uint32_t words_a = 1u << (kDeepRows + shape_full_col_bits(Shape::A));
+  for (uint32_t addr = 0; addr < words_a; ++addr)
+    tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), addr, 15, 1));
+  for (int k = 0; k < 4; ++k) {
+    const uint32_t addr = word_at(Shape::B, 8 * k + 3, k);
+    for (int bit : {kEccWordBits + 2 * k, 100 + 2 * k, 130})
+      tb.mem(b).add_fault(ecc_stuck_pin(tb.mem(b), addr, bit, 0));
+  }
+  tb.mem(b).add_fault(ecc_stuck_pin(tb.mem(b), word_at(Shape::B, 30, 2), 5, 1));
+
+  MarchRun run;
+  run.plan = ecc_group(coded_members(tb), kDeepRows, true);
+  run.plan.bg_count = 2;
+  run.plan.bg_kind[1] = kChecker;
+  if (!ecc_run(tb, ctx, bench, run, "many failing reads, ECC_CORRECT")) return;
+  model_says(ctx, run.result.at(a).ecc.correctable > 1000, "A3 counts over 1000 correctable reads");
+  model_says(ctx, run.result.at(b).ecc.uncorrectable > 0 && run.result.at(b).ecc.correctable > 0,
+             "B0 counts both classes");
+
+  // the next invoke clears counts and capture, a group without ECC counts nothing
+  MarchRun plain;
+  plain.plan = march_group(0, 0, coded_members(tb), kDeepRows);
+  if (!ecc_run(tb, ctx, bench, plain, "same faults, group without ECC")) return;
+  model_says(ctx, ecc_inst_fail(plain, a) && ecc_inst_fail(plain, b), "both instances fail");
+
+  ecc_clear(tb, ctx, bench);
+  tb.mem(a).clear_faults();
+  tb.mem(b).clear_faults();
+  MarchRun clean;
+  clean.plan = ecc_group(coded_members(tb), kRowBits, false);
+  if (!ecc_run(tb, ctx, bench, clean, "fault-free, ECC")) return;
+  model_says(ctx, run.result.at(a).ecc.count_word() != 0 && clean.result.at(a).ecc.count_word() == 0,
+             "the counts of the first run are gone");
+}
