@@ -48,9 +48,9 @@ ra::RaState ra_state(const EccBench& bench, int inst) { return bench.ra.result(i
 }  // namespace
 
 // ============================================================================
-// ECC block map
+// Register rules
 // ============================================================================
-SMB_TEST(ecc_block_access, CFG_REDUCED) {
+SMB_TEST(ecc_registers, CFG_REDUCED) {
   for (int inst = 0; inst < 64; ++inst) {
     for (int offset = 0; offset < 16; offset += 4) {
       const uint16_t addr = uint16_t(reg::ECC_BASE + 16 * inst + offset);
@@ -60,6 +60,19 @@ SMB_TEST(ecc_block_access, CFG_REDUCED) {
                 err);
     }
   }
+
+  // ECC_CORRECT needs ECC
+  bool err = false;
+  tb.apb_write(reg::group_cfg(3), reg::GCFG_ECC_CORRECT, &err);
+  ctx.check(err && tb.apb_read(reg::group_cfg(3)) == 0, "GROUP_CFG with ECC_CORRECT alone accepted");
+  const uint32_t both = reg::GCFG_ECC | reg::GCFG_ECC_CORRECT | reg::group_cfg_value(1, 0);
+  apb_write_ok(tb, ctx, reg::group_cfg(3), both, "GROUP_CFG");
+  ctx.check(tb.apb_read(reg::group_cfg(3)) == both, "GROUP_CFG reads 0x%08x, written 0x%08x",
+            tb.apb_read(reg::group_cfg(3)), both);
+  err = false;
+  tb.apb_write(reg::group_cfg(3), reg::GCFG_ECC_CORRECT, &err);
+  ctx.check(err && tb.apb_read(reg::group_cfg(3)) == both,
+            "clearing ECC under ECC_CORRECT accepted");
 
   // every write is refused, coded or not, built or not
   const int targets[] = {inst_a(0), inst_b(tb, 1), tb.first_of(Shape::C), tb.first_of(Shape::D),
@@ -356,18 +369,28 @@ SMB_TEST(ecc_triple_error, CFG_REDUCED) {
 // Spares
 // ============================================================================
 SMB_TEST(ecc_faulty_spare_row, CFG_REDUCED) {
-  const int a = inst_a(1);
+  const int open = inst_a(1);
+  const int taken = inst_a(3);
   EccBench bench(tb);
   ecc_start(tb, ctx, bench);
   fill_code_words(tb, ctx.seed);
 
-  // Spare row 0 holds one stuck cell. Row 2 holds three words with two
-  // cells each, so it needs a spare row in both modes.
-  tb.mem(a).add_fault(ecc_stuck_spare_pin(tb.mem(a), 0, 2, 7, 1));
+  // Spare row 0 of A1 and A3 holds one stuck cell, and row 2 three words
+  // with two cells each, so row 2 needs a spare row in both modes.
   const int pairs[3][2] = {{12, 50}, {20, 61}, {33, 66}};
-  for (int k = 0; k < 3; ++k)
-    for (int bit : pairs[k])
-      tb.mem(a).add_fault(ecc_stuck_pin(tb.mem(a), word_at(Shape::A, 2, k), bit, 1));
+  for (int inst : {open, taken}) {
+    MacroModel& mem = tb.mem(inst);
+    mem.add_fault(ecc_stuck_spare_pin(mem, 0, 2, 7, 1));
+    for (int k = 0; k < 3; ++k)
+      for (int bit : pairs[k]) mem.add_fault(ecc_stuck_pin(mem, word_at(Shape::A, 2, k), bit, 1));
+  }
+
+  // I/Os 40 and 41 of A3 fail in rows 4 to 7 and take both spare columns,
+  // which leaves none to cover I/O 7 of spare row 0.
+  for (int row = 4; row < 8; ++row) {
+    tb.mem(taken).add_fault(ecc_stuck_pin(tb.mem(taken), word_at(Shape::A, row, 0), 40, 1));
+    tb.mem(taken).add_fault(ecc_stuck_pin(tb.mem(taken), word_at(Shape::A, row, 1), 41, 1));
+  }
 
   for (bool correct : {false, true}) {
     ecc_clear(tb, ctx, bench);
@@ -376,14 +399,25 @@ SMB_TEST(ecc_faulty_spare_row, CFG_REDUCED) {
     const std::string when = label("faulty spare row 0", correct);
     if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
 
-    bool spare_reads = false;
-    for (const ModelFail& fail : run.result.at(a).fails) spare_reads |= fail.pass == 0;
-    model_says(ctx, spare_reads && ecc_spare_fail(run, a), "the spare row fails its own test");
-    if (correct)
-      model_says(ctx, run.result.at(a).ecc.table.count() == 3,
-                 "the table takes the three main words and never the spare row");
-    model_says(ctx, ra_state(bench, a) == ra::RaState::Repaired, "row 2 is repaired");
-    ctx.note("%s: A1 %s", when.c_str(), bench.ra.result(a).text(ra::RaShape::a()).c_str());
+    for (int inst : {open, taken}) {
+      bool spare_reads = false;
+      for (const ModelFail& fail : run.result.at(inst).fails) spare_reads |= fail.pass == 0;
+      model_says(ctx, spare_reads && ecc_spare_fail(run, inst), "the spare row fails its own test");
+      bool spare_entry = false;
+      for (const EccTolerated& entry : run.result.at(inst).ecc.table.entries)
+        spare_entry |= entry.addr >> shape_full_col_bits(Shape::A) != 2 &&
+                       entry.addr >> shape_full_col_bits(Shape::A) < 4;
+      model_says(ctx, !spare_entry, "no entry comes from the spare pass");
+      model_says(ctx, ra_state(bench, inst) == ra::RaState::Repaired, "row 2 is repaired");
+      ctx.note("%s: inst %d %s", when.c_str(), inst,
+               bench.ra.result(inst).text(ra::RaShape::a()).c_str());
+    }
+    const ra::RaResult& with_column = bench.ra.result(open);
+    model_says(ctx, (with_column.row_en & 1u) && with_column.col_en != 0,
+               "A1 takes spare row 0 with a column for its stuck I/O");
+    const ra::RaResult& without = bench.ra.result(taken);
+    model_says(ctx, !(without.row_en & 1u) && (without.row_en & 2u),
+               "A3 skips spare row 0 and takes spare row 1");
   }
 }
 
@@ -547,4 +581,30 @@ SMB_TEST(ecc_counts_and_capture, CFG_REDUCED) {
   if (!ecc_run(tb, ctx, bench, clean, "fault-free, ECC")) return;
   model_says(ctx, run.result.at(a).ecc.count_word() != 0 && clean.result.at(a).ecc.count_word() == 0,
              "the counts of the first run are gone");
+}
+
+SMB_TEST(ecc_count_saturation, CFG_REDUCED) {
+  const int b = inst_b(tb, 1);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  // Two cells of every word stuck at opposite physical values, so every
+  // main-pass read under the solid background has exactly one failing bit.
+  MacroModel& mem = tb.mem(b);
+  const uint32_t words = uint32_t(mem.rows()) << shape_full_col_bits(Shape::B);
+  for (uint32_t addr = 0; addr < words; ++addr) {
+    Fault low = stuck_main(mem, addr, 20, 0);
+    Fault high = stuck_main(mem, addr, 90, 1);
+    mem.add_fault(low);
+    mem.add_fault(high);
+  }
+
+  MarchRun run;
+  run.plan = ecc_group({b}, 0, false);
+  run.plan.bg_count = 4;
+  if (!ecc_run(tb, ctx, bench, run, "every read correctable, full depth")) return;
+  const EccResult& ecc = run.result.at(b).ecc;
+  model_says(ctx, ecc.correctable == kEccCountMax && ecc.uncorrectable == 0,
+             "the correctable count saturates");
 }
