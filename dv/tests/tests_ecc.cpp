@@ -83,7 +83,9 @@ SMB_TEST(ecc_registers, CFG_REDUCED) {
       bool err = false;
       tb.apb_write(addr, 0xFFFFFFFFu, &err);
       ctx.check(err, "write of 0x%04x accepted", addr);
-      ctx.check(tb.apb_read(addr) == 0, "0x%04x changed by a refused write", addr);
+      err = false;
+      const uint32_t after = tb.apb_read(addr, &err);
+      ctx.check(err || after == 0, "0x%04x reads 0x%08x after a refused write", addr, after);
     }
   }
 }
@@ -363,6 +365,49 @@ SMB_TEST(ecc_triple_error, CFG_REDUCED) {
                "an uncorrectable read replaces the captured correctable one");
     model_says(ctx, ecc_inst_fail(run, a), "A2 fails in both modes");
   }
+}
+
+SMB_TEST(ecc_table_read_order, CFG_REDUCED) {
+  const int a = inst_a(0);
+  const int b = inst_b(tb, 0);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  // A0 has one cell, read twice in consecutive cycles by each element. B0
+  // fills three entries with single cells in rows 1 to 3, then both code
+  // words of a row 4 word fail in one read with one entry left. Every cell
+  // holds a physical 1, so all of them fail on the true reads, in address
+  // order.
+  tb.mem(a).add_fault(stuck_main(tb.mem(a), word_at(Shape::A, 3, 5), 44, 1));
+  for (int row = 1; row < 4; ++row)
+    tb.mem(b).add_fault(stuck_main(tb.mem(b), word_at(Shape::B, row, row), 8 * row, 1));
+  const uint32_t last = word_at(Shape::B, 4, 2);
+  tb.mem(b).add_fault(stuck_main(tb.mem(b), last, 10, 1));
+  tb.mem(b).add_fault(stuck_main(tb.mem(b), last, 100, 1));
+
+  MarchRun run;
+  run.plan = ecc_group(coded_members(tb), kRowBits, true);
+  run.plan.prog = reg::PROG_USER;
+  run.plan.ucode = {encode_element(AddrOrder::ColumnFast, false, parse_ops("w0")),
+                    encode_element(AddrOrder::ColumnFast, false, parse_ops("r0,r0")),
+                    encode_element(AddrOrder::ColumnFast, false, parse_ops("w1")),
+                    encode_element(AddrOrder::ColumnFast, false, parse_ops("r1,r1")),
+                    encode_end()};
+  if (!ecc_run(tb, ctx, bench, run, "reads back to back, ECC_CORRECT")) return;
+
+  model_says(ctx, ecc_failing_reads(run, a) == 0 && run.result.at(a).ecc.table.count() == 1,
+             "the second read sees the entry of the first");
+  const EccTable& table = run.result.at(b).ecc.table;
+  model_says(ctx, table.full() && table.entries.back().addr == last &&
+                      table.entries.back().code_word == 0,
+             "code word 0 takes the last entry");
+  Bits bit_100;
+  bit_100.set(100, true);
+  bool word_one = ecc_inst_fail(run, b);
+  for (const ModelFail& fail : run.result.at(b).fails)
+    word_one &= fail.addr == last && fail.failing_bits == bit_100;
+  model_says(ctx, word_one, "only bit 100 of the row 4 word fails");
 }
 
 // ============================================================================
