@@ -50,7 +50,7 @@ ra::RaState ra_state(const EccBench& bench, int inst) { return bench.ra.result(i
 // ============================================================================
 // Register rules
 // ============================================================================
-SMB_TEST(ecc_registers, CFG_REDUCED) {
+SMB_TEST(ecc_registers, CFG_BOTH) {
   for (int inst = 0; inst < 64; ++inst) {
     for (int offset = 0; offset < 16; offset += 4) {
       const uint16_t addr = uint16_t(reg::ECC_BASE + 16 * inst + offset);
@@ -140,7 +140,7 @@ SMB_TEST(ecc_fault_free_backgrounds, CFG_REDUCED) {
 // ============================================================================
 // Single cells
 // ============================================================================
-SMB_TEST(ecc_stuck_data_bit, CFG_REDUCED) {
+SMB_TEST(ecc_stuck_data_bit, CFG_BOTH) {
   const int a = inst_a(0);
   const int b = inst_b(tb, 0);
   EccBench bench(tb);
@@ -652,4 +652,58 @@ SMB_TEST(ecc_count_saturation, CFG_REDUCED) {
   const EccResult& ecc = run.result.at(b).ecc;
   model_says(ctx, ecc.correctable == kEccCountMax && ecc.uncorrectable == 0,
              "the correctable count saturates");
+}
+
+SMB_TEST(ecc_abort_keeps_counts, CFG_REDUCED) {
+  const int a = inst_a(2);
+  const int b = inst_b(tb, 1);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+
+  // single cells in the first half of the array, a triple error in the second
+  for (int row = 0; row < 8; ++row) {
+    tb.mem(a).add_fault(stuck_main(tb.mem(a), word_at(Shape::A, row, 7 - row), 5 * row + 1, 1));
+    tb.mem(b).add_fault(stuck_main(tb.mem(b), word_at(Shape::B, row, row & 3), 9 * row + 2, 1));
+  }
+  for (int bit : {3, 4, 20})
+    tb.mem(b).add_fault(stuck_main(tb.mem(b), word_at(Shape::B, 6, 1), bit, 1));
+
+  MarchRun run;
+  run.plan = ecc_group(coded_members(tb), kRowBits, true);
+  march_program(tb, ctx, run.plan);
+  march_invoke(tb, ctx, run);
+  if (!march_wait_start(tb, ctx, run, 4000)) return;
+  while (tb.cycle() < run.s + run.cmax / 2) tb.tick();
+  apb_write_ok(tb, ctx, reg::CMD, reg::CMD_ABORT, "CMD");
+  if (!ctx.check(tb.run_until_done(200), "mbist_done did not follow the abort")) return;
+  tb.tick(4);
+
+  // the model runs the ops that reached the pins, every member of a shape alike
+  for (auto& entry : run.lane) {
+    size_t seen = ~size_t(0);
+    for (int inst : run.plan.members) {
+      if (static_cast<int>(tb.shape_of(inst)) != entry.first) continue;
+      const size_t count = march_test_ops(tb, inst).size();
+      if (seen != ~size_t(0))
+        ctx.check(count == seen, "inst %d: %zu ops at the pins, %zu at another member", inst, count,
+                  seen);
+      seen = count;
+    }
+    if (seen < entry.second.ops.size()) entry.second.ops.resize(seen);
+  }
+  ecc_replay(tb, run);
+  for (int inst : run.plan.members) {
+    tb.ecc_table(inst) = run.result.at(inst).ecc.table;
+    ecc_check_pins(tb, ctx, run, inst, "aborted run");
+  }
+  check_run_fails(tb, ctx, run, false, "aborted run");
+  march_check_ecc(tb, ctx, run);
+
+  const uint32_t status = apb_read_ok(tb, ctx, reg::STATUS, "STATUS");
+  ctx.check((status & (reg::ST_DONE | reg::ST_ABORTED | reg::ST_BUSY)) ==
+                (reg::ST_DONE | reg::ST_ABORTED),
+            "STATUS 0x%08x after the abort", status);
+  model_says(ctx, run.result.at(a).ecc.correctable > 0 && run.result.at(b).ecc.table.count() > 0,
+             "the aborted run counted and tolerated cells");
 }
