@@ -222,24 +222,18 @@ bool ecc_run(Tb& tb, TestCtx& ctx, EccBench& bench, MarchRun& run, const char* w
     return false;
   tb.tick(4);
 
-  // lane model first, the replay stands in while it does not classify
+  // the lane model, with the replay as a second opinion
   march_evaluate(tb, run);
   MarchRun replay = run;
   ecc_replay(tb, replay);
-  bench.model_active = false;
   for (int inst : run.plan.members) {
     if (!ecc_lane(tb, run, inst)) continue;
-    if (run.result.at(inst).ecc.active) {
-      bench.model_active = true;
-      const std::string differ = ecc_compare_results(tb, replay, run, inst);
-      ctx.check(differ.empty(), "%s: inst %d, the replay and the lane model differ: %s", when, inst,
-                differ.c_str());
-    } else {
-      run.result[inst] = replay.result.at(inst);
-      run.after.erase(inst);
-      run.after.emplace(inst, replay.after.at(inst));
-      tb.ecc_table(inst) = run.result.at(inst).ecc.table;
-    }
+    if (!ctx.check(run.result.at(inst).ecc.active, "%s: inst %d, the lane model did not classify",
+                   when, inst))
+      continue;
+    const std::string differ = ecc_compare_results(tb, replay, run, inst);
+    ctx.check(differ.empty(), "%s: inst %d, the replay and the lane model differ: %s", when, inst,
+              differ.c_str());
   }
   bench.ra.feed_run(tb, run);
 

@@ -39,7 +39,6 @@ std::string ecc_compare_results(Tb& tb, const MarchRun& seen, const MarchRun& wa
 struct EccBench {
   explicit EccBench(const Tb& tb) : ra(tb) {}
   RaExpect ra;
-  bool     model_active = false;   // the lane model classified the last run itself
 };
 
 // one standard ECC group of `members` on controller 0 with ROW_BITS cut
@@ -51,8 +50,7 @@ void ecc_start(Tb& tb, TestCtx& ctx, EccBench& bench);
 void ecc_clear(Tb& tb, TestCtx& ctx, EccBench& bench);
 
 // Programs, invokes and finishes the group and evaluates it with the lane
-// model, or with ecc_replay while the model does not classify reads. Then
-// checks the pins, the done cycle, dyn_fail, INST_FAIL, SPARE_FAIL, STATUS,
+// model, which ecc_replay must agree with. Then checks the pins, the done cycle, dyn_fail, INST_FAIL, SPARE_FAIL, STATUS,
 // GROUP_FAIL, the log, the ECC block of every instance and the RA result.
 bool ecc_run(Tb& tb, TestCtx& ctx, EccBench& bench, MarchRun& run, const char* when);
 

@@ -51,7 +51,9 @@ ra::RaState ra_state(const EccBench& bench, int inst) { return bench.ra.result(i
 // Register rules
 // ============================================================================
 SMB_TEST(ecc_registers, CFG_BOTH) {
-  for (int inst = 0; inst < 64; ++inst) {
+  // the block ends where the log block starts, after 48 instance numbers
+  const int numbers = (reg::LOG_BASE - reg::ECC_BASE) / 16;
+  for (int inst = 0; inst < numbers; ++inst) {
     for (int offset = 0; offset < 16; offset += 4) {
       const uint16_t addr = uint16_t(reg::ECC_BASE + 16 * inst + offset);
       bool err = false;
@@ -75,8 +77,9 @@ SMB_TEST(ecc_registers, CFG_BOTH) {
             "clearing ECC under ECC_CORRECT accepted");
 
   // every write is refused, coded or not, built or not
-  const int targets[] = {inst_a(0), inst_b(tb, 1), tb.first_of(Shape::C), tb.first_of(Shape::D),
-                         NUM_INST};
+  std::vector<int> targets = {inst_a(0), inst_b(tb, 1), tb.first_of(Shape::C),
+                              tb.first_of(Shape::D)};
+  if (NUM_INST < numbers) targets.push_back(NUM_INST);
   for (int inst : targets) {
     for (int offset = 0; offset < 16; offset += 4) {
       const uint16_t addr = uint16_t(reg::ECC_BASE + 16 * inst + offset);
@@ -522,6 +525,9 @@ SMB_TEST(ecc_four_rows_two_by_two, CFG_REDUCED) {
   apb_write_ok(tb, ctx, reg::RA_CMD, reg::RA_CMD_APPLY, "RA_CMD");
   tb.tick(4);
   check_pins(tb, ctx, want, "after APPLY");
+  const uint32_t held = apb_read_ok(tb, ctx, reg::ecc_tolerated(a), "ECC_TOLERATED");
+  ctx.check(held == uint32_t(tb.ecc_table(a).count()), "ECC_TOLERATED %u after APPLY, model %d",
+            held, tb.ecc_table(a).count());
   const bool applied = pin_fields(tb, a).canonical() == want[size_t(a)].canonical();
   bench.ra.clear_all(tb);
   MarchRun again;
