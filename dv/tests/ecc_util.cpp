@@ -271,7 +271,9 @@ void ecc_check_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst, const c
                want.we ? "w" : "r", want.spare ? " spare" : "", want.addr, ull(cycle));
       return;
     }
-    if (shape == Shape::D) continue;
+    // only the collars of shapes A and B drive a read's expected word on wdata
+    const bool driven = shape == Shape::A || shape == Shape::B || (shape == Shape::C && want.we);
+    if (!driven) continue;
     if ((seen.wdata & mask) != (want.data & mask)) {
       ctx.fail("%s: inst %d op %zu (%s%s @%u, pass %d bg %d instr %d op %d) wdata %s, model %s",
                when, inst, k, want.we ? "w" : "r", want.spare ? " spare" : "", want.addr, want.pass,

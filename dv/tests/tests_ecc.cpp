@@ -713,3 +713,38 @@ SMB_TEST(ecc_abort_keeps_counts, CFG_REDUCED) {
   model_says(ctx, run.result.at(a).ecc.correctable > 0 && run.result.at(b).ecc.table.count() > 0,
              "the aborted run counted and tolerated cells");
 }
+
+SMB_TEST(ecc_other_shapes_unchanged, CFG_REDUCED) {
+  const int a = inst_a(0);
+  const int b = inst_b(tb, 0);
+  const int c = tb.first_of(Shape::C);
+  const int d = tb.first_of(Shape::D);
+  EccBench bench(tb);
+  ecc_start(tb, ctx, bench);
+  fill_code_words(tb, ctx.seed);
+  tb.mem(a).add_fault(stuck_main(tb.mem(a), word_at(Shape::A, 4, 3), 30, 1));
+  tb.mem(c).add_fault(stuck_main(tb.mem(c), word_at(Shape::C, 2, 1), 64, 1));
+
+  for (bool correct : {false, true}) {
+    ecc_clear(tb, ctx, bench);
+    MarchRun run;
+    run.plan = ecc_group({a, b, c, d}, kRowBits, correct);
+    const std::string when = label("shapes C and D beside A and B", correct);
+    if (!ecc_run(tb, ctx, bench, run, when.c_str())) return;
+
+    // C fails as in a group without ECC, and D's signature matches
+    MarchRun plain = run;
+    plain.plan.ecc = false;
+    plain.plan.ecc_correct = false;
+    march_evaluate(tb, plain);
+    ctx.check(run.result.at(c).fails.size() == plain.result.at(c).fails.size() &&
+                  ecc_inst_fail(run, c),
+              "%s: C0 has %zu fails, %zu without ECC", when.c_str(), run.result.at(c).fails.size(),
+              plain.result.at(c).fails.size());
+    const uint64_t sig = march_read_sig(tb, ctx, d);
+    ctx.check(sig == run.exp_sig.at(d), "%s: D0 SIG 0x%016llx, EXP_SIG 0x%016llx", when.c_str(),
+              static_cast<unsigned long long>(sig),
+              static_cast<unsigned long long>(run.exp_sig.at(d)));
+    model_says(ctx, ecc_inst_fail(run, a) != correct, "A0 fails only without ECC_CORRECT");
+  }
+}
