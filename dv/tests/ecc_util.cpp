@@ -259,11 +259,18 @@ void ecc_check_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst, const c
   for (const ModelOp& op : run.result.at(inst).ops)
     if (op_visible(shape, op)) model.push_back(op);
 
+  const int words = ecc_lane(tb, run, inst) ? ecc_code_words(shape) : 0;
   const size_t count = std::min(pins.size(), model.size());
   for (size_t k = 0; k < count; ++k) {
     const ModelOp& want = model[k];
     const PinOp& seen = pins[k];
     const uint64_t cycle = run.s + want.offset;
+    if (words && !ecc_is_code_word(seen.wdata, words)) {
+      ctx.fail("%s: inst %d op %zu (%s%s @%u cycle %llu) drives %s, not a code word", when, inst, k,
+               seen.we ? "w" : "r", seen.spare ? " spare" : "", seen.addr, ull(seen.cycle),
+               seen.wdata.to_hex(width).c_str());
+      return;
+    }
     if (seen.cycle != cycle || seen.we != want.we || seen.spare != want.spare ||
         seen.addr != want.addr) {
       ctx.fail("%s: inst %d op %zu: %s%s @%u cycle %llu, model %s%s @%u cycle %llu", when, inst, k,

@@ -83,12 +83,13 @@ SMB_TEST(ecc_registers, CFG_BOTH) {
   for (int inst : targets) {
     for (int offset = 0; offset < 16; offset += 4) {
       const uint16_t addr = uint16_t(reg::ECC_BASE + 16 * inst + offset);
-      bool err = false;
-      tb.apb_write(addr, 0xFFFFFFFFu, &err);
-      ctx.check(err, "write of 0x%04x accepted", addr);
-      err = false;
-      const uint32_t after = tb.apb_read(addr, &err);
-      ctx.check(err || after == 0, "0x%04x reads 0x%08x after a refused write", addr, after);
+      bool refused = false;
+      tb.apb_write(addr, 0xFFFFFFFFu, &refused);
+      ctx.check(refused, "write of 0x%04x accepted", addr);
+      bool read_refused = false;
+      const uint32_t after = tb.apb_read(addr, &read_refused);
+      ctx.check(!read_refused && after == 0, "0x%04x reads 0x%08x after a refused write, refused %d",
+                addr, after, read_refused);
     }
   }
 }
