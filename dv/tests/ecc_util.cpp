@@ -28,7 +28,7 @@ bool ecc_lane(const Tb& tb, const MarchRun& run, int inst) {
   return run.plan.ecc && !run.plan.transparent && ecc_code_words(tb.shape_of(inst)) > 0;
 }
 
-// classifies one read and applies the table, as section 23.5 orders it
+// classifies one read, then takes tolerated cells out of a main-pass read
 EccRead classify(const Bits& diff, const ModelOp& op, int words, bool correct, EccTable& table) {
   EccRead read;
   read.offset = op.offset;
