@@ -233,6 +233,15 @@ SMB_TEST(ecc_reg_invoke_clears, CFG_REDUCED) {
                   after.tolerated == (inst == a + 1 ? 1u : 0u),
               "inst %d after an invoke without ECC: %s", inst, ecc_regs_text(after).c_str());
   }
+
+  // a transparent group with ECC_CORRECT neither reads nor changes the table
+  MarchRun fourth;
+  fourth.plan = ecc_plan(3, 15, {a + 1}, true, true);
+  if (!run_checked(tb, ctx, fourth)) return;
+  const EccRegs last = march_read_ecc(tb, ctx, a + 1);
+  ctx.check(last.tolerated == 1 && !ecc_inst_fail(tb, ctx, a + 1),
+            "inst %d after a transparent group: %s, the table entry kept and a pass expected",
+            a + 1, ecc_regs_text(last).c_str());
 }
 
 // ============================================================================

@@ -462,11 +462,16 @@ SMB_TEST(ecc_tp_hard_cell, CFG_REDUCED) {
       }
       ctx.check(inst_fail && !tb.dyn_fail_cycles(inst).empty(),
                 "inst %d: ECC_CORRECT clear, INST_FAIL %d and no dyn_fail", inst, inst_fail);
-      // every fail is a read of the stuck word
+      // Every fail is a read of the stuck word, or the signature compare at
+      // END, because the raw reads of the inverted word reach the signature.
       std::map<uint64_t, uint32_t> reads;
       for (const PinOp& op : march_test_ops(tb, inst))
         if (!op.we) reads[op.cycle] = op.addr;
+      const uint64_t compare = run.s + lane.end_offset + kFailDelay;
+      ctx.check(lane.signature != lane.predicted, "inst %d: model signatures equal with a raw "
+                "stuck cell", inst);
       for (uint64_t cycle : tb.dyn_fail_cycles(inst)) {
+        if (cycle == compare) continue;
         const auto found = reads.find(cycle - kFailDelay);
         if (!ctx.check(found != reads.end() && found->second == addr,
                        "inst %d: dyn_fail in cycle %llu is not a read of word %u", inst, ull(cycle),
