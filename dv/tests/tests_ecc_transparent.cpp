@@ -418,6 +418,60 @@ SMB_TEST(ecc_tp_soft_correctable, CFG_REDUCED) { run_soft(tb, ctx, place_correct
 
 SMB_TEST(ecc_tp_soft_uncorrectable, CFG_REDUCED) { run_soft(tb, ctx, place_uncorrectable, true); }
 
+// Random flips of one to three bits per code word. Three flips can alias to
+// a single-bit syndrome, which a transparent group classifies as
+// correctable, as the tile's decoder would.
+SMB_TEST(ecc_tp_soft_random, CFG_REDUCED) {
+  std::mt19937_64 random(ctx.seed * 0x9E3779B97F4A7C15ull + 71);
+  const std::vector<int> members = shapes_ab(tb);
+  const std::vector<int> kinds = {kBgSolid, kBgChecker, kBgRowStripe, kBgColStripe, kBgLfsr};
+  for (int trial = 0; trial < 6; ++trial) {
+    const bool correct = random() & 1u;
+    MarchGroup plan = ecc_transparent(static_cast<int>(random() % NUM_CTRL),
+                                      static_cast<int>(random() % 16), members, correct);
+    for (int shape = 0; shape < 2; ++shape) plan.topo[shape].row_bits = 1 + static_cast<int>(random() % 3);
+    std::vector<int> list;
+    const int count = 1 + static_cast<int>(random() % 3);
+    for (int k = 0; k < count; ++k) list.push_back(kinds[random() % kinds.size()]);
+    transparent_set_backgrounds(plan, list, static_cast<uint32_t>(random()));
+    fresh(tb, members, random());
+
+    bool uncorrectable = false;
+    bool correctable = false;
+    for (int inst : members) {
+      const Shape shape = tb.shape_of(inst);
+      const uint32_t words = tested_words(plan, shape);
+      const int flips = static_cast<int>(random() % 4);
+      for (int k = 0; k < flips; ++k) {
+        const uint32_t addr = static_cast<uint32_t>(random() % words);
+        const int w = static_cast<int>(random() % ecc_ref_code_words(shape));
+        std::vector<int> bits;
+        const int weight = 1 + static_cast<int>(random() % 3);
+        while (static_cast<int>(bits.size()) < weight) {
+          const int bit = 72 * w + static_cast<int>(random() % 72);
+          if (std::find(bits.begin(), bits.end(), bit) == bits.end()) bits.push_back(bit);
+        }
+        ecc_flip_bits(tb, inst, addr, bits);
+      }
+      const MacroModel& mem = tb.mem(inst);
+      for (uint32_t addr : ecc_bad_words(mem, words))
+        for (int w = 0; w < ecc_ref_code_words(shape); ++w) {
+          const int cls = ecc_ref_class(ecc_ref_syndrome(mem.peek(addr, false), w));
+          uncorrectable |= cls == 2;
+          correctable |= cls == 1;
+        }
+    }
+    const int failures = ctx.failures();
+    run_and_check(tb, ctx, plan, uncorrectable || (correctable && !correct));
+    if (ctx.failures() != failures) {
+      ctx.note("trial %d: ECC_CORRECT %d, %d backgrounds from kind %d, seed 0x%08x, rows A %d B %d",
+               trial, correct, plan.bg_count, plan.bg_kind[0], plan.seed, plan.topo[0].row_bits,
+               plan.topo[1].row_bits);
+      return;
+    }
+  }
+}
+
 // ============================================================================
 // Hard cell in live data
 // ============================================================================
