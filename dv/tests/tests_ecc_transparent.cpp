@@ -879,8 +879,9 @@ SMB_TEST(ecc_tp_abort_transparent, CFG_REDUCED) {
               "inst %d: ECC_COUNT 0x%08x after the abort, %u reads of word %u at the pins", inst,
               regs.count, reads, entry.second);
     const Bits word = contents.at(inst).peek(entry.second, false);
-    const uint32_t syndrome = ecc_ref_syndrome(word, 0) |
-                              (static_cast<uint32_t>(ecc_ref_syndrome(word, 1)) << 8);
+    uint32_t syndrome = 0;
+    for (int w = 0; w < ecc_ref_code_words(tb.shape_of(inst)); ++w)
+      syndrome |= static_cast<uint32_t>(ecc_ref_syndrome(word, w)) << (8 * w);
     ctx.check(reg::ecc_capture_valid(regs.capture) &&
                   reg::ecc_capture_addr(regs.capture) == entry.second &&
                   reg::ecc_capture_pass(regs.capture) == 1 && regs.syndrome == syndrome,
