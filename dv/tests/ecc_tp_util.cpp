@@ -230,7 +230,10 @@ void ecc_check_written_code_words(Tb& tb, TestCtx& ctx, const MarchRun& run) {
           return;
       }
     }
-    ctx.check(writes > 0, "inst %d: no test write at the pins", inst);
+    uint64_t model_writes = 0;
+    for (const ModelOp& op : run.result.at(inst).ops) model_writes += op.we ? 1 : 0;
+    ctx.check(writes == model_writes, "inst %d: %llu test writes at the pins, model %llu", inst,
+              ull(writes), ull(model_writes));
   }
 }
 

@@ -434,6 +434,18 @@ SMB_TEST(ecc_tp_soft_random, CFG_REDUCED) {
     const int count = 1 + static_cast<int>(random() % 3);
     for (int k = 0; k < count; ++k) list.push_back(kinds[random() % kinds.size()]);
     transparent_set_backgrounds(plan, list, static_cast<uint32_t>(random()));
+
+    // random layout flags, which move the checkerboard and stripe patterns
+    for (Shape shape : {Shape::A, Shape::B}) {
+      Topo& topo = plan.topo[static_cast<int>(shape)];
+      topo.twist = random() & 1u;
+      topo.mirror = random() & 1u;
+      topo.scr_row = random() & 1u;
+      topo.scr_col = random() & 1u;
+      Topo layout = topo;
+      layout.row_bits = shape_full_row_bits(shape);
+      for (int inst : march_members_of(tb, shape)) tb.mem(inst) = MacroModel(shape, layout, 1);
+    }
     fresh(tb, members, random());
 
     bool uncorrectable = false;
@@ -464,12 +476,202 @@ SMB_TEST(ecc_tp_soft_random, CFG_REDUCED) {
     const int failures = ctx.failures();
     run_and_check(tb, ctx, plan, uncorrectable || (correctable && !correct));
     if (ctx.failures() != failures) {
-      ctx.note("trial %d: ECC_CORRECT %d, %d backgrounds from kind %d, seed 0x%08x, rows A %d B %d",
-               trial, correct, plan.bg_count, plan.bg_kind[0], plan.seed, plan.topo[0].row_bits,
-               plan.topo[1].row_bits);
+      ctx.note("trial %d: ECC_CORRECT %d, %d backgrounds from kind %d, seed 0x%08x, TOPO A 0x%03x "
+               "B 0x%03x", trial, correct, plan.bg_count, plan.bg_kind[0], plan.seed,
+               reg::topo_value(plan.topo[0]), reg::topo_value(plan.topo[1]));
       return;
     }
   }
+}
+
+// ============================================================================
+// Other programs
+// ============================================================================
+// A user program with every order, two writes in a row and a pause, and the
+// ROM read program, which reads each word once per pass
+std::vector<uint32_t> orders_program() {
+  return {encode_element(AddrOrder::ColumnFast,     false, parse_ops("r0,r0"), true),
+          encode_element(AddrOrder::RowFast,        false, parse_ops("r0,w1,w1,r1")),
+          encode_element(AddrOrder::AddrComplement, true,  parse_ops("r1,w0,r0,w1,r1")),
+          encode_element(AddrOrder::AddrComplement, false, parse_ops("r1,r1,w0")),
+          encode_pause(20),
+          encode_element(AddrOrder::RowFast,        true,  parse_ops("r0,w1,r1,w0,r0")),
+          encode_loop(),
+          encode_element(AddrOrder::ColumnFast,     true,  parse_ops("r0")),
+          encode_end()};
+}
+
+SMB_TEST(ecc_tp_programs, CFG_REDUCED) {
+  const std::vector<int> members = shapes_ab(tb);
+  for (int trial = 0; trial < 4; ++trial) {
+    const bool user = trial < 2;
+    const bool correct = trial & 1;
+    MarchGroup plan = ecc_transparent(3 - trial, 2 * trial + 1, members, correct);
+    plan.prog = user ? reg::PROG_USER : reg::PROG_ROM_READ;
+    if (user) plan.ucode = orders_program();
+    transparent_set_backgrounds(plan, {kBgColStripe, kBgLfsr}, 0x31415926u + static_cast<uint32_t>(trial));
+    fresh(tb, members, ctx.seed * 43 + static_cast<uint64_t>(trial));
+    place_correctable(tb);
+    if (trial >= 2) ecc_flip_bits(tb, tb.first_of(Shape::B), 14, {72 + 20, 72 + 21});
+    const int failures = ctx.failures();
+    run_and_check(tb, ctx, plan, trial >= 2 || !correct);
+    if (ctx.failures() != failures) {
+      ctx.note("%s program, ECC_CORRECT %d", user ? "user" : "ROM read", correct);
+      return;
+    }
+  }
+}
+
+// ============================================================================
+// Hold
+// ============================================================================
+// Software hold windows in both passes. No read is lost or classified twice.
+SMB_TEST(ecc_tp_hold, CFG_REDUCED) {
+  std::mt19937_64 random(ctx.seed * 0xD1B54A32D192ED03ull + 5);
+  const std::vector<int> members = shapes_ab(tb);
+  for (int trial = 0; trial < 2; ++trial) {
+    const int ctrl = 2 * trial;
+    MarchGroup plan = ecc_transparent(ctrl, 4 + trial, members, trial == 1);
+    plan.topo[static_cast<int>(Shape::A)].row_bits = 3;
+    transparent_set_backgrounds(plan, {kBgChecker, kBgLfsr}, static_cast<uint32_t>(random()));
+    fresh(tb, members, random());
+    place_correctable(tb);
+    place_uncorrectable(tb);
+    const std::map<int, SoftErrors> errors = collect_errors(tb, plan);
+
+    MarchRun run;
+    run.plan = plan;
+    march_program(tb, ctx, plan);
+    apb_write_ok(tb, ctx, SMB_LOG_MODE, SMB_LOG_MODE_COUNT, "LOG_MODE");
+    march_invoke(tb, ctx, run);
+    if (!march_wait_start(tb, ctx, run, 400)) return;
+
+    // hold high in cycles [from, until) freezes the pins from from + 2 to until + 1
+    uint64_t at = tb.cycle() + random() % 40;
+    const uint64_t stop = run.s + run.cmax - 80;
+    int windows = 0;
+    while (at < stop && windows < 8) {
+      const uint64_t length = 1 + random() % 25;
+      tb.tick(static_cast<int>(at - tb.cycle()));
+      tb.set_hold(ctrl, true);
+      tb.tick(static_cast<int>(length));
+      tb.set_hold(ctrl, false);
+      for (uint64_t cycle = at + 2; cycle < at + length + 2; ++cycle) run.frozen.push_back(cycle - run.s);
+      ++windows;
+      at += length + 1 + random() % (run.cmax / 6);
+    }
+    if (!march_finish(tb, ctx, run, march_watchdog(run))) return;
+
+    MarchChecks checks;
+    checks.gaps = false;
+    checks.march = false;
+    ecc_check(tb, ctx, run, checks);
+    march_check_contents(tb, ctx, run);
+    for (const auto& entry : errors) {
+      const EccRegs want = ecc_check_soft_errors(tb, ctx, run, entry.first, entry.second);
+      const EccRegs seen = march_read_ecc(tb, ctx, entry.first);
+      ctx.check(seen.count == want.count && seen.capture == want.capture &&
+                    seen.syndrome == want.syndrome,
+                "inst %d: ECC block %s, worked from the specification %s", entry.first,
+                ecc_regs_text(seen).c_str(), ecc_regs_text(want).c_str());
+    }
+    if (ctx.failures()) {
+      ctx.note("trial %d: %d hold windows, %zu frozen cycles", trial, windows, run.frozen.size());
+      return;
+    }
+  }
+}
+
+// ============================================================================
+// Groups on several controllers
+// ============================================================================
+// Three transparent groups run at once: ECC with ECC_CORRECT, ECC alone and
+// no ECC, each over correctable words. Only the second fails, and only the
+// first two count.
+SMB_TEST(ecc_tp_three_groups, CFG_REDUCED) {
+  const int a = tb.first_of(Shape::A);
+  const int b = tb.first_of(Shape::B);
+  std::vector<MarchRun> runs(3);
+  runs[0].plan = ecc_transparent(0, 2, {a, b}, true);
+  runs[1].plan = ecc_transparent(1, 5, {a + 1, b + 1}, false);
+  runs[2].plan = transparent_group(3, 9, {a + 2, a + 3}, kRows);
+  transparent_set_backgrounds(runs[1].plan, {kBgLfsr, kBgSolid}, 0xABCDEF01u);
+  transparent_set_backgrounds(runs[2].plan, {kBgChecker}, 1);
+
+  std::vector<int> members;
+  std::vector<MarchGroup> plans;
+  for (const MarchRun& run : runs) {
+    members.insert(members.end(), run.plan.members.begin(), run.plan.members.end());
+    plans.push_back(run.plan);
+  }
+  fresh(tb, members, ctx.seed * 61 + 9);
+  place_correctable(tb);
+  ecc_flip_bits(tb, a + 3, 17, {4});
+  std::map<int, SoftErrors> errors;
+  for (const MarchRun& run : runs) {
+    const std::map<int, SoftErrors> own = collect_errors(tb, run.plan);
+    errors.insert(own.begin(), own.end());
+  }
+
+  transparent_program_groups(tb, ctx, plans);
+  for (const MarchGroup& plan : plans)
+    apb_write_ok(tb, ctx, reg::group_cfg(plan.group), march_group_cfg(plan), "GROUP_CFG");
+  uint64_t budget = 4000;
+  for (MarchRun& run : runs) {
+    for (int inst : run.plan.members) {
+      run.before.emplace(inst, tb.mem(inst));
+      run.ecc_before[inst] = tb.ecc_table(inst);
+      const int shape = static_cast<int>(tb.shape_of(inst));
+      if (!run.lane.count(shape)) run.lane[shape] = run_lane(march_lane_cfg(run.plan, tb.shape_of(inst)), nullptr);
+      run.cmax = std::max(run.cmax, run.lane[shape].cost);
+    }
+    budget += run.cmax;
+  }
+  tb.clear_monitors();
+  for (MarchRun& run : runs) run.invoke_cycle = tb.cycle();
+  apb_write_ok(tb, ctx, reg::CMD, reg::CMD_INVOKE, "CMD");
+  if (!ctx.check(tb.run_until_done(budget), "mbist_done did not rise within %llu cycles", ull(budget)))
+    return;
+  tb.tick(4);
+  for (MarchRun& run : runs) transparent_model_run(tb, run);
+
+  uint32_t group_fail = 0;
+  uint64_t inst_fail = 0;
+  for (const MarchRun& run : runs) {
+    if (!ctx.check(run.started, "group %d: no test op at the pins", run.plan.group)) return;
+    for (int inst : run.plan.members) {
+      march_check_pins(tb, ctx, run, inst);
+      const LaneResult& lane = run.result.at(inst);
+      std::vector<uint64_t> dyn;
+      for (const ModelFail& fail : lane.fails) dyn.push_back(run.s + fail.dyn_offset());
+      ctx.check(tb.dyn_fail_cycles(inst) == dyn, "inst %d: dyn_fail %s, model %s", inst,
+                march_cycles_text(tb.dyn_fail_cycles(inst)).c_str(), march_cycles_text(dyn).c_str());
+      if (lane.inst_fail()) {
+        inst_fail |= 1ull << inst;
+        group_fail |= 1u << run.plan.group;
+      }
+
+      // counts against the model, and without ECC none at all
+      const EccRegs seen = march_read_ecc(tb, ctx, inst);
+      const EccRegs want = lane.ecc.active ? march_model_ecc(lane.ecc) : EccRegs();
+      ctx.check(ecc_same_regs(seen, want), "inst %d (group %d): ECC block %s, model %s", inst,
+                run.plan.group, ecc_regs_text(seen).c_str(), ecc_regs_text(want).c_str());
+      if (run.plan.ecc) ecc_check_soft_errors(tb, ctx, run, inst, errors.at(inst));
+    }
+    march_check_contents(tb, ctx, run);
+  }
+  ctx.check(group_fail == (1u << runs[1].plan.group) && inst_fail == ((1ull << (a + 1)) | (1ull << (b + 1))),
+            "model: groups 0x%04x and instances 0x%llx fail, only group %d expected", group_fail,
+            ull(inst_fail), runs[1].plan.group);
+  const uint32_t seen_group = apb_read_ok(tb, ctx, reg::GROUP_FAIL, "GROUP_FAIL");
+  const uint32_t seen_inst = apb_read_ok(tb, ctx, reg::INST_FAIL_LO, "INST_FAIL_LO");
+  ctx.check(seen_group == group_fail && seen_inst == inst_fail,
+            "GROUP_FAIL 0x%04x INST_FAIL 0x%08x, model 0x%04x 0x%08llx", seen_group, seen_inst,
+            group_fail, ull(inst_fail));
+  std::vector<const MarchRun*> all;
+  for (const MarchRun& run : runs) all.push_back(&run);
+  ecc_check_log(tb, ctx, all);
+  transparent_check_active(tb, ctx, all);
 }
 
 // ============================================================================
