@@ -865,6 +865,95 @@ SMB_TEST(ecc_tp_stop_diag, CFG_REDUCED) {
 }
 
 // ============================================================================
+// Log credits and stream
+// ============================================================================
+// With STOP_COUNT 0 the diagnosis instance fails more reads than the log
+// holds, so its controller waits on the log credits until records are
+// popped, or until the stream with random backpressure takes them. Every
+// syndrome fail of the diagnosis instance arrives, none is counted.
+SMB_TEST(ecc_tp_log_credits, CFG_REDUCED) {
+  const int diag = tb.first_of(Shape::A) + 1;
+  const int other = tb.first_of(Shape::B) + 1;
+  const int ctrl = 3;
+  for (int trial = 0; trial < 2; ++trial) {
+    const bool stream = trial == 1;
+    MarchGroup plan = ecc_transparent(ctrl, 13, {diag, other}, false);
+    transparent_set_backgrounds(plan, {kBgSolid, kBgLfsr}, 0x7777u + static_cast<uint32_t>(trial));
+    fresh(tb, plan.members, ctx.seed * 23 + static_cast<uint64_t>(trial));
+    ecc_flip_bits(tb, diag, 4, {1});
+    ecc_flip_bits(tb, diag, 17, {30, 31});
+    ecc_flip_bits(tb, diag, 29, {68});
+    ecc_flip_bits(tb, other, 8, {72 + 7});
+    if (stream) tb.bitmap().random_ready(0.3, ctx.seed + 17, 0.05, 20, 300);
+
+    MarchRun run;
+    run.plan = plan;
+    march_program(tb, ctx, plan);
+    apb_write_ok(tb, ctx, SMB_LOG_MODE, stream ? SMB_LOG_MODE_STREAM : SMB_LOG_MODE_STOP, "LOG_MODE");
+    apb_write_ok(tb, ctx, SMB_DIAG_INST, static_cast<uint32_t>(diag), "DIAG_INST");
+    apb_write_ok(tb, ctx, SMB_STOP_COUNT, 0, "STOP_COUNT");
+    if (stream) tb.bitmap().clear();
+    march_invoke(tb, ctx, run);
+    if (!march_wait_start(tb, ctx, run, 400)) return;
+
+    std::vector<RecordBeats> drained;
+    bool held = false;
+    const uint64_t watchdog = tb.cycle() + run.cmax + 400000;
+    while (!tb.done()) {
+      if (!ctx.check(tb.cycle() < watchdog, "no mbist_done within the watchdog")) return;
+      if (!stream && tb.cycle() % 200 == 0 && (log_status(tb, ctx) & SMB_LST_HOLD(ctrl)) != 0) {
+        held = true;
+        log_drain(tb, ctx, drained);
+      }
+      tb.tick();
+    }
+    for (int k = 0; k < 4000 && stream && (tb.bitmap().valid() || SMB_LST_COUNT(log_status(tb, ctx))); ++k)
+      tb.tick(10);
+    if (!stream) log_drain(tb, ctx, drained);
+    const std::vector<RecordBeats> seen = stream ? sink_records(tb) : drained;
+
+    march_evaluate(tb, run);
+    march_check_contents(tb, ctx, run);
+    std::vector<LogRecord> fails;
+    for (int inst : plan.members)
+      for (const ModelFail& fail : run.result.at(inst).fails) {
+        LogRecord record;
+        record.inst = inst;
+        record.ctrl = ctrl;
+        record.pass = fail.pass;
+        record.bg = fail.bg;
+        record.instr = fail.instr;
+        record.op = fail.op;
+        record.addr = fail.addr;
+        record.bits = fail.failing_bits;
+        record.read_cycle = run.s + fail.offset;
+        record.cycle = run.s + fail.dyn_offset();
+        fails.push_back(record);
+      }
+    LogConfig cfg;
+    cfg.mode = stream ? LogMode::Stream : LogMode::Stop;
+    cfg.diag_inst = diag;
+    const LogOutcome outcome = fail_tree(fails, cfg);
+    log_check_records(ctx, stream ? "stream" : "log", seen, outcome.logged);
+    const uint32_t overflow = apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW");
+    ctx.check(overflow == outcome.overflow, "OVERFLOW %u, model %llu", overflow, ull(outcome.overflow));
+
+    // three bad words, 18 reads each per background, all failing without ECC_CORRECT
+    ctx.check(outcome.logged.size() == 108 && outcome.overflow == 36,
+              "model: %zu diagnosis records and %llu counted, 108 and 36 worked out",
+              outcome.logged.size(), ull(outcome.overflow));
+    if (!stream)
+      ctx.check(held, "the log never held controller %d with %zu records to take", ctrl,
+                outcome.logged.size());
+    march_check_ecc(tb, ctx, run);
+    if (ctx.failures()) {
+      ctx.note("%s mode", stream ? "stream" : "stop");
+      return;
+    }
+  }
+}
+
+// ============================================================================
 // After a standard ECC group
 // ============================================================================
 // A standard ECC group writes code words over random contents, and a
@@ -1035,9 +1124,10 @@ SMB_TEST(ecc_tp_abort_standard, CFG_REDUCED) {
             ull(ecc.done - ecc.edge));
 }
 
-// A transparent ECC group with a correctable word is aborted in an element
-// of its test pass. The deferred lanes restore the words as they would
-// without ECC, and the counts of the reads before the restore point stay.
+// A transparent ECC group with a correctable word is aborted in its
+// prediction pass, and then in an element of its test pass. The lanes stop
+// or restore the words as they would without ECC, and the counts of the
+// reads before the stop stay.
 SMB_TEST(ecc_tp_abort_transparent, CFG_REDUCED) {
   const int a = tb.first_of(Shape::A) + 2;
   const int b = tb.first_of(Shape::B);
@@ -1049,47 +1139,55 @@ SMB_TEST(ecc_tp_abort_transparent, CFG_REDUCED) {
   std::map<int, MacroModel> contents;
   for (int inst : members) contents.emplace(inst, tb.mem(inst));
 
-  AbortRun runs[2];
-  for (int trial = 0; trial < 2; ++trial) {
-    MarchGroup plan = transparent_group(0, 8, members, kRows);
-    plan.ecc = trial == 0;
-    plan.ecc_correct = trial == 0;
-    transparent_set_backgrounds(plan, {kBgSolid, kBgLfsr}, 0x600DCAFEu);
-    plan.topo[static_cast<int>(Shape::A)].row_bits = 3;
-    runs[trial].run.plan = plan;
-    const LaneResult lane = run_lane(march_lane_cfg(plan, Shape::A), nullptr);
-    if (!run_abort(tb, ctx, runs[trial], contents, test_pass_offset(ctx, lane, 8))) return;
+  for (int place = 0; place < 2; ++place) {
+    AbortRun runs[2];
+    for (int trial = 0; trial < 2; ++trial) {
+      MarchGroup plan = transparent_group(0, 8, members, kRows);
+      plan.ecc = trial == 0;
+      plan.ecc_correct = trial == 0;
+      transparent_set_backgrounds(plan, {kBgSolid, kBgLfsr}, 0x600DCAFEu);
+      plan.topo[static_cast<int>(Shape::A)].row_bits = 3;
+      runs[trial].run.plan = plan;
+      // the prediction pass of lane A, or an element of its test pass
+      const LaneResult lane = run_lane(march_lane_cfg(plan, Shape::A), nullptr);
+      const uint64_t offset = place == 0 ? lane.test_start / 2 : test_pass_offset(ctx, lane, 8);
+      if (!run_abort(tb, ctx, runs[trial], contents, offset)) return;
 
-    // the words hold their contents again
-    MarchRun view;
-    view.plan = plan;
-    for (int inst : members) view.before.emplace(inst, contents.at(inst));
-    march_check_contents(tb, ctx, view);
-  }
-  compare_aborts(tb, ctx, runs[0], runs[1]);
+      // the words hold their contents again
+      MarchRun view;
+      view.plan = plan;
+      for (int inst : members) view.before.emplace(inst, contents.at(inst));
+      march_check_contents(tb, ctx, view);
+    }
+    compare_aborts(tb, ctx, runs[0], runs[1]);
 
-  // ECC_CORRECT set: no read fails, and each read of a bad word counts once
-  const AbortRun& ecc = runs[0];
-  const std::map<int, uint32_t> bad = {{a, 11u}, {b, 1u}};
-  for (const auto& entry : bad) {
-    const int inst = entry.first;
-    uint32_t reads = 0;
-    for (const RelOp& op : ecc.ops.at(inst)) reads += !op.we && op.addr == entry.second;
-    const EccRegs& regs = ecc.regs.at(inst);
-    ctx.check(reads > 0 && reg::ecc_correctable(regs.count) == reads &&
-                  reg::ecc_uncorrectable(regs.count) == 0,
-              "inst %d: ECC_COUNT 0x%08x after the abort, %u reads of word %u at the pins", inst,
-              regs.count, reads, entry.second);
-    const Bits word = contents.at(inst).peek(entry.second, false);
-    uint32_t syndrome = 0;
-    for (int w = 0; w < ecc_ref_code_words(tb.shape_of(inst)); ++w)
-      syndrome |= static_cast<uint32_t>(ecc_ref_syndrome(word, w)) << (8 * w);
-    ctx.check(reg::ecc_capture_valid(regs.capture) &&
-                  reg::ecc_capture_addr(regs.capture) == entry.second &&
-                  reg::ecc_capture_pass(regs.capture) == 1 && regs.syndrome == syndrome,
-              "inst %d: %s after the abort, word %u syndromes 0x%04x expected", inst,
-              ecc_regs_text(regs).c_str(), entry.second, syndrome);
-    ctx.check(ecc.dyn.at(inst).empty(), "inst %d: dyn_fail with ECC_CORRECT set", inst);
+    // ECC_CORRECT set: no read fails, and each read of a bad word counts once
+    const AbortRun& ecc = runs[0];
+    const std::map<int, uint32_t> bad = {{a, 11u}, {b, 1u}};
+    for (const auto& entry : bad) {
+      const int inst = entry.first;
+      uint32_t reads = 0;
+      for (const RelOp& op : ecc.ops.at(inst)) reads += !op.we && op.addr == entry.second;
+      const EccRegs& regs = ecc.regs.at(inst);
+      ctx.check(reads > 0 && reg::ecc_correctable(regs.count) == reads &&
+                    reg::ecc_uncorrectable(regs.count) == 0,
+                "inst %d: ECC_COUNT 0x%08x after the abort, %u reads of word %u at the pins", inst,
+                regs.count, reads, entry.second);
+      const Bits word = contents.at(inst).peek(entry.second, false);
+      uint32_t syndrome = 0;
+      for (int w = 0; w < ecc_ref_code_words(tb.shape_of(inst)); ++w)
+        syndrome |= static_cast<uint32_t>(ecc_ref_syndrome(word, w)) << (8 * w);
+      ctx.check(reg::ecc_capture_valid(regs.capture) &&
+                    reg::ecc_capture_addr(regs.capture) == entry.second &&
+                    reg::ecc_capture_pass(regs.capture) == 1 && regs.syndrome == syndrome,
+                "inst %d: %s after the abort, word %u syndromes 0x%04x expected", inst,
+                ecc_regs_text(regs).c_str(), entry.second, syndrome);
+      ctx.check(ecc.dyn.at(inst).empty(), "inst %d: dyn_fail with ECC_CORRECT set", inst);
+    }
+    ctx.check(!(ecc.status & reg::ST_FAIL), "STATUS 0x%08x, FAIL after an aborted run", ecc.status);
+    if (ctx.failures()) {
+      ctx.note("abort in the %s pass", place == 0 ? "prediction" : "test");
+      return;
+    }
   }
-  ctx.check(!(ecc.status & reg::ST_FAIL), "STATUS 0x%08x, FAIL after an aborted run", ecc.status);
 }
