@@ -371,3 +371,58 @@ SMB_TEST(ecc_reg_capture_replaced_once, CFG_REDUCED) {
     ++index;
   }
 }
+
+// ============================================================================
+// Full tile
+// ============================================================================
+// Instances above 31 sit at 0x700 and up. The first and last instances of
+// shape B count and fail, and every offset of shapes C and D reads zero.
+SMB_TEST(ecc_reg_block_full_tile, CFG_FULL) {
+  wait_repair_ready(tb, ctx);
+  for (int inst = 0; inst < tb.num_inst(); ++inst) check_block_zero(tb, ctx, inst, "after reset");
+
+  const int last_a = tb.first_of(Shape::B) - 1;
+  const int first_b = tb.first_of(Shape::B);
+  const int last_b = tb.first_of(Shape::C) - 1;
+  const int c = tb.first_of(Shape::C);
+  const int d = tb.first_of(Shape::D) + tb.num_of(Shape::D) - 1;
+  const std::vector<int> members = {last_a, first_b, last_b, c, d};
+  for (int inst : members) ecc_fresh_code_words(tb, inst, ctx.seed * 37 + static_cast<uint64_t>(inst));
+  ecc_flip_bits(tb, last_a, 6, {70});
+  ecc_flip_bits(tb, first_b, 9, {3, 4});
+  ecc_flip_bits(tb, last_b, 13, {72 + 63});
+  ecc_flip_bits(tb, last_b, 2, {72 + 1, 72 + 2});
+
+  MarchRun run;
+  run.plan = ecc_plan(1, 7, members, true, true);
+  if (!run_checked(tb, ctx, run)) return;
+
+  const struct {
+    int inst;
+    uint32_t count;
+    uint32_t addr;
+    int class0;
+    int class1;
+  } expected[] = {{last_a, 18, 6, 1, 0}, {first_b, 18u << 16, 9, 2, 0}, {last_b, 18 | (18u << 16), 2, 0, 2}};
+  for (const auto& want : expected) {
+    const EccRegs seen = march_read_ecc(tb, ctx, want.inst);
+    ctx.check(seen.count == want.count && seen.capture == capture_of(want.addr, want.class0, want.class1),
+              "inst %d: %s, count 0x%08x and word %u expected", want.inst,
+              ecc_regs_text(seen).c_str(), want.count, want.addr);
+  }
+  for (int inst = c; inst < tb.num_inst(); ++inst) check_block_zero(tb, ctx, inst, "after an ECC run");
+  const uint32_t fail_lo = apb_read_ok(tb, ctx, reg::INST_FAIL_LO, "INST_FAIL_LO");
+  const uint32_t fail_hi = apb_read_ok(tb, ctx, reg::INST_FAIL_HI, "INST_FAIL_HI");
+  ctx.check(fail_lo == (1u << first_b) && fail_hi == (1u << (last_b - 32)),
+            "INST_FAIL 0x%04x%08x, instances %d and %d hold uncorrectable words", fail_hi, fail_lo,
+            first_b, last_b);
+
+  for (int inst : {last_b, d}) {
+    const uint16_t addr = reg::ecc_count(inst);
+    const uint32_t before = apb_read_ok(tb, ctx, addr, "ECC_COUNT");
+    bool err = false;
+    tb.apb_write(addr, 0, &err);
+    ctx.check(err && apb_read_ok(tb, ctx, addr, "ECC_COUNT") == before,
+              "write of inst %d ECC_COUNT not refused or took effect", inst);
+  }
+}
