@@ -426,3 +426,43 @@ SMB_TEST(ecc_reg_block_full_tile, CFG_FULL) {
               "write of inst %d ECC_COUNT not refused or took effect", inst);
   }
 }
+
+// ============================================================================
+// Saturation
+// ============================================================================
+// Every word of the first 512 holds an error and eight backgrounds read
+// each word 144 times, so 73,728 reads of one class stop the count at 0xFFFF.
+SMB_TEST(ecc_reg_count_saturation, CFG_REDUCED) {
+  const int a = tb.first_of(Shape::A) + 1;
+  const std::vector<int> kinds = {kBgSolid, kBgChecker, kBgLfsr, kBgRowStripe,
+                                  kBgColStripe, kBgLfsr, kBgSolid, kBgChecker};
+  for (int trial = 0; trial < 2; ++trial) {
+    const bool uncorrectable = trial == 1;
+    MarchRun run;
+    run.plan = ecc_plan(2, 3, {a}, true, true);
+    run.plan.topo[static_cast<int>(Shape::A)].row_bits = 6;
+    transparent_set_backgrounds(run.plan, kinds, 0x2468ACE1u);
+    ecc_fresh_code_words(tb, a, ctx.seed * 53 + static_cast<uint64_t>(trial));
+    const uint32_t words = 1u << (6 + shape_full_col_bits(Shape::A));
+    for (uint32_t addr = 0; addr < words; ++addr) {
+      const int bit = static_cast<int>(addr % 71);
+      if (uncorrectable)
+        ecc_flip_bits(tb, a, addr, {bit, bit + 1});
+      else
+        ecc_flip_bits(tb, a, addr, {bit});
+    }
+    if (!ecc_run(tb, ctx, run)) return;
+    MarchChecks checks;
+    checks.log = false;
+    ecc_check(tb, ctx, run, checks);
+
+    const EccRegs regs = march_read_ecc(tb, ctx, a);
+    const uint32_t want = uncorrectable ? 0xFFFF0000u : 0x0000FFFFu;
+    ctx.check(regs.count == want, "inst %d: ECC_COUNT 0x%08x after 73728 %s reads, 0x%08x expected",
+              a, regs.count, uncorrectable ? "uncorrectable" : "correctable", want);
+    ctx.check(regs.capture == capture_of(0, uncorrectable ? 2 : 1, 0),
+              "inst %d: ECC_CAPTURE 0x%08x, word 0 expected", a, regs.capture);
+    ctx.check(tb.fail() == uncorrectable, "mbist_fail %d", tb.fail());
+    if (ctx.failures()) return;
+  }
+}
