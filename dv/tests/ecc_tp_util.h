@@ -32,7 +32,8 @@ int     ecc_ref_code_words(Shape shape);
 // Contents
 // ----------------------------------------------------------------------------
 // New random code words in every main and spare word of a shape A or B
-// macro, spare I/O random, no fault. Other shapes get fresh random contents.
+// macro, spare I/O random, no fault. Shape C gets fresh random contents, and
+// a ROM keeps its image with its faults removed.
 void ecc_fresh_code_words(Tb& tb, int inst, uint64_t seed);
 
 // inverts pin bits of one main word, as a soft error in live data would
@@ -57,6 +58,9 @@ bool ecc_run(Tb& tb, TestCtx& ctx, MarchRun& run);
 // march_check, the ECC block of every instance, the written code words and
 // every record of the log against the fail tree
 void ecc_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& checks = {});
+
+// a record of every model fail of the run, ROM signatures included
+void ecc_model_records(const MarchRun& run, std::vector<LogRecord>& out);
 
 // every record, popped in order, and OVERFLOW against the fail tree (count mode)
 void ecc_check_log(Tb& tb, TestCtx& ctx, const std::vector<const MarchRun*>& runs);

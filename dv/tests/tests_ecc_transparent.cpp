@@ -16,9 +16,9 @@
 
 namespace {
 
-constexpr int kRows      = 2;        // ROW_BITS of every shape in these runs
+constexpr int kRows       = 2;       // ROW_BITS of every shape in these runs
 constexpr int kAbortQuiet = 3;       // no test op from this many cycles after the abort
-constexpr int kAbortMax  = 16;       // done after the abort or the restore point
+constexpr int kAbortMax   = 16;      // done after the abort or the restore point
 
 unsigned long long ull(uint64_t v) { return static_cast<unsigned long long>(v); }
 
@@ -225,7 +225,7 @@ bool run_abort(Tb& tb, TestCtx& ctx, AbortRun& out, const std::map<int, MacroMod
 }
 
 // The group with ECC against the same group without it
-void compare_aborts(Tb& tb, TestCtx& ctx, const AbortRun& with_ecc, const AbortRun& without) {
+void compare_aborts(TestCtx& ctx, const AbortRun& with_ecc, const AbortRun& without) {
   ctx.check(with_ecc.edge - with_ecc.run.s == without.edge - without.run.s,
             "abort edges at s+%llu and s+%llu, the runs cannot be compared",
             ull(with_ecc.edge - with_ecc.run.s), ull(without.edge - without.run.s));
@@ -257,7 +257,6 @@ void compare_aborts(Tb& tb, TestCtx& ctx, const AbortRun& with_ecc, const AbortR
       ctx.check(with_ecc.run.s + with_ecc.ops.at(inst).back().offset < with_ecc.done,
                 "inst %d: test op after mbist_done", inst);
   }
-  (void)tb;
 }
 
 // an offset inside an element of the lane's test pass, clear of its edges
@@ -821,21 +820,7 @@ SMB_TEST(ecc_tp_stop_diag, CFG_REDUCED) {
   march_check_contents(tb, ctx, run);
 
   std::vector<LogRecord> fails;
-  for (int inst : plan.members)
-    for (const ModelFail& fail : run.result.at(inst).fails) {
-      LogRecord record;
-      record.inst = inst;
-      record.ctrl = ctrl;
-      record.pass = fail.pass;
-      record.bg = fail.bg;
-      record.instr = fail.instr;
-      record.op = fail.op;
-      record.addr = fail.addr;
-      record.bits = fail.failing_bits;
-      record.read_cycle = run.s + fail.offset;
-      record.cycle = run.s + fail.dyn_offset();
-      fails.push_back(record);
-    }
+  ecc_model_records(run, fails);
   LogConfig cfg;
   cfg.mode = LogMode::Stop;
   cfg.diag_inst = diag;
@@ -915,21 +900,7 @@ SMB_TEST(ecc_tp_log_credits, CFG_REDUCED) {
     march_evaluate(tb, run);
     march_check_contents(tb, ctx, run);
     std::vector<LogRecord> fails;
-    for (int inst : plan.members)
-      for (const ModelFail& fail : run.result.at(inst).fails) {
-        LogRecord record;
-        record.inst = inst;
-        record.ctrl = ctrl;
-        record.pass = fail.pass;
-        record.bg = fail.bg;
-        record.instr = fail.instr;
-        record.op = fail.op;
-        record.addr = fail.addr;
-        record.bits = fail.failing_bits;
-        record.read_cycle = run.s + fail.offset;
-        record.cycle = run.s + fail.dyn_offset();
-        fails.push_back(record);
-      }
+    ecc_model_records(run, fails);
     LogConfig cfg;
     cfg.mode = stream ? LogMode::Stream : LogMode::Stop;
     cfg.diag_inst = diag;
@@ -1098,7 +1069,7 @@ SMB_TEST(ecc_tp_abort_standard, CFG_REDUCED) {
     const uint64_t offset = main_start + (lane.cost - main_start) / 3;
     if (!run_abort(tb, ctx, runs[trial], contents, offset)) return;
   }
-  compare_aborts(tb, ctx, runs[0], runs[1]);
+  compare_aborts(ctx, runs[0], runs[1]);
 
   // every fail of the ECC run is a read with one failing bit, so a correctable read
   const AbortRun& ecc = runs[0];
@@ -1159,7 +1130,7 @@ SMB_TEST(ecc_tp_abort_transparent, CFG_REDUCED) {
       for (int inst : members) view.before.emplace(inst, contents.at(inst));
       march_check_contents(tb, ctx, view);
     }
-    compare_aborts(tb, ctx, runs[0], runs[1]);
+    compare_aborts(ctx, runs[0], runs[1]);
 
     // ECC_CORRECT set: no read fails, and each read of a bad word counts once
     const AbortRun& ecc = runs[0];
