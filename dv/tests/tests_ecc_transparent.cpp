@@ -743,6 +743,61 @@ SMB_TEST(ecc_tp_hard_cell, CFG_REDUCED) {
 }
 
 // ============================================================================
+// Check cells
+// ============================================================================
+// The encoded pattern has check bits zero under the solid background, so a
+// stuck check cell in live data is never inverted and stays hidden. Under
+// the LFSR background check bit i flips with bit i of G_w(L), and the
+// inverted word shows the stuck cell.
+SMB_TEST(ecc_tp_check_cell, CFG_REDUCED) {
+  const int a = tb.first_of(Shape::A) + 3;
+  const int b = tb.first_of(Shape::B);
+  const std::vector<int> members = {a, b};
+  const uint32_t seed = 0x0000A5A5u;
+  const uint32_t lfsr = lfsr_seed_value(seed);
+  const uint8_t g0 = ecc_lfsr_check(0, lfsr);
+  const uint8_t g1 = ecc_lfsr_check(1, lfsr);
+  if (!ctx.check(g0 != 0 && g1 != 0, "G_w(L) is zero for L 0x%08x", lfsr)) return;
+  const int bit_a = 64 + __builtin_ctz(g0);
+  const int bit_b = 72 + 64 + __builtin_ctz(g1);
+
+  for (int trial = 0; trial < 2; ++trial) {
+    const bool lfsr_bg = trial == 1;
+    MarchGroup plan = ecc_transparent(0, 1, members, false);
+    transparent_set_backgrounds(plan, {lfsr_bg ? kBgLfsr : kBgSolid}, seed);
+    fresh(tb, members, ctx.seed * 59 + static_cast<uint64_t>(trial));
+    tb.mem(a).add_fault(ecc_stuck_in_place(tb.mem(a), 10, bit_a));
+    tb.mem(b).add_fault(ecc_stuck_in_place(tb.mem(b), 5, bit_b));
+
+    MarchRun run;
+    run.plan = plan;
+    if (!ecc_run(tb, ctx, run)) return;
+    ecc_check(tb, ctx, run);
+    march_check_contents(tb, ctx, run);
+    for (int inst : members) {
+      const EccRegs regs = march_read_ecc(tb, ctx, inst);
+      const bool inst_fail = ecc_inst_fail(tb, ctx, inst);
+      if (!lfsr_bg) {
+        ctx.check(regs.count == 0 && regs.capture == 0 && !inst_fail,
+                  "inst %d, solid background: %s, INST_FAIL %d, the stuck check cell must stay "
+                  "hidden", inst, ecc_regs_text(regs).c_str(), inst_fail);
+        continue;
+      }
+      const uint32_t addr = inst == a ? 10u : 5u;
+      ctx.check(reg::ecc_correctable(regs.count) > 0 && reg::ecc_uncorrectable(regs.count) == 0 &&
+                    reg::ecc_capture_addr(regs.capture) == addr && inst_fail,
+                "inst %d, LFSR background: %s, INST_FAIL %d, correctable reads of word %u expected",
+                inst, ecc_regs_text(regs).c_str(), inst_fail, addr);
+    }
+    if (ctx.failures()) {
+      ctx.note("%s background, L 0x%08x, G_0 0x%02x, G_1 0x%02x", lfsr_bg ? "LFSR" : "solid", lfsr,
+               g0, g1);
+      return;
+    }
+  }
+}
+
+// ============================================================================
 // Stop mode
 // ============================================================================
 // The diagnosis instance holds an uncorrectable word, so every read of it
