@@ -2038,10 +2038,13 @@ macro input register.
 The check cells therefore do not see the background pattern. Under the
 solid, checkerboard and stripe backgrounds every check bit of an ECC group
 is zero, and under the LFSR background check bit i of code word w is bit i
-of G_w(L) for both the true and the inverted operations. A check cell is
-never flipped between the operations of one background, so a stuck check
-cell is found only where the value it should hold differs from its stuck
-value. Standard groups without ECC remain the test of the check cells.
+of G_w(L) for both the true and the inverted operations. In a standard ECC
+group a check cell is never flipped between the operations of one
+background, so a stuck check cell is found only where the value it should
+hold differs from its stuck value. Standard groups without ECC remain the
+test of the check cells. In a transparent ECC group the pattern's check
+bits are zero except under the LFSR background, where the inverted
+operations flip the check cells whose bit of G_w(L) is set.
 
 23.4 Classification
 -------------------
@@ -2140,7 +2143,9 @@ tolerated. The collar also captures the first read since the invoke whose
 class is not clean: its logical address, its pass (0 spare, 1 main, and 1
 in both transparent passes), and the class and syndrome of each code word.
 The class of the capture and of the counts is the class of the read before
-any cell is tolerated.
+any cell is tolerated, and a read counts once, whatever the number of its
+code words in that class. Counts and capture can be read during a run and
+then show the reads classified so far.
 A later uncorrectable read replaces a captured correctable read, once, and
 the capture then stays. Counts and capture are cleared when an invoke is
 accepted, and are kept through an abort.
