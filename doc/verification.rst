@@ -147,7 +147,7 @@ Tests                                             Cases
                                                   of order or in a second word, and a header
                                                   time-out
 ``ra_abort_reads_incomplete``                     RA result of a slice whose group was aborted
-``two_port_*``                                     every port-interaction fault (word and bit
+``two_port_*``                                    every port-interaction fault (word and bit
                                                   line, aggressor above and below, both
                                                   values) at word 0, the last word and mid-
                                                   array under a scrambled topology, caught by
@@ -171,11 +171,39 @@ Tests                                             Cases
                                                   prediction pass, mid element, in a WAIT, in a
                                                   PAUSE and while held, rst_n in the test pass,
                                                   test-active against the collar and restored
+``ecc_*``                                         standard ECC groups on shapes A and B
+                                                  against the model with code words preloaded:
+                                                  every background kind and the LFSR over
+                                                  several loops, stuck data and check cells,
+                                                  two cells of one code word that never fail
+                                                  together, one cell per code word of shape B,
+                                                  five single-cell words against four table
+                                                  entries, a stuck word, a triple error, a
+                                                  faulty spare row, a faulty spare column
+                                                  beside a tolerated cell, two rows and two
+                                                  columns under tolerance, the table across
+                                                  invocations and RA_CMD.CLEAR, counts,
+                                                  capture and saturation, abort, members of
+                                                  shapes C and D, each with ECC_CORRECT clear
+                                                  and set where it applies
+``ecc_tp_*``, ``ecc_reg_*``                       transparent ECC groups on solid,
+                                                  checkerboard and LFSR with contents kept,
+                                                  soft errors of one to three bits, a hard
+                                                  cell with ECC_CORRECT set and clear, a check
+                                                  cell, user and ROM read programs, holds,
+                                                  concurrent groups, stop and stream mode on
+                                                  the diagnosis instance, after a standard ECC
+                                                  group, exact counts of mixed groups, aborts;
+                                                  GROUP_CFG fields and refusals, ECC block
+                                                  reads and refused writes, clears at invoke
+                                                  and RA_CMD.CLEAR, capture replacement and
+                                                  count saturation
 ``march_cp_smoke_shape_a``                        one built-in March C+ group end to end
 ``fuse_image_*``, ``fuse_model_*``,               self-checks of the fuse image encoder, the
-``memmodel_*``, ``model_*``                       fuse array agent, the macro fault models and
-                                                  the March interpreter against hand-worked
-                                                  cases
+``memmodel_*``, ``model_*``,                      fuse array agent, the macro fault models and
+``ecc_model_*``                                   the March interpreter, with its ECC code,
+                                                  classes and tolerated cells, against
+                                                  hand-worked cases
 ================================================  ============================================
 
 The bound checkers run in every test. They cover the APB protocol and the
@@ -189,6 +217,12 @@ prediction pass, no transparent read at the comparator, no spare I/O bit
 written by a transparent write, every transparent write equal to the held
 word XOR its pattern, test-active high whenever a collar drops functional
 requests, and restored only as a transparent group lets its instances go.
+For the ECC-aware test they check that every check bit on lanes A and B
+equals the encoding of its data code, that every write of a standard ECC
+group is a code word at the macro pins, that a tolerated bit never reaches
+the fail vector or the RA input, that no cell is tolerated in the spare
+pass, that the ECC counts only grow between invokes, and that a refused
+GROUP_CFG write changes nothing.
 
 3 Mutants
 =========
