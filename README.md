@@ -6,9 +6,10 @@ register file and ROM instances with four concurrent March controllers at
 533 MHz under a programmable power budget, analyses two-dimensional
 redundancy on the fly, logs fails for diagnosis, checks the ROMs by
 signature and repairs through fuses. Transparent in-field tests check
-memories that hold live data and leave their contents as found. It is
-controlled through an APB4 slave
-and an IEEE 1149.1 TAP. It is written in Verilog-2005 and tested with a
+memories that hold live data and leave their contents as found, and
+ECC-aware tests write and expect the tile's SECDED code words, classify
+every read as its decoder would and can leave single cells to the ECC. It
+is controlled through an APB4 slave and an IEEE 1149.1 TAP. It is written in Verilog-2005 and tested with a
 C++ Verilator harness.
 
 ```
@@ -105,6 +106,7 @@ The features of the release are given in the following table.
 | Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
 | Simultaneous two-port access of the register files: elements with concurrent reads (CONC, CPOL) and the built-in two-port program (PROG 3) | built after the release |
 | Transparent in-field test (GROUP_CFG.TRANSPARENT): prediction and test passes, program rule check, 64-bit signature per SRAM and register file instance, deferred abort, test-active and restored outputs | built after the release |
+| ECC-aware test of shapes A and B (GROUP_CFG.ECC, ECC_CORRECT): (72,64) code words written and expected, syndrome and class of every read, tolerated-cell table of four cells per instance, correctable and uncorrectable counts and first-error capture in an ECC register block, syndrome checks of transparent groups | built after the release |
 
 ## 3 Folders
 
@@ -274,22 +276,28 @@ about 190 ps of wire, and after global route 8 macro input pins missed hold
 at BC by up to 19.9 ps (`make pnr` at adc8460). A cluster of one macro stops
 the clock tree step of this OpenROAD with a segmentation fault.
 
-The layout figures are given in the following table. They were measured
-on 8 cores by `make pnr`, whose synthesis, floorplan and placement ran at
-ffe9f3e and every later stage with the clock tree settings of 4566013.
-The two differ only in those settings, which placement does not read, and
-the layout inputs are the same at the release commit. A 16 GB swap file
-was added during the detailed route as a guard, and 24 pages were written
-to it.
+The layout figures are given in the following table. They were measured by
+`make pnr` at 847e50f, the RTL of the transparent test, on 8 cores shared
+with a full-tile synthesis and several simulation builds, with 32 GB of
+swap added as a guard, of which the detailed route used up to about 12 GB.
+The layout of the release, with 70,405 cells, had setup +229.2 ps at WC and
+hold +19.9 ps at BC.
 
 | Stage | Figures |
 |---|---|
-| Synthesis | 70,731 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 14,610 um2, 7 minutes |
-| Floorplan and placement | macros at the core edges, 53% of the core after placement, 25 minutes |
-| Clock tree | 881 hold buffers to the 15 ps margin, setup +255.7 ps, 8 minutes |
-| Global route | 0 overflow on every layer, 21.3% of routing resources, 585,069 um of wire, 45 more hold buffers, no hold violation, 26 minutes |
-| Detailed route | 23,312 violations after the first iteration and 0 after the seventh, 471,799 um of wire, 23.3 GB peak memory, 102 minutes |
-| Final | 70,405 cells (70,388 standard cells and 17 macros), 15,087.8 um2 (5,143.4 um2 of macros), 54.8% of the 27,509.9 um2 core, 0 unrouted nets, 0 router violations, setup +229.2 ps at WC (`s_apb_psel` to the CSR budget register), hold +19.9 ps at BC (log read pointer to a log register file), no slew, capacitance or fanout violation |
+| Synthesis | 83,454 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 16,410 um2, 4 minutes |
+| Floorplan and placement | macros at the core edges, 60% of the core after placement, 29 minutes |
+| Clock tree | 691 hold buffers to the 15 ps margin, no setup violation, 3 minutes |
+| Global route | 0 overflow on every layer, 22.2% of routing resources, 619,765 um of wire, 501 more hold buffers, 28 minutes |
+| Detailed route | 27,440 violations after the first iteration and 0 after the sixth, 63 minutes, 22.9 GB peak |
+| Final | 83,000 cells (82,983 standard cells and 17 macros), 16,918.0 um2 (5,143.4 um2 of macros), 61.5% of the 27,509.9 um2 core, 0 unrouted nets, 0 router violations, setup +150.6 ps at WC (`s_apb_psel` to the CSR group registers), hold +23.3 ps at BC (between two registers of a shape B RA slice's final allocation), no capacitance or fanout violation, 15 input pins over the 320 ps slew limit by at most 2.6 ps |
+
+The whole run took 132 minutes. The routed netlist passes `make gatesim
+GATE_CONFIG=layout` (four runs, 8,673 cycles, every control output known
+from cycle 3 on). The collars of this build hold no code words, so they
+build no ECC logic. The synthesis step of `make pnr` on the RTL of the
+ECC-aware test (9df0b41) gives 83,824 cells and 16,446 um2, 370 cells more
+than the netlist above. That RTL has not been placed and routed (section 8).
 
 ## 7 Measured results
 
@@ -349,7 +357,8 @@ table.
 | The boot load does not range-check the row and I/O fields of a fuse record | Records come only from the block's own chain capture, whose fields are always in range, and the check word rejects a corrupted image (design review row 49). |
 | The ID register reads the same on every build | Only the full tile is a product build (design review row 50). |
 | With TWIST set on shape C, a row-fast concurrent read of logical rows 2j+1 and 2j+2 reaches a cell two physical rows away, not the bit-line neighbour | Taking the physical neighbour would make the expected data depend on whether the element has visited it (design review row 58). TWIST resets to 0 on shape C, and section 8.3 of the interface specification states the limit. |
-| The layout of section 6 is of the release netlist | `make pnr` takes about three hours and was not run after the two later features were added. The two-port access changed the layout build's synthesized netlist by 353 cells, and the transparent test adds collar and controller logic that the layout build contains. |
+| The layout of section 6 is of the transparent test's RTL (847e50f), not of the ECC-aware test's | `make pnr` takes more than two hours and was not run on the RTL of the ECC-aware test. The collars of the layout build have no code words, and its synthesized netlist grows by 370 cells (section 6). |
+| 15 input pins of the routed layout exceed the 320 ps slew limit by at most 2.6 ps | `make pnr` checks routing, router violations and setup and hold slack, which all pass with these slews. The flow's final report lists the pins. The release layout had none. |
 | An abort of a transparent group in its test pass can keep the group for up to one background iteration of the test pass | The restore point is the next LOOP or END (section 22.7 of the interface specification), so the bound grows with the depth of the memory. |
 | CONC is ignored in a transparent group | The prediction pass issues no write to pair a concurrent read with (section 22.4 of the interface specification). |
 | `tb_controller` and `tb_ra` do not take the runner's `--seed` | They use fixed generator seeds and, in `tb_ra`, seeds by map index. `tb_ra --target-seeds` widens its fault maps. |
