@@ -13,5 +13,6 @@ UNIT_CPP    := dv/unit/ra/tb_ra.cpp \
                dv/unit/ra/ra_maps.cpp \
                dv/model/repair_model.cpp \
                dv/model/march_model.cpp \
+               dv/model/ecc_model.cpp \
                dv/tb/mem_model.cpp
 UNIT_CFLAGS := -O2
