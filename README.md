@@ -191,51 +191,51 @@ pins cycle by cycle, with every fail cycle, log record and RA result.
 flat netlist. Flops and macros are placed by their names, and every other
 cell is given to the unit of the first named cell that it drives, so logic
 at a unit boundary counts with the unit whose registers it feeds. The full
-tile maps to 707,702 cells and 96,922.7 um2 at 5eab3e9, with the transparent
-test, against 595,461 cells and 81,830.9 um2 at a082034 (the two-port access)
-and 593,918 cells and 81,745 um2 at dd04aeb (the release). The signature
-and held-word registers of the transparent test nearly double the SRAM
-collars. The units are given in the following table (`make synth` at
-5eab3e9).
+tile maps to 829,384 cells and 113,841.1 um2 at 1d5626c, with the ECC-aware
+test, against 707,702 cells and 96,922.7 um2 at 5eab3e9 (the transparent
+test), 595,461 cells and 81,830.9 um2 at a082034 (the two-port access) and
+593,918 cells and 81,745 um2 at dd04aeb (the release). The ECC-aware test
+grows the SRAM collars by about 55% on shape A and 67% on shape B. The
+units are given in the following
+table (`make synth` at 1d5626c).
 
 | Unit | Instances | Cells each | Area each (um2) | Cells in all |
 |---|---|---|---|---|
-| `smb_ra_slice` (shape A) | 24 | 8,079 | 998.4 | 193,887 |
-| `smb_collar_sram` (shape A) | 24 | 4,041 | 619.8 | 96,979 |
-| `smb_collar_sram` (shape B) | 16 | 6,054 | 978.7 | 96,867 |
-| `smb_controller` | 4 | 23,010 | 3,252.2 | 92,039 |
-| `smb_ra_slice` (shape B) | 16 | 5,157 | 629.9 | 82,507 |
-| `smb_diag_log` | 1 | 55,067 | 7,073.4 | 55,067 |
-| `smb_collar_rf` (shape C) | 6 | 5,203 | 830.5 | 31,218 |
-| `smb_scheduler` | 1 | 16,327 | 1,860.7 | 16,327 |
-| `smb_top` | 1 | 12,388 | 1,479.2 | 12,388 |
-| `smb_csr` | 1 | 9,662 | 1,279.7 | 9,662 |
-| `smb_repair_seg` (shape A) | 24 | 318 | 39.5 | 7,630 |
-| `smb_repair_seg` (shape B) | 16 | 243 | 29.0 | 3,891 |
-| `smb_repair_regs` | 1 | 2,913 | 320.8 | 2,913 |
-| `smb_fuse_ctrl` | 1 | 2,088 | 283.1 | 2,088 |
-| `smb_rom_misr` (shape D) | 2 | 918 | 144.1 | 1,837 |
-| `smb_rom_sig_regs` | 1 | 1,011 | 141.0 | 1,011 |
-| `smb_tap_cdc` | 1 | 580 | 99.8 | 580 |
-| `smb_tap` | 1 | 355 | 57.3 | 355 |
-| `smb_collar_rom` (shape D) | 2 | 130 | 15.2 | 261 |
-| `smb_apb_slave` | 1 | 178 | 29.6 | 178 |
+| `smb_ra_slice` (shape A) | 24 | 8,047 | 996.5 | 193,122 |
+| `smb_collar_sram` (shape B) | 16 | 10,086 | 1,515.2 | 161,372 |
+| `smb_collar_sram` (shape A) | 24 | 6,270 | 942.9 | 150,484 |
+| `smb_controller` | 4 | 23,754 | 3,347.6 | 95,014 |
+| `smb_ra_slice` (shape B) | 16 | 5,147 | 628.6 | 82,347 |
+| `smb_diag_log` | 1 | 54,523 | 7,042.0 | 54,523 |
+| `smb_collar_rf` (shape C) | 6 | 5,173 | 829.5 | 31,039 |
+| `smb_scheduler` | 1 | 16,532 | 1,884.0 | 16,532 |
+| `smb_top` | 1 | 12,387 | 1,479.1 | 12,387 |
+| `smb_csr` | 1 | 9,549 | 1,277.5 | 9,549 |
+| `smb_repair_seg` (shape A) | 24 | 316 | 39.4 | 7,591 |
+| `smb_repair_seg` (shape B) | 16 | 234 | 28.5 | 3,750 |
+| `smb_repair_regs` | 1 | 2,750 | 306.7 | 2,750 |
+| `smb_ecc_regs` | 1 | 2,568 | 303.5 | 2,568 |
+| `smb_fuse_ctrl` | 1 | 2,093 | 283.3 | 2,093 |
+| `smb_rom_misr` (shape D) | 2 | 920 | 144.2 | 1,839 |
+| `smb_rom_sig_regs` | 1 | 1,033 | 141.7 | 1,033 |
+| `smb_tap_cdc` | 1 | 581 | 100.0 | 581 |
+| `smb_tap` | 1 | 360 | 57.5 | 360 |
+| `smb_collar_rom` (shape D) | 2 | 126 | 14.9 | 253 |
+| `smb_apb_slave` | 1 | 180 | 29.8 | 180 |
 | `smb_cmd_arbiter` | 1 | 15 | 2.1 | 15 |
 | `smb_reset_sync` | 1 | 2 | 0.7 | 2 |
 
 A repairable instance costs its collar, its RA slice and its repair
-segment: about 12,400 cells for shape A and 11,500 for shape B, of which
-the RA slice is 65% and 45%. The 40 RA slices are 39% of the tile. The
+segment: about 14,600 cells for shape A and 15,500 for shape B, of which
+the RA slice is 55% and 33%. The 40 RA slices are 33% of the tile. The
 controllers and the log hold their microcode stores (64 x 32 bits each) and
 the 32 x 180-bit record store in flops, about 15,000 cells per store, so
 those two units are much smaller in the layout build, which maps the arrays
-onto register file macros. The reduced build maps to 236,915 cells and
-33,041.4 um2 at 5eab3e9, 212,167 cells and 29,807.6 um2 at a082034, and
-210,190 cells and 29,550 um2 at dd04aeb and at 57fa0d9 (`make synth
-SMB_CONFIG=reduced`). A flat mapping moves the
-counts of unchanged units by a few percent from run to run, so the
-register file collar, whose logic grew, maps to fewer cells than at the
-release.
+onto register file macros. The reduced build maps to 257,625 cells and
+35,853.9 um2 at 9df0b41, 236,915 cells and 33,041.4 um2 at 5eab3e9, 212,167
+cells and 29,807.6 um2 at a082034, and 210,190 cells and 29,550 um2 at
+dd04aeb (`make synth SMB_CONFIG=reduced`). A flat mapping moves the counts
+of unchanged units by a few percent from run to run.
 
 ## 6 Layout build
 
