@@ -221,6 +221,39 @@ share is M058 to M067 (seed 23, since 69fdab3). M066 and M067 survive and
 are equivalent, as their rows say, and eqy proved the flattened
 ``smb_controller`` unchanged for each.
 
+The ECC-aware test moved 23 statements of existing rows in the controller,
+CSR, data generator, scheduler, SRAM collar, controller lane and signature.
+Their rows now give the new lines, and none was dropped. M002 and M032 would
+otherwise have taken the wrong copy of their text. All 23 rows were run
+again and give their earlier results. The test's share is M068 to M079
+(seed 41, since 847e50f). Eight are killed, M076 and M077 survive and are
+equivalent, M075 survives and is waived, as their rows say, and M069
+survives and is still open. Every proof uses the SymbiYosys strategy alone
+with the netlists prepared as for M055, and each configuration was shown to
+fail on a control copy that changes a neighbouring statement. M076 is
+proved on the flattened ``smb_csr``. M077 is unchanged only under the
+controller interface of section 14.3 of the interface specification, in
+which a controller takes the lane mask with its start pulse alone, so it is
+proved on ``smb_scheduler`` inside a wrapper that shows ``ctl_lane_en`` only
+with ``ctl_start``. The lane mask and start registers are left unmatched,
+and ``ctl_lane_en`` and ``ctl_start`` are grouped in one partition, because
+eqy otherwise cuts the proof at the start output.
+
+M069 keeps a controller's run flag set after its done. Under the same
+interface a controller gives done and defer only between its start and its
+own done or the abort, so the flag is then never read, but the proof inside
+a wrapper that passes done and defer only in that window did not finish,
+and the row needs a proof or a test before the table is complete.
+
+M075 is the second waiver. The changed tie-off is built in the register
+file collar of the tile and reduced builds, where it is unconnected and eqy
+proves the flattened ``smb_collar_rf`` unchanged, and in the SRAM collars
+of the layout build, whose shapes have no code words. There a transparent
+read registers a zero fail vector in a cycle with neither dyn_fail nor
+fail_valid, and every reader of the fail vector requires one of them. A
+proof of the layout collar with its fail vector qualified was not completed,
+because eqy cuts the partition at the qualifying outputs themselves.
+
 4 Formal proofs
 ===============
 
