@@ -1175,7 +1175,10 @@ controller returns ``busy``, a one-cycle ``done`` in the cycle before
 GROUP_DONE is set, ``error`` with ``done`` when a transparent program broke
 a rule, and ``defer`` while an abort would be deferred (a transparent lane is
 in its test pass). After an abort, a controller that deferred it stays busy
-until its lanes have reached their restore points and drained. Each collar receives ``test_sel`` (its group runs), ``ctrl_sel`` (its
+until its lanes have reached their restore points and drained. The
+scheduler takes a controller's ``done`` only while that controller runs a
+group of the current run, so a ``done`` from a controller that runs none,
+or after an abort, frees no weight and sets no GROUP_DONE. Each collar receives ``test_sel`` (its group runs), ``ctrl_sel`` (its
 group's controller) and ``clear_fail`` (a one-cycle pulse when an invoke is
 accepted) and returns its sticky fail and spare fail.
 

@@ -260,9 +260,8 @@ CSR, data generator, scheduler, SRAM collar, controller lane and signature.
 Their rows now give the new lines, and none was dropped. M002 and M032 would
 otherwise have taken the wrong copy of their text. All 23 rows were run
 again and give their earlier results. The test's share is M068 to M079
-(seed 41, since 847e50f). Eight are killed, M076 and M077 survive and are
-equivalent, M075 survives and is waived, as their rows say, and M069
-survives and is still open. Every proof uses the SymbiYosys strategy alone
+(seed 41, since 847e50f). Nine are killed, M076 and M077 survive and are
+equivalent, and M075 survives and is waived, as their rows say. Every proof uses the SymbiYosys strategy alone
 with the netlists prepared as for M055, and each configuration was shown to
 fail on a control copy that changes a neighbouring statement. M076 is
 proved on the flattened ``smb_csr``. M077 is unchanged only under the
@@ -273,11 +272,13 @@ with ``ctl_start``. The lane mask and start registers are left unmatched,
 and ``ctl_lane_en`` and ``ctl_start`` are grouped in one partition, because
 eqy otherwise cuts the proof at the start output.
 
-M069 keeps a controller's run flag set after its done. Under the same
-interface a controller gives done and defer only between its start and its
-own done or the abort, so the flag is then never read, but the proof inside
-a wrapper that passes done and defer only in that window did not finish,
-and the row needs a proof or a test before the table is complete.
+M069 keeps a controller's run flag set after its done, so a later done
+from the idle controller would free its weight a second time. It survived
+the random scheduler runs, whose controllers never give such a done, and
+is killed by ``tb_scheduler:stray_done``, which sends one while a group that
+does not fit beside the running one waits (section 14.3 of the interface
+specification says that such a done is ignored). The scheduler checker's
+budget assertion stops the mutant.
 
 M075 is the second waiver. The changed tie-off is built in the register
 file collar of the tile and reduced builds, where it is unconnected and eqy

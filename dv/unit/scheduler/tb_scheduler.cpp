@@ -125,6 +125,7 @@ class Harness {
     for (int k = 0; k < cycles; ++k) edge(false);
     top->rst_n = 1;
     for (auto& f : ctrl) f = FakeController();
+    for (auto& at : stray_done_at) at = 0;
     last_defer = 0;
     model.reset();
   }
@@ -177,6 +178,7 @@ class Harness {
   std::vector<int> fail_offset, spare_offset;
   FakeController ctrl[kCtrls];
   unsigned last_defer = 0;
+  uint64_t stray_done_at[kCtrls] = {};  // one ctl_done pulse outside any group, 0 for none
   std::vector<std::string> messages;
 
   void finish() {
@@ -212,6 +214,7 @@ class Harness {
       const FakeController& f = ctrl[c];
       if (cycle <= f.busy_until && cycle > f.start) busy |= 1u << c;
       if (f.running && cycle == f.done_at) done |= 1u << c;
+      if (cycle == stray_done_at[c]) done |= 1u << c;
       if (f.running && cycle == f.done_at && rule_error[f.group]) error |= 1u << c;
       if ((f.running || f.deferred) && cycle >= f.defer_from && cycle < f.defer_until) defer |= 1u << c;
     }
@@ -595,6 +598,32 @@ static void test_two_done_one_cycle(Harness& h) {
   expect_order(h, {0, 1, 2});
 }
 
+// A done from a controller that runs no group is ignored: it frees no
+// weight, so a group that does not fit beside the running one keeps waiting.
+static void test_stray_done(Harness& h) {
+  h.cfg.budget = 100;
+  h.group(0, 0);
+  h.group(1, 1);
+  h.group(2, 2);
+  h.add(0, 0, 60);
+  h.add(1, 1, 60);
+  h.add(2, 2, 60);
+  h.duration[0] = 20;
+  h.duration[1] = 200;
+  h.duration[2] = 20;
+  h.invoke = true;
+  h.tick();
+  for (int k = 0; k < 400 && !h.ctrl[1].running; ++k) h.tick();
+  h.check(h.ctrl[1].running, "group 1 never started");
+  h.stray_done_at[0] = h.cycle + 10;
+  h.stray_done_at[3] = h.cycle + 20;
+  h.check(h.run_until_done(2000), "run did not finish");
+  expect_order(h, {0, 1, 2});
+  h.check(h.ctrl[2].start > h.ctrl[1].done_at, "group 2 started in cycle %llu, before group 1's done in cycle %llu",
+          (unsigned long long)h.ctrl[2].start, (unsigned long long)h.ctrl[1].done_at);
+  h.check(h.view.group_done == 0x7, "group_done %04x", h.view.group_done);
+}
+
 static void test_invoke_after_done(Harness& h) {
   h.group(0, 0);
   h.add(0, 0, 10);
@@ -904,6 +933,7 @@ int main(int argc, char** argv) {
       {"abort_in_scan", test_abort_in_scan},
       {"held_invoke", test_held_invoke},
       {"two_done_one_cycle", test_two_done_one_cycle},
+      {"stray_done", test_stray_done},
       {"invoke_after_done", test_invoke_after_done},
       {"reset_mid_run", test_reset_mid_run},
       {"invoke_first_cycle", test_invoke_first_cycle},
