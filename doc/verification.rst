@@ -496,13 +496,23 @@ Every cover point was hit in that run. The fewest hits were 1 for each of
 6 Not covered
 =============
 
-The two points that no test reaches are the following.
+The points that no test reaches are the following.
 
 * The saturation of the log's OVERFLOW count (``smb_diag_log.v``), which
   needs about 2\ :sup:`32` counted fails.
 * The ``default`` arm of the fuse controller's state case
   (``smb_fuse_ctrl.v``), which only an unused state encoding takes. Its text also
   stands on a covered line, so a text waiver would hide both.
+* Six blocks and two branches of the constant functions of
+  ``smb_data_gen.v`` that derive the check-bit constants from the code
+  table. They run only when the parameters are elaborated.
+* The two branches of ``smb_ecc_regs.v`` taken by a shape without code
+  words, which only the layout build has, and Verilator does not simulate
+  that build.
+* The ``cond_else`` branch of the second new I/O at line 402 of
+  ``smb_ra_slice.v``. It was reached in the coverage run of 09a2650 and not
+  in that of 83f3341. The test that reached it before has not been
+  identified.
 
 7 Gate-level test and layout
 ============================
