@@ -361,4 +361,9 @@ table.
 | 15 input pins of the routed layout exceed the 320 ps slew limit by at most 2.6 ps | `make pnr` checks routing, router violations and setup and hold slack, which all pass with these slews. The flow's final report lists the pins. The release layout had none. |
 | An abort of a transparent group in its test pass can keep the group for up to one background iteration of the test pass | The restore point is the next LOOP or END (section 22.7 of the interface specification), so the bound grows with the depth of the memory. |
 | CONC is ignored in a transparent group | The prediction pass issues no write to pair a concurrent read with (section 22.4 of the interface specification). |
+| A transparent ECC group fails on a word that is not a code word | The group judges live data by its syndrome, so software must fill the memory with code words first, by functional writes or an ECC standard group (section 23.6 of the interface specification). |
+| An ECC group never flips a check cell between the operations of one background | The check bits are the encoding of the data, and the all-ones data word encodes to zero, so a stuck check cell is found only where it should hold the other value. Standard groups without ECC remain the test of the check cells (section 23.3 of the interface specification). |
+| ECC_CORRECT tolerates at most four cells per instance and one per code word | The table's size is the specification's (section 23.8). Every further cell fails and is repaired. |
+| The ECC block reaches instance numbers up to 47 | The block fills 0x500 to 0x7FF below the log block. The tile has 40 instances of shapes A and B. |
+| Mutant M075 is waived, not proved, for the SRAM collars of the layout build | eqy proves the register file collar unchanged. In the layout collars the mutant changes the fail vector only in cycles without `dyn_fail` or `fail_valid`, and its proof there was not completed (section 3 of the verification plan). |
 | `tb_controller` and `tb_ra` do not take the runner's `--seed` | They use fixed generator seeds and, in `tb_ra`, seeds by map index. `tb_ra --target-seeds` widens its fault maps. |
