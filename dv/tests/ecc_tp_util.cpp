@@ -167,34 +167,9 @@ void ecc_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& che
   if (checks.log) ecc_check_log(tb, ctx, {&run});
 }
 
-void ecc_model_records(const MarchRun& run, std::vector<LogRecord>& out) {
-  for (const auto& entry : run.result) {
-    for (const ModelFail& fail : entry.second.fails) {
-      LogRecord record;
-      record.inst = entry.first;
-      record.ctrl = run.plan.ctrl;
-      record.pass = fail.pass;
-      record.bg = fail.bg;
-      record.instr = fail.instr;
-      record.op = fail.op;
-      record.addr = fail.addr;
-      record.bits = fail.failing_bits;
-      record.read_cycle = run.s + fail.offset;
-      record.cycle = run.s + fail.dyn_offset();
-      out.push_back(record);
-    }
-  }
-  for (const auto& entry : run.signature) {
-    const uint64_t expected = run.exp_sig.at(entry.first);
-    if (entry.second != expected)
-      out.push_back(signature_record(entry.first, run.plan.ctrl, entry.second, expected,
-                                     run.end_cycle));
-  }
-}
-
 void ecc_check_log(Tb& tb, TestCtx& ctx, const std::vector<const MarchRun*>& runs) {
   std::vector<LogRecord> fails;
-  for (const MarchRun* run : runs) ecc_model_records(*run, fails);
+  for (const MarchRun* run : runs) march_model_records(*run, fails);
   LogConfig cfg;
   cfg.mode = LogMode::Count;
   const LogOutcome outcome = fail_tree(fails, cfg);

@@ -59,8 +59,6 @@ bool ecc_run(Tb& tb, TestCtx& ctx, MarchRun& run);
 // every record of the log against the fail tree
 void ecc_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& checks = {});
 
-// a record of every model fail of the run, ROM signatures included
-void ecc_model_records(const MarchRun& run, std::vector<LogRecord>& out);
 
 // every record, popped in order, and OVERFLOW against the fail tree (count mode)
 void ecc_check_log(Tb& tb, TestCtx& ctx, const std::vector<const MarchRun*>& runs);

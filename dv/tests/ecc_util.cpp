@@ -325,22 +325,7 @@ void ecc_check_flags(Tb& tb, TestCtx& ctx, const MarchRun& run, const char* when
 
 void ecc_check_log(Tb& tb, TestCtx& ctx, const MarchRun& run, const char* when) {
   std::vector<LogRecord> fails;
-  for (const auto& entry : run.result) {
-    for (const ModelFail& fail : entry.second.fails) {
-      LogRecord record;
-      record.inst = entry.first;
-      record.ctrl = run.plan.ctrl;
-      record.pass = fail.pass;
-      record.bg = fail.bg;
-      record.instr = fail.instr;
-      record.op = fail.op;
-      record.addr = fail.addr;
-      record.bits = fail.failing_bits;
-      record.read_cycle = run.s + fail.offset;
-      record.cycle = run.s + fail.dyn_offset();
-      fails.push_back(record);
-    }
-  }
+  march_model_records(run, fails);
   const LogOutcome outcome = fail_tree(fails, LogConfig());
   const uint32_t overflow = apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW");
   ctx.check(overflow == outcome.overflow, "%s: OVERFLOW %u, model %llu", when, overflow,

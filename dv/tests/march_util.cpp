@@ -710,14 +710,7 @@ void march_check_rule_error(Tb& tb, TestCtx& ctx, const MarchRun& run) {
             static_cast<unsigned long long>(error));
 }
 
-void march_check_log(Tb& tb, TestCtx& ctx, const MarchRun& run) {
-  const uint32_t mode = apb_read_ok(tb, ctx, SMB_LOG_MODE, "LOG_MODE") & 3u;
-  if (mode != static_cast<uint32_t>(LogMode::Count)) {
-    ctx.note("log check left out, LOG_MODE %u", mode);
-    return;
-  }
-
-  std::vector<LogRecord> fails;
+void march_model_records(const MarchRun& run, std::vector<LogRecord>& out) {
   for (const auto& entry : run.result) {
     for (const ModelFail& fail : entry.second.fails) {
       LogRecord record;
@@ -731,15 +724,26 @@ void march_check_log(Tb& tb, TestCtx& ctx, const MarchRun& run) {
       record.bits = fail.failing_bits;
       record.read_cycle = run.s + fail.offset;
       record.cycle = run.s + fail.dyn_offset();
-      fails.push_back(record);
+      out.push_back(record);
     }
   }
   for (const auto& entry : run.signature) {
-    const uint64_t exp_sig = run.exp_sig.at(entry.first);
-    if (entry.second != exp_sig)
-      fails.push_back(signature_record(entry.first, run.plan.ctrl, entry.second, exp_sig,
-                                       run.end_cycle));
+    const uint64_t expected = run.exp_sig.at(entry.first);
+    if (entry.second != expected)
+      out.push_back(signature_record(entry.first, run.plan.ctrl, entry.second, expected,
+                                     run.end_cycle));
   }
+}
+
+void march_check_log(Tb& tb, TestCtx& ctx, const MarchRun& run) {
+  const uint32_t mode = apb_read_ok(tb, ctx, SMB_LOG_MODE, "LOG_MODE") & 3u;
+  if (mode != static_cast<uint32_t>(LogMode::Count)) {
+    ctx.note("log check left out, LOG_MODE %u", mode);
+    return;
+  }
+
+  std::vector<LogRecord> fails;
+  march_model_records(run, fails);
 
   LogConfig cfg;
   cfg.diag_inst = static_cast<int>(apb_read_ok(tb, ctx, SMB_DIAG_INST, "DIAG_INST") & 0x3Fu);

@@ -127,6 +127,8 @@ void march_check_transparent_pins(Tb& tb, TestCtx& ctx, const MarchRun& run, int
 // stop within 3 cycles of the first break and done follows within 16
 void march_check_rule_error(Tb& tb, TestCtx& ctx, const MarchRun& run);
 // the log and OVERFLOW against the fail tree over the run's fails, count mode
+// model fails of a run as log records, signature compares included
+void march_model_records(const MarchRun& run, std::vector<LogRecord>& out);
 void march_check_log(Tb& tb, TestCtx& ctx, const MarchRun& run);
 // every cell of each member's macro, spare rows and spare I/O included,
 // against the model's macro after the run

@@ -875,7 +875,7 @@ SMB_TEST(ecc_tp_stop_diag, CFG_REDUCED) {
   march_check_contents(tb, ctx, run);
 
   std::vector<LogRecord> fails;
-  ecc_model_records(run, fails);
+  march_model_records(run, fails);
   LogConfig cfg;
   cfg.mode = LogMode::Stop;
   cfg.diag_inst = diag;
@@ -955,7 +955,7 @@ SMB_TEST(ecc_tp_log_credits, CFG_REDUCED) {
     march_evaluate(tb, run);
     march_check_contents(tb, ctx, run);
     std::vector<LogRecord> fails;
-    ecc_model_records(run, fails);
+    march_model_records(run, fails);
     LogConfig cfg;
     cfg.mode = stream ? LogMode::Stream : LogMode::Stop;
     cfg.diag_inst = diag;
