@@ -54,33 +54,26 @@ build gave the same figures at both commits. The known issues of section 8
 are limits of the design or measured misses. None of them is data
 corruption or a hang.
 
-The simultaneous two-port access of the register files was added after the
-release and changed the RTL. Its checks, and the release checks that were
-run again on it, are given in the following table.
+Three features were added after the release, each with its RTL, tests and
+documents: simultaneous two-port access of the register files, the
+transparent in-field test and the ECC-aware test. The current measured
+results of the tree are given in the following table. The RTL of the
+layout is that of the transparent test (section 6).
 
 | Check | Result | Commit | Measured by |
 |---|---|---|---|
-| Lint, elaboration, formal proofs, gate-level testbenches on the RTL, every test with coverage | pass, 449 tests passed and 0 failed, 614 of 615 blocks, 739 of 740 branches, 31 of 31 cover points | 54e8920 | `bash .ci/run` |
-| Mutants | 49 of 52 killed, M046 waived and M055 equivalent as before; M002 survived because its line had moved, and was killed once its row followed its statement (c98a8a9) | 54e8920, c98a8a9 | `bash .ci/run`, `scripts/mutants.py run M002 M032` |
-| Full tile at 533 MHz | 595,461 cells, 81,830.9 um2, setup +20.9 ps at WC (APB select to the CSR weight registers), hold +36.2 ps at BC, no failing endpoint | a082034 | `make synth` |
-| Reduced build at 533 MHz and its netlist from X in Icarus | 212,167 cells, 29,807.6 um2, setup +225.6 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | a082034 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
-| Layout build | not placed and routed again; its synthesis step gives 71,084 cells against 70,731 at the release, so the figures of section 6 are of the release netlist | a082034 | synthesis step of `make pnr` |
+| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 774 s (13 minutes) on 8 cores, 661 tests passed and 0 failed, 707 of 714 (99.0%) blocks, 876 of 882 (99.3%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | cc879e6 | `bash .ci/run` |
+| Full tile at 533 MHz | 829,384 cells, 113,841.1 um2, setup +96.9 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | 1d5626c | `make synth` |
+| Reduced build at 533 MHz and its netlist from X in Icarus | 257,625 cells, 35,853.9 um2, setup +172.2 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 9df0b41 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
+| Layout of one controller with eight collars | every net routed, 0 router violations, setup +150.6 ps at WC, hold +23.3 ps at BC, 83,000 cells; routed netlist pass in 8,673 cycles, every control output known from cycle 3 on | 847e50f | `make pnr`, `make gatesim GATE_CONFIG=layout` |
+| Synthesis step of the layout on the ECC RTL | 83,824 cells, 16,446 um2 (83,454 at 847e50f) | 9df0b41 | synthesis step of `make pnr` |
 
-The RTL of a082034 is the RTL of the two-port access. Later commits change
-the checkers, the tests and the documents. The `.ci/run` time of 54e8920
-(2,305 s) was taken on a machine shared with two syntheses and several
-builds, so it is not a figure for an idle machine.
-
-The transparent in-field test was added after the two-port access. Its
-checks are given in the following table. Its RTL is that of 5eab3e9, and
-later commits change only the checkers, the tests, the mutant table and the
-documents.
-
-| Check | Result | Commit | Measured by |
-|---|---|---|---|
-| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 2,219 s on 8 cores shared with other runs, 545 tests passed and 0 failed, 661 of 662 blocks, 823 of 824 branches, 40 of 40 cover points, 12 of 12 proofs, 58 of 62 mutants killed and the other four waived or equivalent | 09a2650 | `bash .ci/run` |
-| Full tile at 533 MHz | 707,702 cells, 96,922.7 um2, setup +156.4 ps at WC (APB select to the CSR group registers), hold +36.2 ps at BC, no failing endpoint | 5eab3e9 | `make synth` |
-| Reduced build at 533 MHz and its netlist from X in Icarus | 236,915 cells, 33,041.4 um2, setup +297.3 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 5eab3e9 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
+The full-tile synthesis of 1d5626c differs from the later RTL only in the
+net that empties the tolerated-cell tables, which later takes RA_CMD.CLEAR
+alone instead of every clear of the RA slices. Later commits than those of
+the table change the tests, the mutant table and the documents. The
+`.ci/run` figure was taken on a clean clone with an empty HOME while no
+other job ran.
 
 ## 2 Features
 
@@ -143,8 +136,8 @@ runs lint, elab, formal, mutants, the gate-level testbenches of the reduced
 and layout builds on the RTL and
 the instrumented test run side by side in one `make -j -k`, so that every
 check runs even after a failure. It then prints the coverage and test
-summaries. From a fresh clone it took 1,213 s (20 minutes) on 8 cores at
-892500c, and 94 minutes at ffe9f3e when bound to two cores with `taskset`
+summaries. From a fresh clone it took 774 s (13 minutes) on 8 cores at
+cc879e6 (1,213 s at 892500c), and 94 minutes at ffe9f3e when bound to two cores with `taskset`
 while a layout run used the other six.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
@@ -303,9 +296,9 @@ than the netlist above. That RTL has not been placed and routed (section 8).
 
 The targets are the requirements' figures. Each result names the make target
 that measured it. The `make test`, `make formal`, `make mutants` and coverage
-results are of 09a2650, from its CI run on 8 cores. The log figures are
+results are of cc879e6, from its CI run on 8 cores. The log figures are
 from the named tests run alone with `--verbose` at ffe9f3e, and those tests
-pass at 09a2650 too. The results are given in the following table.
+pass at cc879e6 too. The results are given in the following table.
 
 | Target | Result | Measured by |
 |---|---|---|
@@ -327,14 +320,17 @@ pass at 09a2650 too. The results are given in the following table.
 | Transparent test finds stuck cells and words, a dead write port, coupling and decode faults | signature fail, INST_FAIL, dyn_fail cycle and log record as the model says on every shape | `make test` (`transparent_fault_*`) |
 | Transparent March C+: 13 operations and 4 bubbles per word in the test pass, 9 reads in the prediction pass | exact on every shape, with ROM members, and at full depth on shapes B (53,252 cycles, full tile) and C | `make test` (`transparent_cycle_count_*`, checker `a_builtin_exact`) |
 | Transparent abort keeps the contents | contents unchanged and `mbist_restored` pulsed after aborts in the prediction pass, mid element, in a WAIT, in a PAUSE and while held, each within the bound of section 22.7 of the interface specification | `make test` (`transparent_abort_*`) |
+| ECC-aware standard groups: code words written and expected, every read classified, tolerated cells, counts, capture, log and repair as the model says | met on shapes A and B for stuck data and check cells, two cells of one code word that never fail together, one cell in each code word of shape B, five single-cell words against four entries, a stuck word, a triple error, a faulty spare row, a faulty spare column beside a tolerated cell and two rows and two columns under tolerance, with ECC_CORRECT clear and set | `make test` (`ecc_*`) |
+| ECC-aware transparent groups judge live data as the tile's decoder and keep it | contents unchanged on solid, checkerboard and LFSR; soft errors of one to three bits, a hard cell with ECC_CORRECT set and clear and a diagnosis stop with its syndrome record as the model says | `make test` (`ecc_tp_*`) |
+| The ECC setting leaves every cycle count as it is | exact counts of mixed groups of all four shapes, standard and transparent | `make test` (`ecc_tp_mixed_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile: 707,702 cells, 96,922.7 um2, worst setup slack +156.4 ps at WC (APB select to the CSR group registers) and worst hold slack +36.2 ps at BC, no failing endpoint; reduced build: 236,915 cells, +297.3 ps at WC, +36.2 ps at BC, no failing endpoint; both unplaced with ideal clocks, measured at 5eab3e9 (a082034: +20.9 ps and +225.6 ps at WC; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
-| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met: 0 unrouted nets, 0 router violations, setup +229.2 ps at WC, hold +19.9 ps at BC with the parasitics of the routed wires, 70,405 cells (section 6) | `make pnr` |
-| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 1,254 s on a loaded machine | `make formal` |
-| Mutants caught | 58 of 62 deliberate one-line faults killed by their named tests, M046 waived and M055, M066 and M067 proved equivalent with eqy, each with its reason in the table | `make mutants` |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 661 of 662 statement blocks (99.8%), which Verilator reports as line points, 823 of 824 branches (99.9%), no exclusion, 40 of 40 cover points hit | `make test COVERAGE=1` |
-| The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of 57fa0d9: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
-| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL, on the synthesized layout netlist of ffe9f3e and on the routed netlist that `make pnr` left (8,668 cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` and with `GATE_NETLIST` naming the synthesized netlist |
+| 533 MHz (1.876 ns) at the slow corner | full tile: 829,384 cells, 113,841.1 um2, worst setup slack +96.9 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at 1d5626c; reduced build: 257,625 cells, +172.2 ps at WC, +36.2 ps at BC, no failing endpoint, at 9df0b41; both unplaced with ideal clocks (5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
+| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at 847e50f: 0 unrouted nets, 0 router violations, setup +150.6 ps at WC, hold +23.3 ps at BC with the parasitics of the routed wires, 83,000 cells (section 6); the ECC RTL is not routed | `make pnr` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 394 s | `make formal` |
+| Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 707 of 714 (99.0%) statement blocks, which Verilator reports as line points, 876 of 882 (99.3%) branches, no exclusion, 53 of 53 cover points hit | `make test COVERAGE=1` |
+| The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of 9df0b41: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
+| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL and on the routed netlist of 847e50f that `make pnr` left (8,673 cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` |
 
 ## 8 Known issues
 
