@@ -137,8 +137,12 @@ and layout builds on the RTL and
 the instrumented test run side by side in one `make -j -k`, so that every
 check runs even after a failure. It then prints the coverage and test
 summaries. From a fresh clone it took 774 s (13 minutes) on 8 cores at
-cc879e6 (1,213 s at 892500c), and 94 minutes at ffe9f3e when bound to two cores with `taskset`
-while a layout run used the other six.
+cc879e6 (1,213 s at 892500c), and 94 minutes at ffe9f3e when bound to two
+cores with `taskset` while a layout run used the other six. The
+instrumented top-level models are compiled one generated file at a time
+with no function over 1,000 statements (`dv/coverage.mk`), which cut the
+full tile's instrumented build from about 1,560 to 630 CPU seconds, because
+GCC no longer meets one huge compile unit.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
 `FLOW_HOME`, is not part of CI and takes 75 to 90 minutes for the full tile
