@@ -4,10 +4,10 @@
 `include "smb_defs.vh"
 
 module smb_ecc_lowest (
-    input wire [`SMB_ECC_WORD_W-1:0] bits,
-    output wire [`SMB_ECC_WORD_W-1:0] lowest,
-    output wire [`SMB_ECC_WORD_W-1:0] rest,
-    output reg [`SMB_ECC_BIT_IDX_W-1:0] index
+    input  wire [   `SMB_ECC_WORD_W-1:0] bits,
+    output wire [   `SMB_ECC_WORD_W-1:0] lowest,
+    output wire [   `SMB_ECC_WORD_W-1:0] rest,
+    output reg  [`SMB_ECC_BIT_IDX_W-1:0] index
 );
 
   localparam WORD_W = `SMB_ECC_WORD_W;
