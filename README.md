@@ -70,8 +70,12 @@ layout is that of the transparent test (section 6).
 
 The full-tile synthesis of 1d5626c differs from the later RTL only in the
 net that empties the tolerated-cell tables, which later takes RA_CMD.CLEAR
-alone instead of every clear of the RA slices. Later commits than those of
-the table change the tests, the mutant table and the documents. The
+alone instead of every clear of the RA slices. After cc879e6 the RTL
+changed only in the alignment of two port lists and a derived width
+parameter of the SRAM collar, after which lint, elaboration, the collar
+bench and 94 top-level tests passed again. Other later commits change the
+tests, whose 283 reduced and 83 full-tile cases passed again, the mutant
+table and the documents. The
 `.ci/run` figure was taken on a clean clone with an empty HOME while no
 other job ran.
 
