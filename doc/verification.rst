@@ -403,19 +403,19 @@ One point stands for every statement of its block, and a line that holds only
 a declaration, a continuous assignment, a ``begin`` or an ``end`` carries no
 block point. The report therefore calls them blocks. The kinds of point
 counted are given in the following table with the figures of
-``make test COVERAGE=1`` in the CI run of 09a2650 on 8 cores.
+``make test COVERAGE=1`` in the CI run of c439e1f on 8 cores.
 
 =============  ===================================================  ======  =======
 Kind           Placed on                                            Points  Covered
 =============  ===================================================  ======  =======
-block          the body of every always block, for loop and            345      345
+block          the body of every always block, for loop and            385      379
                function
-block          every case item, ``default`` included                   156      155
-block          every arm of an ``if`` and ``else if`` chain            161      161
-branch         the taken and the not-taken arm of every other          584      584
+block          every case item, ``default`` included                   160      159
+block          every arm of an ``if`` and ``else if`` chain            169      169
+branch         the taken and the not-taken arm of every other          612      608
                ``if``, an absent ``else`` included
-branch         both arms of every conditional operator (``?:``)        240      239
-cover point    every ``cover property`` of the checkers                 40       40
+branch         both arms of every conditional operator (``?:``)        270      268
+cover point    every ``cover property`` of the checkers                 53       53
 =============  ===================================================  ======  =======
 
 The cover points are ``cover property`` statements in the bound checkers
@@ -449,6 +449,22 @@ Cover point                    Checker              Hit when
                                                     the cycle before
 ``c_tp_write_held``            collar checker       a transparent write takes the held word
 ``c_sig_fail``                 collar checker       a transparent signature compare fails
+``c_ecc_read_clean``           ``smb_cover``        a read of an ECC group is clean
+``c_ecc_read_correctable``     ``smb_cover``        a read of an ECC group is correctable
+``c_ecc_read_uncorrectable``   ``smb_cover``        a read of an ECC group is uncorrectable
+``c_ecc_cell_tolerated``       ``smb_cover`` and    a cell enters a tolerated-cell table
+                               collar checker
+``c_ecc_table_full``           ``smb_cover``        a tolerated-cell table holds four cells
+``c_ecc_syndrome_fail``        ``smb_cover``        a transparent ECC read fails by its
+                                                    syndrome
+``c_ecc_lane_a``               ``smb_cover``        lane A issues an ECC operation
+``c_ecc_lane_b_lfsr``          ``smb_cover``        lane B issues an ECC operation under the
+                                                    LFSR background
+``c_ecc_lane_correct``         ``smb_cover``        a lane issues an ECC_CORRECT operation
+``c_ecc_lane_transparent``     ``smb_cover``        lane A issues a transparent ECC operation
+``c_ecc_correct_refused``      ``smb_cover``        a GROUP_CFG write with ECC_CORRECT alone is
+                                                    refused
+``c_ecc_block_read``           ``smb_cover``        the ECC block is read
 ``c_all_busy_budget_full``     ``smb_cover``        all four controllers run a group and
                                                     ACTIVE_WEIGHT equals BUDGET
 ``c_abort_in_run``             ``smb_cover``        CMD.ABORT acts while a run is busy
@@ -483,9 +499,12 @@ with the files below 100%.
 =======================  ===============  ===============
 File                     Blocks           Branches
 =======================  ===============  ===============
+``smb_data_gen.v``       27/33            24/26
 ``smb_diag_log.v``       16/16            43/44
+``smb_ecc_regs.v``       11/11            6/8
 ``smb_fuse_ctrl.v``      37/38            54/54
-every file               661/662 (99.8%)  823/824 (99.9%)
+``smb_ra_slice.v``       48/48            55/56
+every file               707/714 (99.0%)  876/882 (99.3%)
 =======================  ===============  ===============
 
 Every cover point was hit in that run. The fewest hits were 1 for each of

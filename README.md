@@ -62,7 +62,7 @@ layout is that of the transparent test (section 6).
 
 | Check | Result | Commit | Measured by |
 |---|---|---|---|
-| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 774 s (13 minutes) on 8 cores, 661 tests passed and 0 failed, 707 of 714 (99.0%) blocks, 876 of 882 (99.3%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | cc879e6 | `bash .ci/run` |
+| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed, 707 of 714 (99.0%) blocks, 876 of 882 (99.3%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | c439e1f | `bash .ci/run` |
 | Full tile at 533 MHz | 829,384 cells, 113,841.1 um2, setup +96.9 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | 1d5626c | `make synth` |
 | Reduced build at 533 MHz and its netlist from X in Icarus | 257,625 cells, 35,853.9 um2, setup +172.2 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 9df0b41 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
 | Layout of one controller with eight collars | every net routed, 0 router violations, setup +150.6 ps at WC, hold +23.3 ps at BC, 83,000 cells; routed netlist pass in 8,673 cycles, every control output known from cycle 3 on | 847e50f | `make pnr`, `make gatesim GATE_CONFIG=layout` |
@@ -70,12 +70,9 @@ layout is that of the transparent test (section 6).
 
 The full-tile synthesis of 1d5626c differs from the later RTL only in the
 net that empties the tolerated-cell tables, which later takes RA_CMD.CLEAR
-alone instead of every clear of the RA slices. After cc879e6 the RTL
-changed only in the alignment of two port lists and a derived width
-parameter of the SRAM collar, after which lint, elaboration, the collar
-bench and 94 top-level tests passed again. Other later commits change the
-tests, whose 283 reduced and 83 full-tile cases passed again, the mutant
-table and the documents. The
+alone instead of every clear of the RA slices, and in the alignment of
+two port lists and a derived width parameter of the SRAM collar. Commits
+after c439e1f change only this README. The
 `.ci/run` figure was taken on a clean clone with an empty HOME while no
 other job ran.
 
@@ -140,8 +137,8 @@ runs lint, elab, formal, mutants, the gate-level testbenches of the reduced
 and layout builds on the RTL and
 the instrumented test run side by side in one `make -j -k`, so that every
 check runs even after a failure. It then prints the coverage and test
-summaries. From a fresh clone it took 774 s (13 minutes) on 8 cores at
-cc879e6 (1,213 s at 892500c), and 94 minutes at ffe9f3e when bound to two
+summaries. From a fresh clone it took 745 s (12 minutes) on 8 cores at
+c439e1f (1,213 s at 892500c), and 94 minutes at ffe9f3e when bound to two
 cores with `taskset` while a layout run used the other six. The
 instrumented top-level models are compiled one generated file at a time
 with no function over 1,000 statements (`dv/coverage.mk`), which cut the
@@ -304,9 +301,9 @@ than the netlist above. That RTL has not been placed and routed (section 8).
 
 The targets are the requirements' figures. Each result names the make target
 that measured it. The `make test`, `make formal`, `make mutants` and coverage
-results are of cc879e6, from its CI run on 8 cores. The log figures are
+results are of c439e1f, from its CI run on 8 cores. The log figures are
 from the named tests run alone with `--verbose` at ffe9f3e, and those tests
-pass at cc879e6 too. The results are given in the following table.
+pass at c439e1f too. The results are given in the following table.
 
 | Target | Result | Measured by |
 |---|---|---|
@@ -334,7 +331,7 @@ pass at cc879e6 too. The results are given in the following table.
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 829,384 cells, 113,841.1 um2, worst setup slack +96.9 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at 1d5626c; reduced build: 257,625 cells, +172.2 ps at WC, +36.2 ps at BC, no failing endpoint, at 9df0b41; both unplaced with ideal clocks (5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at 847e50f: 0 unrouted nets, 0 router violations, setup +150.6 ps at WC, hold +23.3 ps at BC with the parasitics of the routed wires, 83,000 cells (section 6); the ECC RTL is not routed | `make pnr` |
-| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 394 s | `make formal` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 361 s | `make formal` |
 | Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 707 of 714 (99.0%) statement blocks, which Verilator reports as line points, 876 of 882 (99.3%) branches, no exclusion, 53 of 53 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of 9df0b41: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
