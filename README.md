@@ -72,7 +72,7 @@ The full-tile synthesis of 1d5626c differs from the later RTL only in the
 net that empties the tolerated-cell tables, which later takes RA_CMD.CLEAR
 alone instead of every clear of the RA slices, and in the alignment of
 two port lists and a derived width parameter of the SRAM collar. Commits
-after c439e1f change only this README. The
+after c439e1f change only the documents. The
 `.ci/run` figure was taken on a clean clone with an empty HOME while no
 other job ran.
 
