@@ -277,7 +277,8 @@ the clock tree step of this OpenROAD with a segmentation fault.
 The layout figures are given in the following table. They were measured by
 `make pnr` at 847e50f, the RTL of the transparent test, on 8 cores shared
 with a full-tile synthesis and several simulation builds, with 32 GB of
-swap added as a guard, of which the detailed route used up to about 12 GB.
+swap added as a guard, of which up to about 13 GB was in use during the
+detailed route.
 The layout of the release, with 70,405 cells, had setup +229.2 ps at WC and
 hold +19.9 ps at BC.
 
