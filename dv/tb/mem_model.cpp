@@ -415,6 +415,21 @@ void MacroModel::poke(uint32_t addr, bool spare, const Bits& data) {
 // ============================================================================
 // Fault helpers
 // ============================================================================
+Fault stuck_at_fault(const MacroModel& mem, uint32_t addr, bool spare, int bit, int value) {
+    Fault f;
+    f.kind = Fault::StuckAt;
+    f.prow = mem.prow_of(addr, spare);
+    f.pcol = mem.pcol_of(addr, bit);
+    f.value = value;
+    return f;
+}
+
+Fault stuck_pin_fault(const MacroModel& mem, uint32_t addr, int bit, int pin) {
+    Fault f = stuck_at_fault(mem, addr, false, bit, 0);
+    f.value = pin ^ int(mem.inverted(f.prow, f.pcol));
+    return f;
+}
+
 Fault port_interaction_fault(const MacroModel& mem, uint32_t victim_addr, int bit, bool bit_line,
                              bool aggressor_higher, int value) {
     if (mem.shape() != Shape::C)

@@ -194,6 +194,14 @@ class MacroModel {
     std::unordered_map<size_t, std::vector<int>> cell_faults_;  // cell -> fault indices
 };
 
+// Stuck-at fault on macro bit `bit` of word `addr` in the main array or a
+// spare row. `value` is the physical cell value, so a scrambled site reads
+// the other pin value.
+Fault stuck_at_fault(const MacroModel& mem, uint32_t addr, bool spare, int bit, int value);
+
+// the same in the main array, stuck so that the pin reads `pin`
+Fault stuck_pin_fault(const MacroModel& mem, uint32_t addr, int bit, int pin);
+
 // Port-interaction fault on data bit `bit` of main word `victim_addr`. The
 // aggressor is the physical neighbour cell: same row at pcol+1 or pcol-1
 // (word line) or same column at prow+1 or prow-1 (bit line).

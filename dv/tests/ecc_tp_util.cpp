@@ -6,8 +6,8 @@
 #include <algorithm>
 #include <random>
 
-#include "../../sw/smb_regs.h"
 #include "log_util.h"
+#include "transparent_util.h"
 
 namespace {
 
@@ -123,10 +123,7 @@ void ecc_flip_bits(Tb& tb, int inst, uint32_t addr, const std::vector<int>& bits
 }
 
 Fault ecc_stuck_in_place(const MacroModel& mem, uint32_t addr, int bit) {
-  Fault fault;
-  fault.kind = Fault::StuckAt;
-  fault.prow = mem.prow_of(addr, false);
-  fault.pcol = mem.pcol_of(addr, bit);
+  Fault fault = stuck_at_fault(mem, addr, false, bit, 0);
   fault.value = mem.cell(fault.prow, fault.pcol) ? 1 : 0;
   return fault;
 }
@@ -148,11 +145,10 @@ std::vector<uint32_t> ecc_bad_words(const MacroModel& mem, uint32_t words) {
 // ============================================================================
 // Runs
 // ============================================================================
-bool ecc_run(Tb& tb, TestCtx& ctx, MarchRun& run) {
-  march_program(tb, ctx, run.plan);
-  apb_write_ok(tb, ctx, SMB_LOG_MODE, SMB_LOG_MODE_COUNT, "LOG_MODE");
-  march_invoke(tb, ctx, run);
-  return march_finish(tb, ctx, run, march_watchdog(run));
+bool ecc_run_checked(Tb& tb, TestCtx& ctx, MarchRun& run, const MarchChecks& checks) {
+  if (!transparent_run(tb, ctx, run)) return false;
+  ecc_check(tb, ctx, run, checks);
+  return true;
 }
 
 // ============================================================================
@@ -170,15 +166,7 @@ void ecc_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& che
 void ecc_check_log(Tb& tb, TestCtx& ctx, const std::vector<const MarchRun*>& runs) {
   std::vector<LogRecord> fails;
   for (const MarchRun* run : runs) march_model_records(*run, fails);
-  LogConfig cfg;
-  cfg.mode = LogMode::Count;
-  const LogOutcome outcome = fail_tree(fails, cfg);
-
-  const uint32_t overflow = apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW");
-  ctx.check(overflow == outcome.overflow, "OVERFLOW %u, model %llu", overflow, ull(outcome.overflow));
-  std::vector<RecordBeats> drained;
-  log_drain(tb, ctx, drained);
-  log_check_records(ctx, "log", drained, outcome.logged);
+  log_check_count_mode(tb, ctx, fails, "log");
 }
 
 void ecc_check_written_code_words(Tb& tb, TestCtx& ctx, const MarchRun& run) {
@@ -289,13 +277,8 @@ EccRegs ecc_check_soft_errors(Tb& tb, TestCtx& ctx, const MarchRun& run, int ins
   }
   ctx.check(tb.dyn_fail_cycles(inst) == dyn, "inst %d: dyn_fail in cycles %s, expected %s", inst,
             march_cycles_text(tb.dyn_fail_cycles(inst)).c_str(), march_cycles_text(dyn).c_str());
-  const bool inst_fail = ecc_inst_fail(tb, ctx, inst);
+  const bool inst_fail = transparent_inst_fail(tb, ctx, inst);
   ctx.check(inst_fail == !dyn.empty(), "inst %d: INST_FAIL %d, expected %d", inst, inst_fail,
             !dyn.empty());
   return want;
-}
-
-bool ecc_inst_fail(Tb& tb, TestCtx& ctx, int inst) {
-  const uint16_t addr = inst < 32 ? reg::INST_FAIL_LO : reg::INST_FAIL_HI;
-  return ((apb_read_ok(tb, ctx, addr, "INST_FAIL") >> (inst % 32)) & 1u) != 0;
 }

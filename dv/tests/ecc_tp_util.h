@@ -49,8 +49,8 @@ std::vector<uint32_t> ecc_bad_words(const MacroModel& mem, uint32_t words);
 // ----------------------------------------------------------------------------
 // Runs
 // ----------------------------------------------------------------------------
-// march_run with the log in count mode
-bool ecc_run(Tb& tb, TestCtx& ctx, MarchRun& run);
+// transparent_run, then ecc_check with `checks`
+bool ecc_run_checked(Tb& tb, TestCtx& ctx, MarchRun& run, const MarchChecks& checks = {});
 
 // ----------------------------------------------------------------------------
 // Checks
@@ -58,7 +58,6 @@ bool ecc_run(Tb& tb, TestCtx& ctx, MarchRun& run);
 // march_check, the ECC block of every instance, the written code words and
 // every record of the log against the fail tree
 void ecc_check(Tb& tb, TestCtx& ctx, const MarchRun& run, const MarchChecks& checks = {});
-
 
 // every record, popped in order, and OVERFLOW against the fail tree (count mode)
 void ecc_check_log(Tb& tb, TestCtx& ctx, const std::vector<const MarchRun*>& runs);
@@ -78,8 +77,5 @@ struct SoftErrors {
 };
 EccRegs ecc_check_soft_errors(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst,
                               const SoftErrors& errors);
-
-// INST_FAIL of one instance
-bool ecc_inst_fail(Tb& tb, TestCtx& ctx, int inst);
 
 #endif

@@ -326,14 +326,8 @@ void ecc_check_flags(Tb& tb, TestCtx& ctx, const MarchRun& run, const char* when
 void ecc_check_log(Tb& tb, TestCtx& ctx, const MarchRun& run, const char* when) {
   std::vector<LogRecord> fails;
   march_model_records(run, fails);
-  const LogOutcome outcome = fail_tree(fails, LogConfig());
-  const uint32_t overflow = apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW");
-  ctx.check(overflow == outcome.overflow, "%s: OVERFLOW %u, model %llu", when, overflow,
-            ull(outcome.overflow));
-  std::vector<RecordBeats> seen;
-  log_drain(tb, ctx, seen);
   const std::string what = std::string(when) + ": log";
-  log_check_records(ctx, what.c_str(), seen, outcome.logged);
+  log_check_count_mode(tb, ctx, fails, what.c_str());
 }
 
 // ============================================================================

@@ -306,6 +306,20 @@ std::vector<RecordBeats> sink_records(const Tb& tb) {
   return out;
 }
 
+void log_check_count_mode(Tb& tb, TestCtx& ctx, const std::vector<LogRecord>& fails,
+                          const char* what) {
+  LogConfig cfg;
+  cfg.mode = LogMode::Count;
+  const LogOutcome outcome = fail_tree(fails, cfg);
+
+  const uint32_t overflow = apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW");
+  ctx.check(overflow == outcome.overflow, "%s: OVERFLOW %u, model %llu", what, overflow,
+            as_ull(outcome.overflow));
+  std::vector<RecordBeats> drained;
+  log_drain(tb, ctx, drained);
+  log_check_records(ctx, what, drained, outcome.logged);
+}
+
 // ============================================================================
 // Fail on every cycle
 // ============================================================================

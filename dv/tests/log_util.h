@@ -93,6 +93,11 @@ size_t log_check_records(TestCtx& ctx, const char* what, const std::vector<Recor
 
 std::vector<RecordBeats> sink_records(const Tb& tb);
 
+// OVERFLOW and every record drained from the log against the fail tree over
+// `fails` in count mode
+void log_check_count_mode(Tb& tb, TestCtx& ctx, const std::vector<LogRecord>& fails,
+                          const char* what);
+
 // ----------------------------------------------------------------------------
 // Fail on every cycle
 // ----------------------------------------------------------------------------

@@ -29,16 +29,6 @@ LaneCfg ecc_lane(Shape shape, const Topo& topo, bool correct) {
   return cfg;
 }
 
-// main-array cell of `bit` at `addr` stuck at pin value `value`
-Fault stuck_pin(const MacroModel& mem, uint32_t addr, int bit, int value) {
-  Fault fault;
-  fault.kind = Fault::StuckAt;
-  fault.prow = mem.prow_of(addr, false);
-  fault.pcol = mem.pcol_of(addr, bit);
-  fault.value = value ^ (mem.inverted(fault.prow, fault.pcol) ? 1 : 0);
-  return fault;
-}
-
 Bits bit_of(int bit) {
   Bits bits;
   bits.set(bit, true);
@@ -338,8 +328,8 @@ SMB_TEST(ecc_model_standard_classes, CFG_BOTH) {
   const Topo topo = plain_topo(Shape::A, 2);
   const uint32_t addr = 9;
   MacroModel mem(Shape::A, topo, 5);
-  mem.add_fault(stuck_pin(mem, addr, 3, 1));
-  mem.add_fault(stuck_pin(mem, addr, 5, 1));
+  mem.add_fault(stuck_pin_fault(mem, addr, 3, 1));
+  mem.add_fault(stuck_pin_fault(mem, addr, 5, 1));
   const LaneResult result = run_lane(ecc_lane(Shape::A, topo, false), &mem);
 
   // March C+ has five r0 reads per word and background
@@ -359,12 +349,12 @@ SMB_TEST(ecc_model_standard_classes, CFG_BOTH) {
 
   // a stuck check cell is seen only where it should hold the other value
   MacroModel check_mem(Shape::A, topo, 5);
-  check_mem.add_fault(stuck_pin(check_mem, addr, 64 + 2, 0));
+  check_mem.add_fault(stuck_pin_fault(check_mem, addr, 64 + 2, 0));
   const LaneResult solid = run_lane(ecc_lane(Shape::A, topo, false), &check_mem);
   ctx.check(solid.fails.empty(), "check bit stuck at 0 fails under solid (%zu fails)",
             solid.fails.size());
   MacroModel check_one(Shape::A, topo, 5);
-  check_one.add_fault(stuck_pin(check_one, addr, 64 + 2, 1));
+  check_one.add_fault(stuck_pin_fault(check_one, addr, 64 + 2, 1));
   const LaneResult stuck_one = run_lane(ecc_lane(Shape::A, topo, false), &check_one);
   // every read of the word expects check bit 2 at 0: five r0 and four r1
   ctx.check(stuck_one.fails.size() == 9 && stuck_one.ecc.correctable == 9,
@@ -378,7 +368,7 @@ SMB_TEST(ecc_model_standard_classes, CFG_BOTH) {
   // 0x07 ^ 0x64 = 0x63 in the true and the inverted operations
   for (int check_bit : {0, 2}) {
     MacroModel lfsr_mem(Shape::A, topo, 5);
-    lfsr_mem.add_fault(stuck_pin(lfsr_mem, addr, 64 + check_bit, 0));
+    lfsr_mem.add_fault(stuck_pin_fault(lfsr_mem, addr, 64 + check_bit, 0));
     LaneCfg cfg = ecc_lane(Shape::A, topo, false);
     cfg.bg_kind[0] = 4;
     cfg.seed = 1;
@@ -398,8 +388,8 @@ SMB_TEST(ecc_model_tolerate_one_per_word, CFG_BOTH) {
   const Topo topo = plain_topo(Shape::A, 2);
   const uint32_t addr = 6;
   MacroModel mem(Shape::A, topo, 5);
-  mem.add_fault(stuck_pin(mem, addr, 3, 0));
-  mem.add_fault(stuck_pin(mem, addr, 35, 1));
+  mem.add_fault(stuck_pin_fault(mem, addr, 3, 0));
+  mem.add_fault(stuck_pin_fault(mem, addr, 35, 1));
   const LaneResult result = run_lane(ecc_lane(Shape::A, topo, true), &mem);
 
   ctx.check(result.ecc.table.count() == 1 && result.ecc.table.entries[0] == EccTolerated{addr, 0, 35},
@@ -421,8 +411,8 @@ SMB_TEST(ecc_model_tolerate_one_per_word, CFG_BOTH) {
 
   // the same memory with ECC_CORRECT clear fails all nine reads
   MacroModel again(Shape::A, topo, 5);
-  again.add_fault(stuck_pin(again, addr, 3, 0));
-  again.add_fault(stuck_pin(again, addr, 35, 1));
+  again.add_fault(stuck_pin_fault(again, addr, 3, 0));
+  again.add_fault(stuck_pin_fault(again, addr, 35, 1));
   const LaneResult plain = run_lane(ecc_lane(Shape::A, topo, false), &again);
   ctx.check(plain.fails.size() == 9, "ECC_CORRECT clear: %zu fails, expected 9", plain.fails.size());
 }
@@ -435,7 +425,8 @@ SMB_TEST(ecc_model_tolerate_table_full, CFG_BOTH) {
   const int bits[5] = {0, 17, 64, 40, 71};
   auto faulty = [&](int first, int count) {
     MacroModel mem(Shape::A, topo, 9);
-    for (int k = first; k < first + count; ++k) mem.add_fault(stuck_pin(mem, words[k], bits[k], 1));
+    for (int k = first; k < first + count; ++k)
+      mem.add_fault(stuck_pin_fault(mem, words[k], bits[k], 1));
     return mem;
   };
 
@@ -478,8 +469,8 @@ SMB_TEST(ecc_model_tolerate_code_word_order, CFG_BOTH) {
   const Topo topo = plain_topo(Shape::B, 3);
   const uint32_t addr = 13;
   MacroModel mem(Shape::B, topo, 4);
-  mem.add_fault(stuck_pin(mem, addr, 10, 1));
-  mem.add_fault(stuck_pin(mem, addr, 72 + 10, 1));
+  mem.add_fault(stuck_pin_fault(mem, addr, 10, 1));
+  mem.add_fault(stuck_pin_fault(mem, addr, 72 + 10, 1));
   LaneCfg cfg = ecc_lane(Shape::B, topo, true);
   cfg.ecc_table.entries = {{1, 0, 5}, {1, 1, 6}, {30, 0, 7}};
   const LaneResult result = run_lane(cfg, &mem);
@@ -529,8 +520,8 @@ SMB_TEST(ecc_model_tolerate_spares, CFG_BOTH) {
   {
     const uint32_t addr = 21;
     MacroModel mem(Shape::A, topo, 5);
-    mem.add_fault(stuck_pin(mem, addr, 3, 1));
-    mem.add_fault(stuck_pin(mem, addr, 72, 1));
+    mem.add_fault(stuck_pin_fault(mem, addr, 3, 1));
+    mem.add_fault(stuck_pin_fault(mem, addr, 72, 1));
     const LaneResult result = run_lane(ecc_lane(Shape::A, topo, true), &mem);
     ctx.check(result.ecc.table.count() == 1 && result.ecc.table.entries[0] == EccTolerated{addr, 0, 3},
               "spare column: table %s", ecc_table_text(result.ecc.table).c_str());
@@ -554,8 +545,8 @@ SMB_TEST(ecc_model_tolerate_repair, CFG_BOTH) {
     MacroModel mem(Shape::A, topo, 21);
     for (int k = 0; k < 4; ++k) {
       const uint32_t addr = (static_cast<uint32_t>(rows[k]) << topo.col_bits) | 5u;
-      mem.add_fault(stuck_pin(mem, addr, low[k], 1));
-      mem.add_fault(stuck_pin(mem, addr, high[k], 1));
+      mem.add_fault(stuck_pin_fault(mem, addr, low[k], 1));
+      mem.add_fault(stuck_pin_fault(mem, addr, high[k], 1));
     }
     return mem;
   };
@@ -661,7 +652,7 @@ SMB_TEST(ecc_model_transparent_correctable, CFG_BOTH) {
     MacroModel mem(Shape::A, topo, 3);
     ecc_fill_random(mem, 77);
     const int live = mem.peek(addr, false).get(bit) ? 1 : 0;
-    mem.add_fault(stuck_pin(mem, addr, bit, 1 - live));
+    mem.add_fault(stuck_pin_fault(mem, addr, bit, 1 - live));
     return mem;
   };
 
@@ -717,8 +708,8 @@ SMB_TEST(ecc_model_transparent_uncorrectable, CFG_BOTH) {
   MacroModel mem(Shape::B, topo, 3);
   ecc_fill_random(mem, 91);
   const Bits live = mem.peek(addr, false);
-  mem.add_fault(stuck_pin(mem, addr, 72 + 1, live.get(73) ? 0 : 1));
-  mem.add_fault(stuck_pin(mem, addr, 72 + 64, live.get(136) ? 0 : 1));
+  mem.add_fault(stuck_pin_fault(mem, addr, 72 + 1, live.get(73) ? 0 : 1));
+  mem.add_fault(stuck_pin_fault(mem, addr, 72 + 64, live.get(136) ? 0 : 1));
 
   LaneCfg cfg = ecc_lane(Shape::B, topo, true);
   cfg.program = transparent_march_cp_program();

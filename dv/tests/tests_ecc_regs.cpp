@@ -62,21 +62,6 @@ MarchGroup ecc_plan(int ctrl, int group, const std::vector<int>& members, bool t
   return plan;
 }
 
-Fault stuck(const MacroModel& mem, uint32_t addr, int bit, int value) {
-  Fault fault;
-  fault.kind = Fault::StuckAt;
-  fault.prow = mem.prow_of(addr, false);
-  fault.pcol = mem.pcol_of(addr, bit);
-  fault.value = value;
-  return fault;
-}
-
-bool run_checked(Tb& tb, TestCtx& ctx, MarchRun& run) {
-  if (!ecc_run(tb, ctx, run)) return false;
-  ecc_check(tb, ctx, run);
-  return true;
-}
-
 uint32_t capture_of(uint32_t addr, int class0, int class1) {
   return addr | (1u << 13) | (static_cast<uint32_t>(class0) << 16) |
          (static_cast<uint32_t>(class1) << 18) | (1u << 31);
@@ -162,7 +147,7 @@ SMB_TEST(ecc_reg_block_access, CFG_REDUCED) {
   ecc_flip_bits(tb, b, 5, {100, 101});
   MarchRun run;
   run.plan = ecc_plan(0, 4, members, true, true);
-  if (!run_checked(tb, ctx, run)) return;
+  if (!ecc_run_checked(tb, ctx, run)) return;
 
   const EccRegs seen_a = march_read_ecc(tb, ctx, a);
   const EccRegs seen_b = march_read_ecc(tb, ctx, b);
@@ -199,10 +184,10 @@ SMB_TEST(ecc_reg_invoke_clears, CFG_REDUCED) {
 
   // tolerated cell and counts on instance a + 1
   ecc_fresh_code_words(tb, a + 1, ctx.seed * 7 + 1);
-  tb.mem(a + 1).add_fault(stuck(tb.mem(a + 1), 13, 40, 1));
+  tb.mem(a + 1).add_fault(stuck_at_fault(tb.mem(a + 1), 13, false, 40, 1));
   MarchRun first;
   first.plan = ecc_plan(1, 2, {a + 1}, false, true);
-  if (!run_checked(tb, ctx, first)) return;
+  if (!ecc_run_checked(tb, ctx, first)) return;
   const EccRegs held = march_read_ecc(tb, ctx, a + 1);
   ctx.check(held.count != 0 && reg::ecc_capture_valid(held.capture) && held.tolerated == 1,
             "inst %d: %s after a run with a stuck cell and ECC_CORRECT", a + 1,
@@ -213,7 +198,7 @@ SMB_TEST(ecc_reg_invoke_clears, CFG_REDUCED) {
   ecc_flip_bits(tb, a, 7, {12});
   MarchRun second;
   second.plan = ecc_plan(2, 9, {a}, true, true);
-  if (!run_checked(tb, ctx, second)) return;
+  if (!ecc_run_checked(tb, ctx, second)) return;
   const EccRegs kept = march_read_ecc(tb, ctx, a + 1);
   ctx.check(kept.count == 0 && kept.capture == 0 && kept.syndrome == 0 && kept.tolerated == 1,
             "inst %d outside the second run: %s, only ECC_TOLERATED 1 expected", a + 1,
@@ -226,7 +211,7 @@ SMB_TEST(ecc_reg_invoke_clears, CFG_REDUCED) {
   // an invoke of a group without ECC and without either instance
   MarchRun third;
   third.plan = march_group(0, 0, {c}, kRows);
-  if (!run_checked(tb, ctx, third)) return;
+  if (!ecc_run_checked(tb, ctx, third)) return;
   for (int inst : {a, a + 1}) {
     const EccRegs after = march_read_ecc(tb, ctx, inst);
     ctx.check(after.count == 0 && after.capture == 0 && after.syndrome == 0 &&
@@ -237,9 +222,9 @@ SMB_TEST(ecc_reg_invoke_clears, CFG_REDUCED) {
   // a transparent group with ECC_CORRECT neither reads nor changes the table
   MarchRun fourth;
   fourth.plan = ecc_plan(3, 15, {a + 1}, true, true);
-  if (!run_checked(tb, ctx, fourth)) return;
+  if (!ecc_run_checked(tb, ctx, fourth)) return;
   const EccRegs last = march_read_ecc(tb, ctx, a + 1);
-  ctx.check(last.tolerated == 1 && !ecc_inst_fail(tb, ctx, a + 1),
+  ctx.check(last.tolerated == 1 && !transparent_inst_fail(tb, ctx, a + 1),
             "inst %d after a transparent group: %s, the table entry kept and a pass expected",
             a + 1, ecc_regs_text(last).c_str());
 }
@@ -254,19 +239,19 @@ SMB_TEST(ecc_reg_tolerated_clear, CFG_REDUCED) {
   const int a = tb.first_of(Shape::A) + 2;
   ecc_fresh_code_words(tb, a, ctx.seed * 11 + 5);
   MacroModel& mem = tb.mem(a);
-  mem.add_fault(stuck(mem, 4, 10, 1));
-  mem.add_fault(stuck(mem, 9, 70, 0));
+  mem.add_fault(stuck_at_fault(mem, 4, false, 10, 1));
+  mem.add_fault(stuck_at_fault(mem, 9, false, 70, 0));
 
   uint32_t count = 0;
   for (int trial = 0; trial < 2; ++trial) {
     MarchRun run;
     run.plan = ecc_plan(3, 6, {a}, false, true);
-    if (!run_checked(tb, ctx, run)) return;
+    if (!ecc_run_checked(tb, ctx, run)) return;
     const EccRegs regs = march_read_ecc(tb, ctx, a);
-    ctx.check(regs.tolerated == 2 && !ecc_inst_fail(tb, ctx, a) && !tb.fail() &&
+    ctx.check(regs.tolerated == 2 && !transparent_inst_fail(tb, ctx, a) && !tb.fail() &&
                   tb.dyn_fail_cycles(a).empty(),
               "invoke %d: %s, INST_FAIL %d, two tolerated cells and a pass expected", trial,
-              ecc_regs_text(regs).c_str(), ecc_inst_fail(tb, ctx, a));
+              ecc_regs_text(regs).c_str(), transparent_inst_fail(tb, ctx, a));
     ctx.check(reg::ecc_correctable(regs.count) > 0 && reg::ecc_uncorrectable(regs.count) == 0,
               "invoke %d: ECC_COUNT 0x%08x", trial, regs.count);
     if (trial == 1)
@@ -283,16 +268,17 @@ SMB_TEST(ecc_reg_tolerated_clear, CFG_REDUCED) {
     ctx.check(tolerated == 0, "inst %d: ECC_TOLERATED %u after RA_CMD.CLEAR", inst, tolerated);
   }
 
-  mem.add_fault(stuck(mem, 14, 0, 1));
-  mem.add_fault(stuck(mem, 20, 64, 1));
-  mem.add_fault(stuck(mem, 27, 31, 0));
+  mem.add_fault(stuck_at_fault(mem, 14, false, 0, 1));
+  mem.add_fault(stuck_at_fault(mem, 20, false, 64, 1));
+  mem.add_fault(stuck_at_fault(mem, 27, false, 31, 0));
   MarchRun full;
   full.plan = ecc_plan(3, 6, {a}, false, true);
-  if (!run_checked(tb, ctx, full)) return;
+  if (!ecc_run_checked(tb, ctx, full)) return;
   const EccRegs regs = march_read_ecc(tb, ctx, a);
-  ctx.check(regs.tolerated == 4 && ecc_inst_fail(tb, ctx, a) && !tb.dyn_fail_cycles(a).empty(),
+  ctx.check(regs.tolerated == 4 && transparent_inst_fail(tb, ctx, a) &&
+                !tb.dyn_fail_cycles(a).empty(),
             "five stuck words: %s, INST_FAIL %d, a full table and a fail expected",
-            ecc_regs_text(regs).c_str(), ecc_inst_fail(tb, ctx, a));
+            ecc_regs_text(regs).c_str(), transparent_inst_fail(tb, ctx, a));
 
   // the fails are reads of one word only
   std::map<uint64_t, uint32_t> reads;
@@ -349,7 +335,7 @@ SMB_TEST(ecc_reg_capture_replaced_once, CFG_REDUCED) {
     }
     MarchRun run;
     run.plan = ecc_plan(index % NUM_CTRL, 10 + index, {a, b}, true, true);
-    if (!run_checked(tb, ctx, run)) return;
+    if (!ecc_run_checked(tb, ctx, run)) return;
     ecc_check_soft_errors(tb, ctx, run, a, errors[0]);
     ecc_check_soft_errors(tb, ctx, run, b, errors[1]);
 
@@ -395,7 +381,7 @@ SMB_TEST(ecc_reg_block_full_tile, CFG_FULL) {
 
   MarchRun run;
   run.plan = ecc_plan(1, 7, members, true, true);
-  if (!run_checked(tb, ctx, run)) return;
+  if (!ecc_run_checked(tb, ctx, run)) return;
 
   const struct {
     int inst;
@@ -451,10 +437,9 @@ SMB_TEST(ecc_reg_count_saturation, CFG_REDUCED) {
       else
         ecc_flip_bits(tb, a, addr, {bit});
     }
-    if (!ecc_run(tb, ctx, run)) return;
     MarchChecks checks;
     checks.log = false;
-    ecc_check(tb, ctx, run, checks);
+    if (!ecc_run_checked(tb, ctx, run, checks)) return;
 
     const EccRegs regs = march_read_ecc(tb, ctx, a);
     const uint32_t want = uncorrectable ? 0xFFFF0000u : 0x0000FFFFu;

@@ -69,18 +69,9 @@ std::map<int, SoftErrors> collect_errors(Tb& tb, const MarchGroup& plan) {
 // ============================================================================
 // One transparent ECC run
 // ============================================================================
-// Runs the plan, checks it against the model and the specification, and
-// expects every word as it was at the invoke.
-void run_and_check(Tb& tb, TestCtx& ctx, const MarchGroup& plan, bool expect_fail) {
-  const std::map<int, SoftErrors> errors = collect_errors(tb, plan);
-  MarchRun run;
-  run.plan = plan;
-  if (!ecc_run(tb, ctx, run)) return;
-
-  ecc_check(tb, ctx, run);
-  transparent_check_active(tb, ctx, {&run});
-  march_check_contents(tb, ctx, run);
-
+// the ECC block of every member with errors against the specification
+void check_soft_errors(Tb& tb, TestCtx& ctx, const MarchRun& run,
+                       const std::map<int, SoftErrors>& errors) {
   for (const auto& entry : errors) {
     const EccRegs want = ecc_check_soft_errors(tb, ctx, run, entry.first, entry.second);
     const EccRegs seen = march_read_ecc(tb, ctx, entry.first);
@@ -89,6 +80,19 @@ void run_and_check(Tb& tb, TestCtx& ctx, const MarchGroup& plan, bool expect_fai
               "inst %d: ECC block %s, worked from the specification %s", entry.first,
               ecc_regs_text(seen).c_str(), ecc_regs_text(want).c_str());
   }
+}
+
+// Runs the plan, checks it against the model and the specification, and
+// expects every word as it was at the invoke.
+void run_and_check(Tb& tb, TestCtx& ctx, const MarchGroup& plan, bool expect_fail) {
+  const std::map<int, SoftErrors> errors = collect_errors(tb, plan);
+  MarchRun run;
+  run.plan = plan;
+  if (!ecc_run_checked(tb, ctx, run)) return;
+  transparent_check_active(tb, ctx, {&run});
+  march_check_contents(tb, ctx, run);
+
+  check_soft_errors(tb, ctx, run, errors);
   for (int inst : plan.members) {
     const LaneResult& lane = run.result.at(inst);
     ctx.check(lane.signature == lane.predicted,
@@ -488,18 +492,6 @@ SMB_TEST(ecc_tp_soft_random, CFG_REDUCED) {
 // ============================================================================
 // A user program with every order, two writes in a row and a pause, and the
 // ROM read program, which reads each word once per pass
-std::vector<uint32_t> orders_program() {
-  return {encode_element(AddrOrder::ColumnFast,     false, parse_ops("r0,r0"), true),
-          encode_element(AddrOrder::RowFast,        false, parse_ops("r0,w1,w1,r1")),
-          encode_element(AddrOrder::AddrComplement, true,  parse_ops("r1,w0,r0,w1,r1")),
-          encode_element(AddrOrder::AddrComplement, false, parse_ops("r1,r1,w0")),
-          encode_pause(20),
-          encode_element(AddrOrder::RowFast,        true,  parse_ops("r0,w1,r1,w0,r0")),
-          encode_loop(),
-          encode_element(AddrOrder::ColumnFast,     true,  parse_ops("r0")),
-          encode_end()};
-}
-
 SMB_TEST(ecc_tp_programs, CFG_REDUCED) {
   const std::vector<int> members = shapes_ab(tb);
   for (int trial = 0; trial < 4; ++trial) {
@@ -507,7 +499,7 @@ SMB_TEST(ecc_tp_programs, CFG_REDUCED) {
     const bool correct = trial & 1;
     MarchGroup plan = ecc_transparent(3 - trial, 2 * trial + 1, members, correct);
     plan.prog = user ? reg::PROG_USER : reg::PROG_ROM_READ;
-    if (user) plan.ucode = orders_program();
+    if (user) plan.ucode = transparent_orders_program();
     transparent_set_backgrounds(plan, {kBgColStripe, kBgLfsr}, 0x31415926u + static_cast<uint32_t>(trial));
     fresh(tb, members, ctx.seed * 43 + static_cast<uint64_t>(trial));
     place_correctable(tb);
@@ -566,14 +558,7 @@ SMB_TEST(ecc_tp_hold, CFG_REDUCED) {
     checks.march = false;
     ecc_check(tb, ctx, run, checks);
     march_check_contents(tb, ctx, run);
-    for (const auto& entry : errors) {
-      const EccRegs want = ecc_check_soft_errors(tb, ctx, run, entry.first, entry.second);
-      const EccRegs seen = march_read_ecc(tb, ctx, entry.first);
-      ctx.check(seen.count == want.count && seen.capture == want.capture &&
-                    seen.syndrome == want.syndrome,
-                "inst %d: ECC block %s, worked from the specification %s", entry.first,
-                ecc_regs_text(seen).c_str(), ecc_regs_text(want).c_str());
-    }
+    check_soft_errors(tb, ctx, run, errors);
     if (ctx.failures()) {
       ctx.note("trial %d: %d hold windows, %zu frozen cycles", trial, windows, run.frozen.size());
       return;
@@ -692,8 +677,7 @@ SMB_TEST(ecc_tp_hard_cell, CFG_REDUCED) {
 
     MarchRun run;
     run.plan = plan;
-    if (!ecc_run(tb, ctx, run)) return;
-    ecc_check(tb, ctx, run);
+    if (!ecc_run_checked(tb, ctx, run)) return;
     transparent_check_active(tb, ctx, {&run});
     march_check_contents(tb, ctx, run);
 
@@ -706,7 +690,7 @@ SMB_TEST(ecc_tp_hard_cell, CFG_REDUCED) {
       const uint32_t addr = inst == a ? 6u : 4u;
       ctx.check(reg::ecc_capture_valid(regs.capture) && reg::ecc_capture_addr(regs.capture) == addr,
                 "inst %d: capture 0x%08x, the stuck word is %u", inst, regs.capture, addr);
-      const bool inst_fail = ecc_inst_fail(tb, ctx, inst);
+      const bool inst_fail = transparent_inst_fail(tb, ctx, inst);
       if (correct) {
         ctx.check(lane.signature == lane.predicted && !inst_fail && tb.dyn_fail_cycles(inst).empty(),
                   "inst %d: ECC_CORRECT set, INST_FAIL %d, dyn_fail %s, model signatures "
@@ -771,12 +755,11 @@ SMB_TEST(ecc_tp_check_cell, CFG_REDUCED) {
 
     MarchRun run;
     run.plan = plan;
-    if (!ecc_run(tb, ctx, run)) return;
-    ecc_check(tb, ctx, run);
+    if (!ecc_run_checked(tb, ctx, run)) return;
     march_check_contents(tb, ctx, run);
     for (int inst : members) {
       const EccRegs regs = march_read_ecc(tb, ctx, inst);
-      const bool inst_fail = ecc_inst_fail(tb, ctx, inst);
+      const bool inst_fail = transparent_inst_fail(tb, ctx, inst);
       if (!lfsr_bg) {
         ctx.check(regs.count == 0 && regs.capture == 0 && !inst_fail,
                   "inst %d, solid background: %s, INST_FAIL %d, the stuck check cell must stay "
@@ -900,7 +883,8 @@ SMB_TEST(ecc_tp_stop_diag, CFG_REDUCED) {
       break;
   }
   march_check_ecc(tb, ctx, run);
-  ctx.check(tb.fail() && ecc_inst_fail(tb, ctx, diag) && ecc_inst_fail(tb, ctx, other),
+  ctx.check(tb.fail() && transparent_inst_fail(tb, ctx, diag) &&
+                transparent_inst_fail(tb, ctx, other),
             "mbist_fail %d, both members hold an uncorrectable word", tb.fail());
 }
 
@@ -992,8 +976,7 @@ SMB_TEST(ecc_tp_after_standard, CFG_REDUCED) {
   standard.plan = march_group(3, 1, members, kRows);
   standard.plan.ecc = true;
   transparent_set_backgrounds(standard.plan, {kBgLfsr, kBgChecker}, 0xC0FFEE11u);
-  if (!ecc_run(tb, ctx, standard)) return;
-  ecc_check(tb, ctx, standard);
+  if (!ecc_run_checked(tb, ctx, standard)) return;
   ctx.check(!tb.fail(), "standard ECC group failed on good macros");
 
   for (int inst : members) {
@@ -1020,15 +1003,7 @@ void run_mixed(Tb& tb, TestCtx& ctx, bool transparent) {
   const int c = tb.first_of(Shape::C);
   std::map<int, MacroModel> contents;
   fresh(tb, members, ctx.seed * 41 + (transparent ? 1 : 0));
-  if (!transparent) {
-    MacroModel& mem = tb.mem(c);
-    Fault fault;
-    fault.kind = Fault::StuckAt;
-    fault.prow = mem.prow_of(3, false);
-    fault.pcol = mem.pcol_of(3, 77);
-    fault.value = 1;
-    mem.add_fault(fault);
-  }
+  if (!transparent) tb.mem(c).add_fault(stuck_at_fault(tb.mem(c), 3, false, 77, 1));
   for (int inst : members) contents.emplace(inst, tb.mem(inst));
 
   std::map<int, std::vector<RelOp>> ops[2];
@@ -1046,8 +1021,7 @@ void run_mixed(Tb& tb, TestCtx& ctx, bool transparent) {
     run.plan.ecc = ecc;
     run.plan.ecc_correct = ecc && transparent;
     transparent_set_backgrounds(run.plan, {kBgChecker, kBgLfsr}, 0x5EED0001u);
-    if (!ecc_run(tb, ctx, run)) return;
-    ecc_check(tb, ctx, run);
+    if (!ecc_run_checked(tb, ctx, run)) return;
     if (transparent) march_check_contents(tb, ctx, run);
 
     closed = 0;

@@ -316,11 +316,7 @@ SMB_TEST(model_fault_offsets, CFG_BOTH) {
   // catches it at r0 of M1, M2, M3, M4 and M5
   const Topo topo = plain_topo(Shape::C, 1);
   MacroModel mem(Shape::C, topo, 11);
-  Fault fault;
-  fault.kind = Fault::StuckAt;
-  fault.prow = mem.prow_of(0, false);
-  fault.pcol = mem.pcol_of(0, 0);
-  fault.value = 1;
+  const Fault fault = stuck_at_fault(mem, 0, false, 0, 1);
   mem.add_fault(fault);
 
   const LaneCfg cfg = march_lane(Shape::C, topo, 1);
@@ -355,11 +351,7 @@ SMB_TEST(model_fault_offsets, CFG_BOTH) {
   // a stuck cell in a spare row of shape A fails only the spare pass
   const Topo topo_a = plain_topo(Shape::A, 2);
   MacroModel spare_mem(Shape::A, topo_a, 12);
-  Fault spare_fault;
-  spare_fault.kind = Fault::StuckAt;
-  spare_fault.prow = spare_mem.prow_of(8, true);
-  spare_fault.pcol = spare_mem.pcol_of(8, 5);
-  spare_fault.value = 1;
+  const Fault spare_fault = stuck_at_fault(spare_mem, 8, true, 5, 1);
   spare_mem.add_fault(spare_fault);
   const LaneResult spare = run_lane(march_lane(Shape::A, topo_a, 1), &spare_mem);
   bool spare_pass_only = !spare.fails.empty();
@@ -369,12 +361,7 @@ SMB_TEST(model_fault_offsets, CFG_BOTH) {
 
   // a stuck spare I/O cell in the main array gives a spare fail
   MacroModel io_mem(Shape::A, topo_a, 13);
-  Fault io_fault;
-  io_fault.kind = Fault::StuckAt;
-  io_fault.prow = io_mem.prow_of(5, false);
-  io_fault.pcol = io_mem.pcol_of(5, 73);
-  io_fault.value = 0;
-  io_mem.add_fault(io_fault);
+  io_mem.add_fault(stuck_at_fault(io_mem, 5, false, 73, 0));
   const LaneResult io = run_lane(march_lane(Shape::A, topo_a, 1), &io_mem);
   ctx.check(!io.fails.empty() && io.spare_fail() && !io.inst_fail(), "spare I/O fault class");
 
@@ -1369,10 +1356,8 @@ SMB_TEST(model_transparent_faults, CFG_BOTH) {
         const char* name = "";
         if (kind == 0) {
           name = "stuck cell";
-          fault.kind = Fault::StuckAt;
-          fault.prow = mem.prow_of(addr, false);
-          fault.pcol = mem.pcol_of(addr, static_cast<int>(random() % shape_data_width(shape)));
-          fault.value = random() & 1;
+          const int bit = static_cast<int>(random() % shape_data_width(shape));
+          fault = stuck_at_fault(mem, addr, false, bit, static_cast<int>(random() & 1));
         } else if (kind == 1) {
           name = "stuck word";
           fault.kind = Fault::StuckWord;
@@ -1422,22 +1407,14 @@ SMB_TEST(model_transparent_faults, CFG_BOTH) {
           addr = a;
           bit = b;
         }
-    Fault fault;
-    fault.kind = Fault::StuckAt;
-    fault.prow = mem.prow_of(addr, false);
-    fault.pcol = mem.pcol_of(addr, bit);
-    fault.value = random() & 1;
-    mem.add_fault(fault);
+    mem.add_fault(stuck_at_fault(mem, addr, false, bit, static_cast<int>(random() & 1)));
     const LaneResult result = run_lane(checker, &mem);
     ctx.check(result.fails.empty() == (p == 0), "checkerboard, stuck cell with P = %d: %s", p,
               fail_text(result).c_str());
   }
   for (bool spare_row : {true, false}) {
     MacroModel mem(Shape::A, topo, 95);
-    Fault fault;
-    fault.kind = Fault::StuckAt;
-    fault.prow = spare_row ? mem.prow_of(8, true) : mem.prow_of(5, false);
-    fault.pcol = spare_row ? mem.pcol_of(8, 3) : mem.pcol_of(5, 73);
+    Fault fault = stuck_at_fault(mem, spare_row ? 8 : 5, spare_row, spare_row ? 3 : 73, 0);
     fault.value = !mem.cell(fault.prow, fault.pcol);
     mem.add_fault(fault);
     const LaneResult result = run_lane(transparent_lane(Shape::A, topo, 1), &mem);

@@ -100,18 +100,8 @@ class RunCounter : public PinAgent {
     bool done_ = false;
 };
 
-// physical stuck-at cell under main word `addr`, bit `bit`
-Fault stuck_at(const MacroModel& mem, uint32_t addr, int bit, int value) {
-    Fault fault;
-    fault.kind = Fault::StuckAt;
-    fault.prow = mem.prow_of(addr, false);
-    fault.pcol = mem.pcol_of(addr, bit);
-    fault.value = value;
-    return fault;
-}
-
 void inject_stuck_at(Tb& tb, int inst, uint32_t addr, int bit) {
-    tb.mem(inst).add_fault(stuck_at(tb.mem(inst), addr, bit, 1));
+    tb.mem(inst).add_fault(stuck_at_fault(tb.mem(inst), addr, false, bit, 1));
 }
 
 // main-array fail of one member as the model predicts it
@@ -525,10 +515,10 @@ SMB_TEST(tap_status_coherent, CFG_REDUCED) {
     LaneResult model;
     for (int value = 1; value >= 0; --value) {
         MacroModel copy = tb.mem(inst);
-        copy.add_fault(stuck_at(copy, last.addr, 0, value));
+        copy.add_fault(stuck_at_fault(copy, last.addr, false, 0, value));
         model = run_lane(march_lane_cfg(plan, Shape::A), &copy);
         if (model.inst_fail()) {
-            tb.mem(inst).add_fault(stuck_at(tb.mem(inst), last.addr, 0, value));
+            tb.mem(inst).add_fault(stuck_at_fault(tb.mem(inst), last.addr, false, 0, value));
             break;
         }
     }

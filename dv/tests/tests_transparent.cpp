@@ -60,21 +60,6 @@ void check_unchanged(Tb& tb, TestCtx& ctx, const MarchRun& run, int inst) {
 // ============================================================================
 // Programs
 // ============================================================================
-// A valid program with every order and direction, two writes in a row, a
-// read-only element and a PAUSE. An element follows LOOP, so no two
-// consecutive instructions fall inside the fetch window in either pass.
-std::vector<uint32_t> orders_program() {
-  return {encode_element(AddrOrder::ColumnFast,     false, parse_ops("r0,r0"), true),
-          encode_element(AddrOrder::RowFast,        false, parse_ops("r0,w1,w1,r1")),
-          encode_element(AddrOrder::AddrComplement, true,  parse_ops("r1,w0,r0,w1,r1")),
-          encode_element(AddrOrder::AddrComplement, false, parse_ops("r1,r1,w0")),
-          encode_pause(20),
-          encode_element(AddrOrder::RowFast,        true,  parse_ops("r0,w1,r1,w0,r0")),
-          encode_loop(),
-          encode_element(AddrOrder::ColumnFast,     true,  parse_ops("r0")),
-          encode_end()};
-}
-
 // no LOOP, so one background whatever BG_COUNT holds
 std::vector<uint32_t> single_pass_program() {
   return {encode_element(AddrOrder::ColumnFast, true,  parse_ops("r0,w1,r1,r1")),
@@ -296,7 +281,7 @@ void run_fault_kind(Tb& tb, TestCtx& ctx, FaultKind kind) {
     transparent_set_backgrounds(plan, lists[position], static_cast<uint32_t>(random()));
     if (position == 2) {
       plan.prog = reg::PROG_USER;
-      plan.ucode = orders_program();
+      plan.ucode = transparent_orders_program();
     }
     fresh_contents(tb, members, random());
 
@@ -481,12 +466,8 @@ void add_stuck(Tb& tb, int inst, const Topo& topo, std::mt19937_64& random) {
   MacroModel& mem = tb.mem(inst);
   const uint32_t words = 1u << (topo.row_bits + topo.col_bits);
   const uint32_t addr = static_cast<uint32_t>(random() % words);
-  Fault fault;
-  fault.kind = Fault::StuckAt;
-  fault.prow = mem.prow_of(addr, false);
-  fault.pcol = mem.pcol_of(addr, static_cast<int>(random() % mem.data_w()));
-  fault.value = static_cast<int>(random() & 1);
-  mem.add_fault(fault);
+  const int bit = static_cast<int>(random() % mem.data_w());
+  mem.add_fault(stuck_at_fault(mem, addr, false, bit, static_cast<int>(random() & 1)));
 }
 
 // The standard groups run alone and then beside the transparent ones from
@@ -633,7 +614,7 @@ SMB_TEST(transparent_model_reference, CFG_BOTH) {
 
   // lanes over random contents
   const std::vector<std::vector<uint32_t>> programs = {
-      transparent_march_cp_program(), orders_program(), single_pass_program(),
+      transparent_march_cp_program(), transparent_orders_program(), single_pass_program(),
       loop_start_program(), rom_read_program()};
   for (size_t p = 0; p < programs.size(); ++p) {
     for (Shape shape : {Shape::A, Shape::B, Shape::C}) {
@@ -703,11 +684,12 @@ SMB_TEST(transparent_clean_user, CFG_REDUCED) {
   const std::vector<int> eight = {kBgLfsr,      kBgSolid,   kBgColStripe, kBgRowStripe,
                                   kBgChecker,   kBgLfsr,    kBgSolid,     kBgChecker};
   const int user = reg::PROG_USER;
+  const std::vector<uint32_t> orders = transparent_orders_program();
   //                                                         seed      layout  rows          ROMs
   const std::vector<CleanCase> cases = {
-      {user, orders_program(),      {kBgSolid},                1,        0,      {2, 2, 2, 3}, false},
-      {user, orders_program(),      {kBgChecker, kBgLfsr},     seeds[0], 1,      {2, 2, 3, 3}, true},
-      {user, orders_program(),      eight,                     seeds[1], 2,      {2, 2, 2, 3}, false},
+      {user, orders,                {kBgSolid},                1,        0,      {2, 2, 2, 3}, false},
+      {user, orders,                {kBgChecker, kBgLfsr},     seeds[0], 1,      {2, 2, 3, 3}, true},
+      {user, orders,                eight,                     seeds[1], 2,      {2, 2, 2, 3}, false},
       {user, single_pass_program(), {kBgSolid, kBgColStripe},  3,        0,      {3, 2, 2, 3}, false},
       {user, loop_start_program(),  {kBgRowStripe},            5,        1,      {2, 3, 2, 3}, false},
       {reg::PROG_ROM_READ, {},      {kBgSolid, kBgChecker},    1,        0,      {3, 3, 3, 3}, true}};
@@ -897,10 +879,7 @@ SMB_TEST(transparent_cycle_count_rom_members, CFG_REDUCED) {
       MacroModel& rom = tb.mem(bad);
       const uint32_t words = 1u << (c.rows[3] + shape_full_col_bits(Shape::D));
       const uint32_t addr = static_cast<uint32_t>(random() % words);
-      Fault fault;
-      fault.kind = Fault::StuckAt;
-      fault.prow = rom.prow_of(addr, false);
-      fault.pcol = rom.pcol_of(addr, static_cast<int>(random() % rom.data_w()));
+      Fault fault = stuck_at_fault(rom, addr, false, static_cast<int>(random() % rom.data_w()), 0);
       fault.value = !rom.cell(fault.prow, fault.pcol);
       rom.add_fault(fault);
     }
@@ -1042,7 +1021,7 @@ SMB_TEST(transparent_concurrent_two_port, CFG_REDUCED) {
   MarchGroup live = standard_group(3, 1, {a, b, c}, topo);
   live.transparent = true;
   live.prog = reg::PROG_USER;
-  live.ucode = orders_program();
+  live.ucode = transparent_orders_program();
   transparent_set_backgrounds(live, {kBgSolid, kBgChecker}, static_cast<uint32_t>(random()));
   MarchGroup rom = standard_group(3, 11, {d, d + 1}, topo);
   rom.prog = reg::PROG_ROM_READ;

@@ -126,22 +126,6 @@ uint32_t conc_element(AddrOrder order, bool down, const char* ops, bool cpol) {
   return encode_element(order, down, parse_ops(ops), false, true, cpol);
 }
 
-Fault stuck_cell(const MacroModel& mem, uint32_t addr, bool spare, int bit, int physical) {
-  Fault fault;
-  fault.kind = Fault::StuckAt;
-  fault.prow = mem.prow_of(addr, spare);
-  fault.pcol = mem.pcol_of(addr, bit);
-  fault.value = physical;
-  return fault;
-}
-
-// a main-array cell that reads `pin` whatever is written
-Fault stuck_pin(const MacroModel& mem, uint32_t addr, int bit, int pin) {
-  Fault fault = stuck_cell(mem, addr, false, bit, 0);
-  fault.value = pin ^ static_cast<int>(mem.inverted(fault.prow, fault.pcol));
-  return fault;
-}
-
 // One cell at physical 0 and one at physical 1 in every word of every pass,
 // so that every read fails whichever value it expects.
 void stick_every_word(Tb& tb, int inst, const MarchGroup& plan, uint32_t salt) {
@@ -152,8 +136,8 @@ void stick_every_word(Tb& tb, int inst, const MarchGroup& plan, uint32_t salt) {
     for (uint32_t addr = 0; addr < pass.words; ++addr) {
       const uint32_t low = (salt + 5 * addr) % width;
       const uint32_t high = (low + 1 + addr % 7) % width;
-      mem.add_fault(stuck_cell(mem, addr, pass.spare, static_cast<int>(low), 0));
-      mem.add_fault(stuck_cell(mem, addr, pass.spare, static_cast<int>(high), 1));
+      mem.add_fault(stuck_at_fault(mem, addr, pass.spare, static_cast<int>(low), 0));
+      mem.add_fault(stuck_at_fault(mem, addr, pass.spare, static_cast<int>(high), 1));
     }
 }
 
@@ -453,8 +437,9 @@ void hold_faults(Tb& tb, const MarchGroup& plan, std::mt19937_64& random) {
   second.add_fault(port_interaction_fault(second, 14, 7, true, false, 1));
   const PassGeom main = lane_passes(Shape::C, plan.topo[SMB_SHAPE_C]).back();
   for (int k = 0; k < 3; ++k)
-    first.add_fault(stuck_cell(first, static_cast<uint32_t>(random() % main.words), false,
-                               static_cast<int>(random() % first.data_w()), static_cast<int>(random() & 1)));
+    first.add_fault(stuck_at_fault(first, static_cast<uint32_t>(random() % main.words), false,
+                                   static_cast<int>(random() % first.data_w()),
+                                   static_cast<int>(random() & 1)));
 }
 
 // An unheld run of the same group, for comparison with the held one
@@ -651,8 +636,8 @@ SMB_TEST(two_port_stop_concurrent_only, CFG_REDUCED) {
   group.ucode = {encode_element(AddrOrder::ColumnFast, false, parse_ops("w0")),
                  conc_element(AddrOrder::ColumnFast, false, "w1", false), encode_end()};
   MacroModel& mem = tb.mem(diag);
-  mem.add_fault(stuck_pin(mem, 2, 9, 1));
-  mem.add_fault(stuck_pin(mem, 13, 100, 1));
+  mem.add_fault(stuck_pin_fault(mem, 2, 9, 1));
+  mem.add_fault(stuck_pin_fault(mem, 13, 100, 1));
 
   LogRun run;
   run.plan.groups = {group};
@@ -704,7 +689,7 @@ SMB_TEST(two_port_credit_concurrent_only, CFG_REDUCED) {
   MacroModel& mem = tb.mem(diag);
   const uint32_t words = lane_passes(Shape::C, group.topo[SMB_SHAPE_C]).back().words;
   for (uint32_t addr = 0; addr < words; ++addr)
-    mem.add_fault(stuck_pin(mem, addr, static_cast<int>((11 * addr) % 128), 1));
+    mem.add_fault(stuck_pin_fault(mem, addr, static_cast<int>((11 * addr) % 128), 1));
 
   LogRun run;
   run.plan.groups = {group};
@@ -990,7 +975,7 @@ SMB_TEST(two_port_pause_concurrent, CFG_REDUCED) {
     first.add_fault(decaying);
     MacroModel& second = tb.mem(c0 + 1);
     second.add_fault(port_interaction_fault(second, 9, 22, true, false, 0));
-    second.add_fault(stuck_pin(second, 6, 3, 1));
+    second.add_fault(stuck_pin_fault(second, 6, 3, 1));
 
     MarchRun run;
     run.plan = plan;

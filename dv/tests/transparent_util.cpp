@@ -261,6 +261,18 @@ void transparent_fresh_macro(Tb& tb, int inst, uint64_t seed, const Topo* layout
   tb.mem(inst) = MacroModel(shape, topo, seed);
 }
 
+std::vector<uint32_t> transparent_orders_program() {
+  return {encode_element(AddrOrder::ColumnFast,     false, parse_ops("r0,r0"), true),
+          encode_element(AddrOrder::RowFast,        false, parse_ops("r0,w1,w1,r1")),
+          encode_element(AddrOrder::AddrComplement, true,  parse_ops("r1,w0,r0,w1,r1")),
+          encode_element(AddrOrder::AddrComplement, false, parse_ops("r1,r1,w0")),
+          encode_pause(20),
+          encode_element(AddrOrder::RowFast,        true,  parse_ops("r0,w1,r1,w0,r0")),
+          encode_loop(),
+          encode_element(AddrOrder::ColumnFast,     true,  parse_ops("r0")),
+          encode_end()};
+}
+
 // ============================================================================
 // Reference
 // ============================================================================
@@ -541,15 +553,7 @@ void transparent_check_log(Tb& tb, TestCtx& ctx, const std::vector<const MarchRu
   std::vector<LogRecord> fails;
   for (const MarchRun* run : runs)
     if (!record_fails(tb, ctx, *run, fails)) return;
-  LogConfig cfg;
-  cfg.mode = LogMode::Count;
-  const LogOutcome outcome = fail_tree(fails, cfg);
-
-  const uint32_t overflow = apb_read_ok(tb, ctx, SMB_OVERFLOW, "OVERFLOW");
-  ctx.check(overflow == outcome.overflow, "OVERFLOW %u, model %llu", overflow, ull(outcome.overflow));
-  std::vector<RecordBeats> drained;
-  log_drain(tb, ctx, drained);
-  log_check_records(ctx, "log", drained, outcome.logged);
+  log_check_count_mode(tb, ctx, fails, "log");
 }
 
 bool transparent_inst_fail(Tb& tb, TestCtx& ctx, int inst) {

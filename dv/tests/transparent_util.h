@@ -32,6 +32,11 @@ std::vector<int> transparent_members(const Tb& tb);
 // no fault. With `layout` the macro also takes its TOPO flags.
 void transparent_fresh_macro(Tb& tb, int inst, uint64_t seed, const Topo* layout = nullptr);
 
+// A valid program with every order and direction, two writes in a row, a
+// read-only element and a PAUSE. An element follows LOOP, so no two
+// consecutive instructions fall inside the fetch window in either pass.
+std::vector<uint32_t> transparent_orders_program();
+
 // ----------------------------------------------------------------------------
 // Reference worked from the specification alone
 // ----------------------------------------------------------------------------
@@ -64,7 +69,7 @@ uint32_t transparent_sig_addr(Shape shape);
 // ----------------------------------------------------------------------------
 // Single group runs
 // ----------------------------------------------------------------------------
-// march_run with the log in count mode
+// march_run with the log in count mode, for a standard group as well
 bool transparent_run(Tb& tb, TestCtx& ctx, MarchRun& run);
 
 // march_check, test active and restored, the whole log, and the model's
