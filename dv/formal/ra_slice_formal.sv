@@ -1,5 +1,5 @@
 // ============================================================================
-// ra_slice_formal.sv : formal properties of the RA slice search result
+// ra_slice_formal.sv : formal properties of the RA slice
 // ============================================================================
 
 module ra_slice_formal #(
@@ -8,36 +8,37 @@ module ra_slice_formal #(
     parameter SPARE_ROWS = 2,
     parameter SPARE_IO   = 2
 ) (
-    input wire                  clk,
-    input wire                  rst_n,
-    input wire [           1:0] state,
-    input wire                  unrep,
-    input wire [     CELLS-1:0] tab_valid,
-    input wire [SPARE_ROWS-1:0] cr_valid,
-    input wire [  SPARE_IO-1:0] cc_valid,
-    input wire                  s1_valid,
-    input wire                  s1_cells,
-    input wire                  s1_used,
-    input wire [           1:0] s1_count,
-    input wire [  IO_IDX_W-1:0] s1_io_lo,
-    input wire [  IO_IDX_W-1:0] s1_io_hi,
-    input wire [  SPARE_IO-1:0] used_col,
-    input wire [  SPARE_IO-1:0] bad_col,
-    input wire [  SPARE_IO-1:0] good,
-    input wire [           1:0] good_count,
-    input wire                  running,
-    input wire                  enum_active,
-    input wire                  e1_valid,
-    input wire                  e2_valid,
-    input wire                  e3_valid,
-    input wire                  e4_valid,
-    input wire                  best_valid,
-    input wire [SPARE_ROWS-1:0] best_row_en,
-    input wire [  SPARE_IO-1:0] best_col_en,
-    input wire                  final_done,
-    input wire                  final_found,
-    input wire [SPARE_ROWS-1:0] final_row_en,
-    input wire [  SPARE_IO-1:0] final_col_en
+    input wire                           clk,
+    input wire                           rst_n,
+    input wire [                    1:0] state,
+    input wire                           unrep,
+    input wire [              CELLS-1:0] tab_valid,
+    input wire [         SPARE_ROWS-1:0] cr_valid,
+    input wire [           SPARE_IO-1:0] cc_valid,
+    input wire                           s1_valid,
+    input wire                           s1_cells,
+    input wire                           s1_used,
+    input wire [                    1:0] s1_count,
+    input wire [           IO_IDX_W-1:0] s1_io_lo,
+    input wire [           IO_IDX_W-1:0] s1_io_hi,
+    input wire [           SPARE_IO-1:0] used_col,
+    input wire [           SPARE_IO-1:0] bad_col,
+    input wire [           SPARE_IO-1:0] good,
+    input wire [                    1:0] good_count,
+    input wire [SPARE_ROWS*SPARE_IO-1:0] set_valid,
+    input wire                           running,
+    input wire                           enum_active,
+    input wire                           e1_valid,
+    input wire                           e2_valid,
+    input wire                           e3_valid,
+    input wire                           e4_valid,
+    input wire                           best_valid,
+    input wire [         SPARE_ROWS-1:0] best_row_en,
+    input wire [           SPARE_IO-1:0] best_col_en,
+    input wire                           final_done,
+    input wire                           final_found,
+    input wire [         SPARE_ROWS-1:0] final_row_en,
+    input wire [           SPARE_IO-1:0] final_col_en
 );
 
   localparam [1:0] ST_SETTLE = 2'd1;
@@ -104,6 +105,29 @@ module ra_slice_formal #(
     end
   end
 
+  // ==========================================================================
+  // Spare row I/O sets
+  // ==========================================================================
+  // Entry 1 of S(k) is filled only after entry 0. The coverage waiver of the
+  // high I/O select in the empty-set update of smb_ra_slice.v rests on this.
+  reg set_order;
+
+  always @(*) begin : set_fill
+    integer k;
+    set_order = 1'b1;
+    for (k = 0; k < SPARE_ROWS; k = k + 1) begin
+      if (set_valid[k*SPARE_IO+1] && !set_valid[k*SPARE_IO]) begin
+        set_order = 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!init_reg) begin
+      a_set_filled_in_order : assert (set_order);
+    end
+  end
+
 endmodule
 
 bind smb_ra_slice ra_slice_formal #(
@@ -129,6 +153,7 @@ bind smb_ra_slice ra_slice_formal #(
     .bad_col     (bad_col_reg),
     .good        (good_reg),
     .good_count  (good_count_reg),
+    .set_valid   (set_valid_reg),
     .running     (u_final.running_reg),
     .enum_active (u_final.enum_active_reg),
     .e1_valid    (u_final.e1_valid_reg),
