@@ -359,6 +359,8 @@ at most 32 records            diag_log   ``smb_log_checker``:                   
                                          ``a_count_bound``                      depth 8
 a search that finds a cover   ra_slice   ``smb_ra_checker``:                    k-induction,     pass
 reports a new row or column              ``a_lines_only_when_repaired``         depth 8
+entry 1 of a spare row's      ra_slice   ``smb_ra_checker``:                    k-induction,     pass
+I/O set only with entry 0                ``a_set_filled_in_order``              depth 8
 stored row and I/O pair       ra_table   ``smb_ra_checker``:                    k-induction,     pass
 matches equal a compare of               ``a_pairs_match``                      depth 4
 the valid entries
@@ -396,7 +398,8 @@ covered when any instance of its module takes it in any binary. Only
 fails when blocks or branches are under 90%, when a binary writes no data or
 when a cover point is never hit, and CI runs it in place of the plain
 ``make test``. Code that no stimulus can reach may be waived in
-``dv/coverage_waivers.txt`` with a reason. No waiver is in use.
+``dv/coverage_waivers.txt`` with a reason. One waiver is in use, for line
+402 of ``smb_ra_slice.v`` (section 6).
 
 Verilator places its line points on statement blocks, not on source lines.
 One point stands for every statement of its block, and a line that holds only
@@ -528,10 +531,14 @@ The points that no test reaches are the following.
 * The two branches of ``smb_ecc_regs.v`` taken by a shape without code
   words, which only the layout build has, and Verilator does not simulate
   that build.
-* The ``cond_else`` branch of the second new I/O at line 402 of
-  ``smb_ra_slice.v``. It was reached in the coverage run of 09a2650 and not
-  in that of 83f3341. The test that reached it before has not been
-  identified.
+* The ``cond_else`` branch of the first entry's I/O select at line 402 of
+  ``smb_ra_slice.v``, which is waived with its line. It is taken only when
+  entry 1 of a failing I/O set S(k) is valid and entry 0 is not, and the
+  ``ra_slice`` proof shows with ``a_set_filled_in_order`` that no state
+  reached from reset has this. The hit in the coverage run of 09a2650 came
+  from the random state that ``--x-initial unique`` gives a slice before
+  reset: ``ra_single_cell_a`` of ``tb_ra`` with random initial values took
+  the branch at 5 of 25,000 seeds and, with zero initial values, at none.
 
 7 Gate-level test and layout
 ============================

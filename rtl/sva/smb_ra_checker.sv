@@ -42,7 +42,8 @@ module smb_ra_checker #(
     input wire [         SPARE_ROWS-1:0] cr_valid,
     input wire [SPARE_ROWS*ROW_BITS-1:0] cr_row,
     input wire [           SPARE_IO-1:0] cc_valid,
-    input wire [  SPARE_IO*IO_IDX_W-1:0] cc_io
+    input wire [  SPARE_IO*IO_IDX_W-1:0] cc_io,
+    input wire [SPARE_ROWS*SPARE_IO-1:0] set_valid
 );
 
   localparam               COUNT_W   = 8;
@@ -241,6 +242,21 @@ module smb_ra_checker #(
       (cc_valid != '0));
 
   // ==========================================================================
+  // Spare row I/O sets
+  // ==========================================================================
+  // The coverage waiver of the high I/O select in the empty-set update rests
+  // on entry 1 of S(k) being filled only after entry 0.
+  function automatic logic sets_in_order(input [SPARE_ROWS*SPARE_IO-1:0] valid);
+    sets_in_order = 1'b1;
+    for (int k = 0; k < SPARE_ROWS; k++) begin
+      if (valid[k*SPARE_IO+1] && !valid[k*SPARE_IO]) sets_in_order = 1'b0;
+    end
+  endfunction
+
+  a_set_filled_in_order :
+  assert property (disable iff (!rst_n) sets_in_order(set_valid));
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
   c_must_repair_row :
@@ -292,5 +308,6 @@ bind smb_ra_slice smb_ra_checker #(
     .cr_valid    (cr_valid),
     .cr_row      (cr_row),
     .cc_valid    (cc_valid),
-    .cc_io       (cc_io)
+    .cc_io       (cc_io),
+    .set_valid   (set_valid_reg)
 );
