@@ -185,7 +185,10 @@ Tests                                             Cases
                                                   invocations and RA_CMD.CLEAR, counts,
                                                   capture and saturation, abort, members of
                                                   shapes C and D, each with ECC_CORRECT clear
-                                                  and set where it applies
+                                                  and set where it applies, random sets of
+                                                  these faults over random members, programs
+                                                  and backgrounds, and random sequences of
+                                                  invocations with and without RA_CMD.CLEAR
 ``ecc_tp_*``, ``ecc_reg_*``                       transparent ECC groups on solid,
                                                   checkerboard and LFSR with contents kept,
                                                   soft errors of one to three bits, a hard
