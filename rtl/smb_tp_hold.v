@@ -59,8 +59,12 @@ module smb_tp_hold #(
     end
   end
 
+  // Reset although the word is read only after a load, because without it
+  // the held word keeps the gate-level write data mux unknown from X.
   always @(posedge clk) begin
-    if (rd_valid_reg) begin
+    if (!rst_n) begin
+      held_reg <= {DATA_W{1'b0}};
+    end else if (rd_valid_reg) begin
       held_reg <= rd_data ^ rd_pattern;
     end
   end
