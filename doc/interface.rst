@@ -1846,7 +1846,9 @@ a standard group.
 A read is not compared. The collar feeds the signature with the read data
 XOR the read's pattern (zero for a true read, P for an inverted one), which
 is d when the memory is good, and holds that word as the word's held value.
-A write stores the held value XOR its own pattern. Writes drive the data
+A write stores the held value XOR its own pattern. The held value resets
+to zero, so a program that writes a word before reading it writes the
+pattern alone. Writes drive the data
 bits only and leave the spare I/O bits of the word as they are. CONC is
 ignored in a transparent lane, because the prediction pass has no write to
 pair a read with.

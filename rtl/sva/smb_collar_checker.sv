@@ -274,9 +274,11 @@ module smb_collar_checker #(
         pattern_pins_reg <= lane_data;
         pattern_data_reg <= pattern_pins_reg;
         tp_wdata_reg <= held_now ^ lane_data;
-        if (tp_rd_data_reg) begin
+        if (!rst_n) begin
+          held_reg       <= {DATA_W{1'b0}};
+          held_known_reg <= 1'b1;
+        end else if (tp_rd_data_reg) begin
           held_reg       <= held_live;
-          held_known_reg <= held_known_reg | rst_n;
         end
       end
 

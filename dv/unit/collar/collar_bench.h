@@ -1103,8 +1103,8 @@ void Bench::step(const Stim& s) {
 #ifndef KIND_ROM
   Word expected = lane_word(op, MACRO_W);
   Word read_expected = test_pair ? expand_read(op, MACRO_W) : expected;
-  // A transparent write stores the held word XOR its own pattern. Before
-  // the first transparent read the held word is unknown.
+  // A transparent write stores the held word XOR its own pattern. The held
+  // word is zero after a reset and unknown before the first one.
   Word tp_wdata = (held_ ^ expected) & span(0, DATA_W);
   if (tp_wr) {
     tp_writes++;
@@ -1334,6 +1334,10 @@ void Bench::step(const Stim& s) {
 
   // a reset cycle flushes every result still in the pipeline
   if (!s.rst_n) {
+#ifndef KIND_ROM
+    held_ = Word();
+    held_known_ = true;
+#endif
     for (uint64_t c = cycle_ + 1; c <= cycle_ + kFailDly; c++) pending_.erase(c);
     for (uint64_t c = cycle_ + 1; c <= cycle_ + kFailDly; c++) ecc_tp_results_.erase(c);
   }
