@@ -1847,8 +1847,8 @@ A read is not compared. The collar feeds the signature with the read data
 XOR the read's pattern (zero for a true read, P for an inverted one), which
 is d when the memory is good, and holds that word as the word's held value.
 A write stores the held value XOR its own pattern. The held value resets
-to zero, so a program that writes a word before reading it writes the
-pattern alone. Writes drive the data
+to zero, so a write before the first transparent read after a reset
+stores its pattern alone. Writes drive the data
 bits only and leave the spare I/O bits of the word as they are. CONC is
 ignored in a transparent lane, because the prediction pass has no write to
 pair a read with.

@@ -57,24 +57,19 @@ corruption or a hang.
 Three features were added after the release, each with its RTL, tests and
 documents: simultaneous two-port access of the register files, the
 transparent in-field test and the ECC-aware test. The current measured
-results of the tree are given in the following table. The RTL of the
-layout is that of the transparent test (section 6).
+results of the tree are given in the following table.
 
 | Check | Result | Commit | Measured by |
 |---|---|---|---|
 | Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed, 707 of 714 (99.0%) blocks, 876 of 882 (99.3%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | c439e1f | `bash .ci/run` |
-| Full tile at 533 MHz | 829,384 cells, 113,841.1 um2, setup +96.9 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | 1d5626c | `make synth` |
-| Reduced build at 533 MHz and its netlist from X in Icarus | 257,625 cells, 35,853.9 um2, setup +172.2 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 9df0b41 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
-| Layout of one controller with eight collars | every net routed, 0 router violations, setup +150.6 ps at WC, hold +23.3 ps at BC, 83,000 cells; routed netlist pass in 8,673 cycles, every control output known from cycle 3 on | 847e50f | `make pnr`, `make gatesim GATE_CONFIG=layout` |
-| Synthesis step of the layout on the ECC RTL | 83,824 cells, 16,446 um2 (83,454 at 847e50f) | 9df0b41 | synthesis step of `make pnr` |
+| Full tile at 533 MHz | 832,529 cells, 114,130.9 um2, setup +107.0 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | 4b92323 | `make synth` |
+| Reduced build at 533 MHz and its netlist from X in Icarus | 257,625 cells, 35,853.9 um2, setup +172.2 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 4b92323 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
+| Layout of one controller with eight collars | every net routed, 0 router violations, setup +167.9 ps at WC, hold +23.2 ps at BC, 83,601 cells; routed netlist pass in GATESIM_CYCLES cycles, every control output known from cycle 3 on | 4b92323 | `make pnr`, `make gatesim GATE_CONFIG=layout` |
 
-The full-tile synthesis of 1d5626c differs from the later RTL only in the
-net that empties the tolerated-cell tables, which later takes RA_CMD.CLEAR
-alone instead of every clear of the RA slices, and in the alignment of
-two port lists and a derived width parameter of the SRAM collar. Commits
-after c439e1f change only the documents. The
-`.ci/run` figure was taken on a clean clone with an empty HOME while no
-other job ran.
+The synthesis and layout runs are of 4b92323, whose RTL (`rtl/*.v`) is
+that of the final commit. Later commits change only a bound checker, the
+formal harness, the tests and the documents. The `.ci/run` figure was
+taken on a clean clone with an empty HOME while no other job ran.
 
 ## 2 Features
 
@@ -158,8 +153,9 @@ stock OpenROAD flow, from the same `syn/config.mk` and `syn/constraint.sdc`
 as `make synth`, and prints a summary of cells, area, utilization, unrouted
 nets, router violations, setup slack at WC and hold slack at BC after route.
 It fails when a section of the summary is missing or a criterion is missed.
-It needs `FLOW_HOME` and is not part of CI. It takes about three hours on
-8 cores, and its detailed route peaks at about 23 GB of memory.
+It needs `FLOW_HOME` and is not part of CI. It took 94 to 132 minutes on
+8 cores in its last two runs, and its detailed route peaks at about 24 GB
+of memory.
 
 `make gatesim` runs the reduced netlist that `make synth SMB_CONFIG=reduced`
 left in the same `BUILD` folder in Icarus Verilog, with the ASAP7 cell models
@@ -189,48 +185,48 @@ pins cycle by cycle, with every fail cycle, log record and RA result.
 flat netlist. Flops and macros are placed by their names, and every other
 cell is given to the unit of the first named cell that it drives, so logic
 at a unit boundary counts with the unit whose registers it feeds. The full
-tile maps to 829,384 cells and 113,841.1 um2 at 1d5626c, with the ECC-aware
+tile maps to 832,529 cells and 114,130.9 um2 at 4b92323, with the ECC-aware
 test, against 707,702 cells and 96,922.7 um2 at 5eab3e9 (the transparent
 test), 595,461 cells and 81,830.9 um2 at a082034 (the two-port access) and
 593,918 cells and 81,745 um2 at dd04aeb (the release). The ECC-aware test
 grows the SRAM collars by about 55% on shape A and 67% on shape B. The
 units are given in the following
-table (`make synth` at 1d5626c).
+table (`make synth` at 4b92323).
 
 | Unit | Instances | Cells each | Area each (um2) | Cells in all |
 |---|---|---|---|---|
-| `smb_ra_slice` (shape A) | 24 | 8,047 | 996.5 | 193,122 |
-| `smb_collar_sram` (shape B) | 16 | 10,086 | 1,515.2 | 161,372 |
-| `smb_collar_sram` (shape A) | 24 | 6,270 | 942.9 | 150,484 |
-| `smb_controller` | 4 | 23,754 | 3,347.6 | 95,014 |
-| `smb_ra_slice` (shape B) | 16 | 5,147 | 628.6 | 82,347 |
-| `smb_diag_log` | 1 | 54,523 | 7,042.0 | 54,523 |
-| `smb_collar_rf` (shape C) | 6 | 5,173 | 829.5 | 31,039 |
-| `smb_scheduler` | 1 | 16,532 | 1,884.0 | 16,532 |
-| `smb_top` | 1 | 12,387 | 1,479.1 | 12,387 |
-| `smb_csr` | 1 | 9,549 | 1,277.5 | 9,549 |
-| `smb_repair_seg` (shape A) | 24 | 316 | 39.4 | 7,591 |
-| `smb_repair_seg` (shape B) | 16 | 234 | 28.5 | 3,750 |
-| `smb_repair_regs` | 1 | 2,750 | 306.7 | 2,750 |
-| `smb_ecc_regs` | 1 | 2,568 | 303.5 | 2,568 |
-| `smb_fuse_ctrl` | 1 | 2,093 | 283.3 | 2,093 |
-| `smb_rom_misr` (shape D) | 2 | 920 | 144.2 | 1,839 |
-| `smb_rom_sig_regs` | 1 | 1,033 | 141.7 | 1,033 |
-| `smb_tap_cdc` | 1 | 581 | 100.0 | 581 |
-| `smb_tap` | 1 | 360 | 57.5 | 360 |
-| `smb_collar_rom` (shape D) | 2 | 126 | 14.9 | 253 |
+| `smb_ra_slice` (shape A) | 24 | 8,085 | 1,000.9 | 194,041 |
+| `smb_collar_sram` (shape B) | 16 | 10,030 | 1,513.9 | 160,476 |
+| `smb_collar_sram` (shape A) | 24 | 6,347 | 946.0 | 152,338 |
+| `smb_controller` | 4 | 23,668 | 3,343.5 | 94,673 |
+| `smb_ra_slice` (shape B) | 16 | 5,184 | 632.8 | 82,947 |
+| `smb_diag_log` | 1 | 54,633 | 7,029.3 | 54,633 |
+| `smb_collar_rf` (shape C) | 6 | 5,172 | 829.4 | 31,034 |
+| `smb_scheduler` | 1 | 16,632 | 1,905.5 | 16,632 |
+| `smb_top` | 1 | 12,388 | 1,479.2 | 12,388 |
+| `smb_csr` | 1 | 9,926 | 1,312.2 | 9,926 |
+| `smb_repair_seg` (shape A) | 24 | 317 | 39.4 | 7,605 |
+| `smb_repair_seg` (shape B) | 16 | 239 | 28.8 | 3,826 |
+| `smb_ecc_regs` | 1 | 2,824 | 331.1 | 2,824 |
+| `smb_repair_regs` | 1 | 2,820 | 311.5 | 2,820 |
+| `smb_fuse_ctrl` | 1 | 2,075 | 282.2 | 2,075 |
+| `smb_rom_misr` (shape D) | 2 | 919 | 144.2 | 1,838 |
+| `smb_rom_sig_regs` | 1 | 1,065 | 143.5 | 1,065 |
+| `smb_tap_cdc` | 1 | 581 | 99.9 | 581 |
+| `smb_tap` | 1 | 355 | 57.3 | 355 |
+| `smb_collar_rom` (shape D) | 2 | 128 | 15.1 | 256 |
 | `smb_apb_slave` | 1 | 180 | 29.8 | 180 |
-| `smb_cmd_arbiter` | 1 | 15 | 2.1 | 15 |
+| `smb_cmd_arbiter` | 1 | 14 | 2.0 | 14 |
 | `smb_reset_sync` | 1 | 2 | 0.7 | 2 |
 
 A repairable instance costs its collar, its RA slice and its repair
-segment: about 14,600 cells for shape A and 15,500 for shape B, of which
-the RA slice is 55% and 33%. The 40 RA slices are 33% of the tile. The
+segment: about 14,700 cells for shape A and 15,500 for shape B, of which
+the RA slice is 55% and 34%. The 40 RA slices are 33% of the tile. The
 controllers and the log hold their microcode stores (64 x 32 bits each) and
 the 32 x 180-bit record store in flops, about 15,000 cells per store, so
 those two units are much smaller in the layout build, which maps the arrays
 onto register file macros. The reduced build maps to 257,625 cells and
-35,853.9 um2 at 9df0b41, 236,915 cells and 33,041.4 um2 at 5eab3e9, 212,167
+35,853.9 um2 at 4b92323 (the same at 9df0b41), 236,915 cells and 33,041.4 um2 at 5eab3e9, 212,167
 cells and 29,807.6 um2 at a082034, and 210,190 cells and 29,550 um2 at
 dd04aeb (`make synth SMB_CONFIG=reduced`). A flat mapping moves the counts
 of unchanged units by a few percent from run to run.
@@ -275,28 +271,27 @@ at BC by up to 19.9 ps (`make pnr` at adc8460). A cluster of one macro stops
 the clock tree step of this OpenROAD with a segmentation fault.
 
 The layout figures are given in the following table. They were measured by
-`make pnr` at 847e50f, the RTL of the transparent test, on 8 cores shared
+`make pnr` at 4b92323, the RTL of the ECC-aware test, on 8 cores shared
 with a full-tile synthesis and several simulation builds, with 32 GB of
-swap added as a guard, of which up to about 13 GB was in use during the
-detailed route.
-The layout of the release, with 70,405 cells, had setup +229.2 ps at WC and
-hold +19.9 ps at BC.
+swap added as a guard, of which up to about 8 GB was in use during the
+detailed route. The layout of the transparent test (847e50f) had 83,000
+cells, setup +150.6 ps at WC and hold +23.3 ps at BC, and that of the
+release, with 70,405 cells, setup +229.2 ps at WC and hold +19.9 ps at BC.
 
 | Stage | Figures |
 |---|---|
-| Synthesis | 83,454 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 16,410 um2, 4 minutes |
-| Floorplan and placement | macros at the core edges, 60% of the core after placement, 29 minutes |
-| Clock tree | 691 hold buffers to the 15 ps margin, no setup violation, 3 minutes |
-| Global route | 0 overflow on every layer, 22.2% of routing resources, 619,765 um of wire, 501 more hold buffers, 28 minutes |
-| Detailed route | 27,440 violations after the first iteration and 0 after the sixth, 63 minutes, 22.9 GB peak |
-| Final | 83,000 cells (82,983 standard cells and 17 macros), 16,918.0 um2 (5,143.4 um2 of macros), 61.5% of the 27,509.9 um2 core, 0 unrouted nets, 0 router violations, setup +150.6 ps at WC (`s_apb_psel` to the CSR group registers), hold +23.3 ps at BC (between two registers of a shape B RA slice's final allocation), no capacitance or fanout violation, 15 input pins over the 320 ps slew limit by at most 2.6 ps |
+| Synthesis | 83,824 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 16,446 um2, 3 minutes |
+| Floorplan and placement | macros at the core edges, 60% of the core after placement, 16 minutes |
+| Clock tree | 1,445 hold buffers to the 15 ps margin, no setup violation, 3 minutes |
+| Global route | 0 overflow on every layer, 22.5% of routing resources, 630,127 um of wire, no further hold buffer, 9 minutes |
+| Detailed route | 28,310 violations after the first iteration and 0 after the sixth, 57 minutes, 23.6 GB peak |
+| Final | 83,601 cells (83,584 standard cells and 17 macros), 16,974.1 um2 (5,143.4 um2 of macros), 61.7% of the 27,509.9 um2 core, 0 unrouted nets, 0 router violations, setup +167.9 ps at WC (`s_apb_psel` to the CSR instance weight registers), hold +23.2 ps at BC (between two registers of a shape A RA slice's final allocation), no capacitance or fanout violation, 12 input pins over the 320 ps slew limit by at most 4.4 ps |
 
-The whole run took 132 minutes. The routed netlist passes `make gatesim
-GATE_CONFIG=layout` (four runs, 8,673 cycles, every control output known
-from cycle 3 on). The collars of this build hold no code words, so they
-build no ECC logic. The synthesis step of `make pnr` on the RTL of the
-ECC-aware test (9df0b41) gives 83,824 cells and 16,446 um2, 370 cells more
-than the netlist above. That RTL has not been placed and routed (section 8).
+The whole run took 94 minutes. The routed netlist passes `make gatesim
+GATE_CONFIG=layout` (four runs, GATESIM_CYCLES cycles, every control output
+known from cycle 3 on). The collars of this build hold no code words, so
+they build no ECC logic. The ECC-aware test adds 370 cells to the
+synthesized netlist of this build and 601 to its layout.
 
 ## 7 Measured results
 
@@ -326,17 +321,17 @@ pass at c439e1f too. The results are given in the following table.
 | Transparent test finds stuck cells and words, a dead write port, coupling and decode faults | signature fail, INST_FAIL, dyn_fail cycle and log record as the model says on every shape | `make test` (`transparent_fault_*`) |
 | Transparent March C+: 13 operations and 4 bubbles per word in the test pass, 9 reads in the prediction pass | exact on every shape, with ROM members, and at full depth on shapes B (53,252 cycles, full tile) and C | `make test` (`transparent_cycle_count_*`, checker `a_builtin_exact`) |
 | Transparent abort keeps the contents | contents unchanged and `mbist_restored` pulsed after aborts in the prediction pass, mid element, in a WAIT, in a PAUSE and while held, each within the bound of section 22.7 of the interface specification | `make test` (`transparent_abort_*`) |
-| ECC-aware standard groups: code words written and expected, every read classified, tolerated cells, counts, capture, log and repair as the model says | met on shapes A and B for stuck data and check cells, two cells of one code word that never fail together, one cell in each code word of shape B, five single-cell words against four entries, a stuck word, a triple error, a faulty spare row, a faulty spare column beside a tolerated cell and two rows and two columns under tolerance, with ECC_CORRECT clear and set | `make test` (`ecc_*`) |
+| ECC-aware standard groups: code words written and expected, every read classified, tolerated cells, counts, capture, log and repair as the model says | met on shapes A and B for stuck data and check cells, two cells of one code word that never fail together, one cell in each code word of shape B, five single-cell words against four entries, a stuck word, a triple error, a faulty spare row, a faulty spare column beside a tolerated cell and two rows and two columns under tolerance, with ECC_CORRECT clear and set; 32 random fault sets over random members, programs and backgrounds and 12 random invocation sequences per seed, passed at seeds 1 to 13 | `make test` (`ecc_*`, `ecc_random_*` with `--seed N`) |
 | ECC-aware transparent groups judge live data as the tile's decoder and keep it | contents unchanged on solid, checkerboard and LFSR; soft errors of one to three bits, a hard cell with ECC_CORRECT set and clear and a diagnosis stop with its syndrome record as the model says | `make test` (`ecc_tp_*`) |
 | The ECC setting leaves every cycle count as it is | exact counts of mixed groups of all four shapes, standard and transparent | `make test` (`ecc_tp_mixed_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile: 829,384 cells, 113,841.1 um2, worst setup slack +96.9 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at 1d5626c; reduced build: 257,625 cells, +172.2 ps at WC, +36.2 ps at BC, no failing endpoint, at 9df0b41; both unplaced with ideal clocks (5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
-| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at 847e50f: 0 unrouted nets, 0 router violations, setup +150.6 ps at WC, hold +23.3 ps at BC with the parasitics of the routed wires, 83,000 cells (section 6); the ECC RTL is not routed | `make pnr` |
+| 533 MHz (1.876 ns) at the slow corner | full tile: 832,529 cells, 114,130.9 um2, worst setup slack +107.0 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at 4b92323; reduced build: 257,625 cells, +172.2 ps at WC, +36.2 ps at BC, no failing endpoint, at 4b92323; both unplaced with ideal clocks (1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
+| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at 4b92323: 0 unrouted nets, 0 router violations, setup +167.9 ps at WC, hold +23.2 ps at BC with the parasitics of the routed wires, 83,601 cells (section 6) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 361 s | `make formal` |
 | Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 707 of 714 (99.0%) statement blocks, which Verilator reports as line points, 876 of 882 (99.3%) branches, no exclusion, 53 of 53 cover points hit | `make test COVERAGE=1` |
-| The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of 9df0b41: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
-| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL and on the routed netlist of 847e50f that `make pnr` left (8,673 cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` |
+| The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of 4b92323: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
+| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL and on the routed netlist of 4b92323 that `make pnr` left (GATESIM_CYCLES cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` |
 
 ## 8 Known issues
 
@@ -351,7 +346,7 @@ table.
 | Setup slack of the flat full-tile mapping moves by up to about 180 ps on unchanged logic | ABC maps the whole tile at once, so a change elsewhere in the RTL moves it. In two full-tile `make synth` runs with the same log RTL the log had +128.5 ps and -50.8 ps, and identical RA slices differ by about 50 ps within one run. With the two-port access (a082034) the worst path of the tile, the APB select to the CSR weight registers, has +20.9 ps against +105.2 ps at the release, while the CSR lost only one refusal term on its write path. |
 | `make synth` maps the design flat | With the hierarchy kept (`SYNTH_HIERARCHICAL=1`) the RA slices lose optimization across their submodules. One full-tile run of that kind, on an earlier RTL, missed 533 MHz by 12.2 ps in one RA slice. |
 | `cycle_count_full_depth_a` is the test closest to the harness's wall-clock limit of 900 s per test | It needs about 4 CPU-minutes, so a heavily loaded machine can time it out. It passed in the CI runs of 892500c on 8 cores and of ffe9f3e on two. |
-| Two coverage points are never reached, the saturation of OVERFLOW and the unused-state arm of the fuse controller | Section 6 of the verification plan gives the reasons. The coverage target is met without them. |
+| Some coverage points are never reached: the saturation of OVERFLOW, the unused-state arm of the fuse controller, the constant functions of the lane data code and the ECC register branches of a shape without code words. One branch of the RA slice is waived as unreachable | Section 6 of the verification plan gives the reasons, and a formal proof backs the waiver. The coverage target is met without them. |
 | The clk-side request synchronizer of the TAP crossing has no reset | A reset value would show a false request level right after a clk domain reset. The reason is also written in `rtl/smb_tap_cdc.v`. |
 | A spare row whose failing I/Os are replaced only by columns that the repair register already uses is not counted as usable | The allocation rule of section 20.3 of the interface specification counts only new columns. The exhaustive solver would use such a row, so such a map would count as a miss. None arose in `ra_target_a` or `ra_target_b`. |
 | After a log stop raised by the last fails of a group, the owning controller starts its next group only after RESUME | This is specified in section 18.4 of the interface specification. Software must write RESUME after every stop, including one reported after the group's lanes have ended. |
@@ -359,8 +354,7 @@ table.
 | The boot load does not range-check the row and I/O fields of a fuse record | Records come only from the block's own chain capture, whose fields are always in range, and the check word rejects a corrupted image (design review row 49). |
 | The ID register reads the same on every build | Only the full tile is a product build (design review row 50). |
 | With TWIST set on shape C, a row-fast concurrent read of logical rows 2j+1 and 2j+2 reaches a cell two physical rows away, not the bit-line neighbour | Taking the physical neighbour would make the expected data depend on whether the element has visited it (design review row 58). TWIST resets to 0 on shape C, and section 8.3 of the interface specification states the limit. |
-| The layout of section 6 is of the transparent test's RTL (847e50f), not of the ECC-aware test's | `make pnr` takes more than two hours and was not run on the RTL of the ECC-aware test. The collars of the layout build have no code words, and its synthesized netlist grows by 370 cells (section 6). |
-| 15 input pins of the routed layout exceed the 320 ps slew limit by at most 2.6 ps | `make pnr` checks routing, router violations and setup and hold slack, which all pass with these slews. The flow's final report lists the pins. The release layout had none. |
+| 12 input pins of the routed layout exceed the 320 ps slew limit by at most 4.4 ps | `make pnr` checks routing, router violations and setup and hold slack, which all pass with these slews. The flow's final report lists the pins. The layout of the transparent test had 15 such pins (at most 2.6 ps over) and the release layout none. |
 | An abort of a transparent group in its test pass can keep the group for up to one background iteration of the test pass | The restore point is the next LOOP or END (section 22.7 of the interface specification), so the bound grows with the depth of the memory. |
 | CONC is ignored in a transparent group | The prediction pass issues no write to pair a concurrent read with (section 22.4 of the interface specification). |
 | A transparent ECC group fails on a word that is not a code word | The group judges live data by its syndrome, so software must fill the memory with code words first, by functional writes or an ECC standard group (section 23.6 of the interface specification). |
