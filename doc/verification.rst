@@ -409,7 +409,7 @@ One point stands for every statement of its block, and a line that holds only
 a declaration, a continuous assignment, a ``begin`` or an ``end`` carries no
 block point. The report therefore calls them blocks. The kinds of point
 counted are given in the following table with the figures of
-``make test COVERAGE=1`` in the CI run of c439e1f on 8 cores.
+``make test COVERAGE=1`` in the CI run of 7b0bb5c on 8 cores.
 
 =============  ===================================================  ======  =======
 Kind           Placed on                                            Points  Covered
@@ -417,10 +417,10 @@ Kind           Placed on                                            Points  Cove
 block          the body of every always block, for loop and            385      379
                function
 block          every case item, ``default`` included                   160      159
-block          every arm of an ``if`` and ``else if`` chain            169      169
+block          every arm of an ``if`` and ``else if`` chain            170      170
 branch         the taken and the not-taken arm of every other          612      608
                ``if``, an absent ``else`` included
-branch         both arms of every conditional operator (``?:``)        270      268
+branch         both arms of every conditional operator (``?:``)        268      267
 cover point    every ``cover property`` of the checkers                 53       53
 =============  ===================================================  ======  =======
 
@@ -509,8 +509,7 @@ File                     Blocks           Branches
 ``smb_diag_log.v``       16/16            43/44
 ``smb_ecc_regs.v``       11/11            6/8
 ``smb_fuse_ctrl.v``      37/38            54/54
-``smb_ra_slice.v``       48/48            55/56
-every file               707/714 (99.0%)  876/882 (99.3%)
+every file               708/715 (99.0%)  875/880 (99.4%)
 =======================  ===============  ===============
 
 Every cover point was hit in that run. The fewest hits were 1 for each of

@@ -61,15 +61,16 @@ results of the tree are given in the following table.
 
 | Check | Result | Commit | Measured by |
 |---|---|---|---|
-| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed, 707 of 714 (99.0%) blocks, 876 of 882 (99.3%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | c439e1f | `bash .ci/run` |
+| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 1,587 s on 8 cores shared with a layout run and a full-tile synthesis, 663 tests passed and 0 failed, 708 of 715 (99.0%) blocks, 875 of 880 (99.4%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | 7b0bb5c | `bash .ci/run` |
+| The same on an idle machine | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed | c439e1f | `bash .ci/run` |
 | Full tile at 533 MHz | 832,529 cells, 114,130.9 um2, setup +107.0 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | 4b92323 | `make synth` |
-| Reduced build at 533 MHz and its netlist from X in Icarus | 257,625 cells, 35,853.9 um2, setup +172.2 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 4b92323 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
+| Reduced build at 533 MHz and its netlist from X in Icarus | 258,750 cells, 35,991.6 um2, setup +132.3 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | f025662 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
 | Layout of one controller with eight collars | every net routed, 0 router violations, setup +167.9 ps at WC, hold +23.2 ps at BC, 83,601 cells; routed netlist pass in GATESIM_CYCLES cycles, every control output known from cycle 3 on | 4b92323 | `make pnr`, `make gatesim GATE_CONFIG=layout` |
 
-The synthesis and layout runs are of 4b92323, whose RTL (`rtl/*.v`) is
+The synthesis and layout runs are of f025662, whose RTL (`rtl/*.v`) is
 that of the final commit. Later commits change only a bound checker, the
-formal harness, the tests and the documents. The `.ci/run` figure was
-taken on a clean clone with an empty HOME while no other job ran.
+collar testbench, a mutant row and the documents. The `.ci/run` figures
+were taken on clean clones with an empty HOME.
 
 ## 2 Features
 
@@ -132,8 +133,9 @@ runs lint, elab, formal, mutants, the gate-level testbenches of the reduced
 and layout builds on the RTL and
 the instrumented test run side by side in one `make -j -k`, so that every
 check runs even after a failure. It then prints the coverage and test
-summaries. From a fresh clone it took 745 s (12 minutes) on 8 cores at
-c439e1f (1,213 s at 892500c), and 94 minutes at ffe9f3e when bound to two
+summaries. From a fresh clone it took 745 s (12 minutes) on 8 idle cores at
+c439e1f (1,213 s at 892500c), 1,587 s at 7b0bb5c on 8 cores shared with a
+layout run and a full-tile synthesis, and 94 minutes at ffe9f3e when bound to two
 cores with `taskset` while a layout run used the other six. The
 instrumented top-level models are compiled one generated file at a time
 with no function over 1,000 statements (`dv/coverage.mk`), which cut the
@@ -225,8 +227,8 @@ the RA slice is 55% and 34%. The 40 RA slices are 33% of the tile. The
 controllers and the log hold their microcode stores (64 x 32 bits each) and
 the 32 x 180-bit record store in flops, about 15,000 cells per store, so
 those two units are much smaller in the layout build, which maps the arrays
-onto register file macros. The reduced build maps to 257,625 cells and
-35,853.9 um2 at 4b92323 (the same at 9df0b41), 236,915 cells and 33,041.4 um2 at 5eab3e9, 212,167
+onto register file macros. The reduced build maps to 258,750 cells and
+35,991.6 um2 at f025662, 257,625 cells and 35,853.9 um2 at 9df0b41, 236,915 cells and 33,041.4 um2 at 5eab3e9, 212,167
 cells and 29,807.6 um2 at a082034, and 210,190 cells and 29,550 um2 at
 dd04aeb (`make synth SMB_CONFIG=reduced`). A flat mapping moves the counts
 of unchanged units by a few percent from run to run.
@@ -297,9 +299,9 @@ synthesized netlist of this build and 601 to its layout.
 
 The targets are the requirements' figures. Each result names the make target
 that measured it. The `make test`, `make formal`, `make mutants` and coverage
-results are of c439e1f, from its CI run on 8 cores. The log figures are
+results are of 7b0bb5c, from its CI run on 8 cores. The log figures are
 from the named tests run alone with `--verbose` at ffe9f3e, and those tests
-pass at c439e1f too. The results are given in the following table.
+pass at 7b0bb5c too. The results are given in the following table.
 
 | Target | Result | Measured by |
 |---|---|---|
@@ -325,12 +327,12 @@ pass at c439e1f too. The results are given in the following table.
 | ECC-aware transparent groups judge live data as the tile's decoder and keep it | contents unchanged on solid, checkerboard and LFSR; soft errors of one to three bits, a hard cell with ECC_CORRECT set and clear and a diagnosis stop with its syndrome record as the model says | `make test` (`ecc_tp_*`) |
 | The ECC setting leaves every cycle count as it is | exact counts of mixed groups of all four shapes, standard and transparent | `make test` (`ecc_tp_mixed_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile: 832,529 cells, 114,130.9 um2, worst setup slack +107.0 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at 4b92323; reduced build: 257,625 cells, +172.2 ps at WC, +36.2 ps at BC, no failing endpoint, at 4b92323; both unplaced with ideal clocks (1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
+| 533 MHz (1.876 ns) at the slow corner | full tile: 832,529 cells, 114,130.9 um2, worst setup slack +107.0 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at 4b92323; reduced build: 258,750 cells, +132.3 ps at WC, +36.2 ps at BC, no failing endpoint, at f025662; both unplaced with ideal clocks (1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at 4b92323: 0 unrouted nets, 0 router violations, setup +167.9 ps at WC, hold +23.2 ps at BC with the parasitics of the routed wires, 83,601 cells (section 6) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 361 s | `make formal` |
 | Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 707 of 714 (99.0%) statement blocks, which Verilator reports as line points, 876 of 882 (99.3%) branches, no exclusion, 53 of 53 cover points hit | `make test COVERAGE=1` |
-| The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of 4b92323: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 708 of 715 (99.0%) statement blocks, which Verilator reports as line points, 875 of 880 (99.4%) branches, one exclusion (a branch of the RA slice that a formal proof shows unreachable), 53 of 53 cover points hit | `make test COVERAGE=1` |
+| The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of f025662: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
 | The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL and on the routed netlist of 4b92323 that `make pnr` left (GATESIM_CYCLES cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` |
 
 ## 8 Known issues
