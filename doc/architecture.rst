@@ -348,7 +348,10 @@ END.
 
 The collar keeps the held word, which is the last read data XOR its
 pattern. A write right after a read takes the read data straight from the
-macro output, and a later write takes the held register. The signature
+macro output, and a later write takes the held register. The held register
+is reset although it is always loaded before use, because the flat mapping
+can otherwise carry its unknown value into the write data of a netlist
+simulated from X. The signature
 module (smb_tp_sig) steps the MISR ceil(W/64) times per read in one cycle,
 copies it to the predicted register at the load marker and compares at the
 check marker, three cycles after the marker's slot at the pins, which is

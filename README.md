@@ -356,6 +356,7 @@ table.
 | The boot load does not range-check the row and I/O fields of a fuse record | Records come only from the block's own chain capture, whose fields are always in range, and the check word rejects a corrupted image (design review row 49). |
 | The ID register reads the same on every build | Only the full tile is a product build (design review row 50). |
 | With TWIST set on shape C, a row-fast concurrent read of logical rows 2j+1 and 2j+2 reaches a cell two physical rows away, not the bit-line neighbour | Taking the physical neighbour would make the expected data depend on whether the element has visited it (design review row 58). TWIST resets to 0 on shape C, and section 8.3 of the interface specification states the limit. |
+| A netlist simulation from X can show an unknown output where a register without reset is logically masked | Icarus evaluates each cell alone, so a mapped term such as `a | ~a` stays unknown while `a` is. The reduced and layout netlists pass `make gatesim` from X. The transparent held word was given a reset for this reason (section 6), and the other registers without reset have not been checked one by one. |
 | 12 input pins of the routed layout exceed the 320 ps slew limit by at most 4.4 ps | `make pnr` checks routing, router violations and setup and hold slack, which all pass with these slews. The flow's final report lists the pins. The layout of the transparent test had 15 such pins (at most 2.6 ps over) and the release layout none. |
 | An abort of a transparent group in its test pass can keep the group for up to one background iteration of the test pass | The restore point is the next LOOP or END (section 22.7 of the interface specification), so the bound grows with the depth of the memory. |
 | CONC is ignored in a transparent group | The prediction pass issues no write to pair a concurrent read with (section 22.4 of the interface specification). |
