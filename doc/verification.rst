@@ -555,8 +555,8 @@ SMB_CONFIG=reduced``. ``dv/gate/tb_layout.v`` (``GATE_CONFIG=layout``)
 tests the layout build with the project's own models of the ASAP7 fake
 macros, and takes the routed netlist that ``make pnr`` leaves. Both run on
 the RTL in CI. The routed netlist of the layout in section 6 of the README
-passes all four runs of the layout testbench in 8,668 cycles, as do the
-RTL and the synthesized netlist of ffe9f3e.
+(f025662) passes all four runs of the layout testbench in 8,673 cycles, as
+do its RTL and its synthesized netlist.
 
 The layout testbench makes four runs, which are listed in the following
 table. Every run checks each macro's operations at its pins cycle by cycle

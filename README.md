@@ -65,7 +65,7 @@ results of the tree are given in the following table.
 | The same on an idle machine | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed | c439e1f | `bash .ci/run` |
 | Full tile at 533 MHz | 832,529 cells, 114,130.9 um2, setup +107.0 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | 4b92323 | `make synth` |
 | Reduced build at 533 MHz and its netlist from X in Icarus | 258,750 cells, 35,991.6 um2, setup +132.3 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | f025662 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
-| Layout of one controller with eight collars | every net routed, 0 router violations, setup +167.9 ps at WC, hold +23.2 ps at BC, 83,601 cells; routed netlist pass in GATESIM_CYCLES cycles, every control output known from cycle 3 on | 4b92323 | `make pnr`, `make gatesim GATE_CONFIG=layout` |
+| Layout of one controller with eight collars | every net routed, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC, 83,965 cells; routed netlist pass in 8,673 cycles, every control output known from cycle 3 on | f025662 | `make pnr`, `make gatesim GATE_CONFIG=layout` |
 
 The synthesis and layout runs are of f025662, whose RTL (`rtl/*.v`) is
 that of the final commit. Later commits change only a bound checker, the
@@ -156,7 +156,7 @@ as `make synth`, and prints a summary of cells, area, utilization, unrouted
 nets, router violations, setup slack at WC and hold slack at BC after route.
 It fails when a section of the summary is missing or a criterion is missed.
 It needs `FLOW_HOME` and is not part of CI. It took 94 to 132 minutes on
-8 cores in its last two runs, and its detailed route peaks at about 24 GB
+8 cores in its last three runs, and its detailed route peaks at about 24 GB
 of memory.
 
 `make gatesim` runs the reduced netlist that `make synth SMB_CONFIG=reduced`
@@ -273,27 +273,36 @@ at BC by up to 19.9 ps (`make pnr` at adc8460). A cluster of one macro stops
 the clock tree step of this OpenROAD with a segmentation fault.
 
 The layout figures are given in the following table. They were measured by
-`make pnr` at 4b92323, the RTL of the ECC-aware test, on 8 cores shared
-with a full-tile synthesis and several simulation builds, with 32 GB of
-swap added as a guard, of which up to about 8 GB was in use during the
-detailed route. The layout of the transparent test (847e50f) had 83,000
-cells, setup +150.6 ps at WC and hold +23.3 ps at BC, and that of the
-release, with 70,405 cells, setup +229.2 ps at WC and hold +19.9 ps at BC.
+`make pnr` at f025662, the RTL of the ECC-aware test, on 8 cores shared
+with a full-tile synthesis and a CI run, with 32 GB of swap added as a
+guard, of which up to about 8 GB was in use during the detailed route. The
+synthesis step was run alone first and `make pnr` continued from its
+netlist.
 
 | Stage | Figures |
 |---|---|
-| Synthesis | 83,824 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 16,446 um2, 3 minutes |
-| Floorplan and placement | macros at the core edges, 60% of the core after placement, 16 minutes |
-| Clock tree | 1,445 hold buffers to the 15 ps margin, no setup violation, 3 minutes |
-| Global route | 0 overflow on every layer, 22.5% of routing resources, 630,127 um of wire, no further hold buffer, 9 minutes |
-| Detailed route | 28,310 violations after the first iteration and 0 after the sixth, 57 minutes, 23.6 GB peak |
-| Final | 83,601 cells (83,584 standard cells and 17 macros), 16,974.1 um2 (5,143.4 um2 of macros), 61.7% of the 27,509.9 um2 core, 0 unrouted nets, 0 router violations, setup +167.9 ps at WC (`s_apb_psel` to the CSR instance weight registers), hold +23.2 ps at BC (between two registers of a shape A RA slice's final allocation), no capacitance or fanout violation, 12 input pins over the 320 ps slew limit by at most 4.4 ps |
+| Synthesis | 84,245 cells (12 `fakeram7_256x34`, 4 `fakeregfile_32x46`, 1 `fakeregfile_64x64`), 16,520 um2, 3 minutes |
+| Floorplan and placement | macros at the core edges, 60% of the core after placement, 17 minutes |
+| Clock tree | 1,668 hold buffers to the 15 ps margin, no setup violation, 3 minutes |
+| Global route | 0 overflow on every layer, 23.9% of routing resources, 660,547 um of wire, no further hold buffer, 15 minutes |
+| Detailed route | 27,534 violations after the first iteration and 0 after the fifth, 55 minutes, 23.8 GB peak |
+| Final | 83,965 cells (83,948 standard cells and 17 macros), 17,049.4 um2 (5,143.4 um2 of macros), 62.0% of the 27,509.9 um2 core, 0 unrouted nets, 0 router violations, setup +250.6 ps at WC (`s_apb_penable` to the CSR instance group registers), hold +22.6 ps at BC (between the two compare registers of a shape B collar), no capacitance or fanout violation, 8 input pins over the 320 ps slew limit by at most 16.2 ps |
 
-The whole run took 94 minutes. The routed netlist passes `make gatesim
-GATE_CONFIG=layout` (four runs, GATESIM_CYCLES cycles, every control output
-known from cycle 3 on). The collars of this build hold no code words, so
-they build no ECC logic. The ECC-aware test adds 370 cells to the
-synthesized netlist of this build and 601 to its layout.
+The run took 95 minutes after the synthesis step. The routed netlist passes
+`make gatesim GATE_CONFIG=layout` (four runs, 8,673 cycles, every
+control output known from cycle 3 on). The collars of this build hold no
+code words, so they build no ECC logic.
+
+The first layout of the ECC-aware RTL (4b92323) also passed `make pnr`,
+with 83,601 cells, setup +167.9 ps at WC and hold +23.2 ps at BC, but its
+routed and synthesized netlists failed `make gatesim GATE_CONFIG=layout`:
+`mbist_dyn_fail` of the shape B collars was unknown from the first write.
+The transparent held word had no reset, and the flat mapping fed it to the
+write data mux through a term of the form `a | ~a`, which a simulation from
+X leaves unknown. The held word is reset since f025662. The layout of the
+transparent test (847e50f) had 83,000 cells, setup +150.6 ps at WC and
+hold +23.3 ps at BC, and that of the release, with 70,405 cells, setup
++229.2 ps at WC and hold +19.9 ps at BC.
 
 ## 7 Measured results
 
@@ -328,12 +337,12 @@ pass at 7b0bb5c too. The results are given in the following table.
 | The ECC setting leaves every cycle count as it is | exact counts of mixed groups of all four shapes, standard and transparent | `make test` (`ecc_tp_mixed_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 832,529 cells, 114,130.9 um2, worst setup slack +107.0 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at 4b92323; reduced build: 258,750 cells, +132.3 ps at WC, +36.2 ps at BC, no failing endpoint, at f025662; both unplaced with ideal clocks (1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
-| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at 4b92323: 0 unrouted nets, 0 router violations, setup +167.9 ps at WC, hold +23.2 ps at BC with the parasitics of the routed wires, 83,601 cells (section 6) | `make pnr` |
+| Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at f025662: 0 unrouted nets, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC with the parasitics of the routed wires, 83,965 cells (section 6) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 361 s | `make formal` |
 | Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 708 of 715 (99.0%) statement blocks, which Verilator reports as line points, 875 of 880 (99.4%) branches, one exclusion (a branch of the RA slice that a formal proof shows unreachable), 53 of 53 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of f025662: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
-| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL and on the routed netlist of 4b92323 that `make pnr` left (GATESIM_CYCLES cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` |
+| The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL and on the routed netlist of f025662 that `make pnr` left (8,673 cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` |
 
 ## 8 Known issues
 
@@ -357,7 +366,7 @@ table.
 | The ID register reads the same on every build | Only the full tile is a product build (design review row 50). |
 | With TWIST set on shape C, a row-fast concurrent read of logical rows 2j+1 and 2j+2 reaches a cell two physical rows away, not the bit-line neighbour | Taking the physical neighbour would make the expected data depend on whether the element has visited it (design review row 58). TWIST resets to 0 on shape C, and section 8.3 of the interface specification states the limit. |
 | A netlist simulation from X can show an unknown output where a register without reset is logically masked | Icarus evaluates each cell alone, so a mapped term such as `a | ~a` stays unknown while `a` is. The reduced and layout netlists pass `make gatesim` from X. The transparent held word was given a reset for this reason (section 6), and the other registers without reset have not been checked one by one. |
-| 12 input pins of the routed layout exceed the 320 ps slew limit by at most 4.4 ps | `make pnr` checks routing, router violations and setup and hold slack, which all pass with these slews. The flow's final report lists the pins. The layout of the transparent test had 15 such pins (at most 2.6 ps over) and the release layout none. |
+| 8 input pins of the routed layout exceed the 320 ps slew limit by at most 16.2 ps | `make pnr` checks routing, router violations and setup and hold slack, which all pass with these slews. The flow's final report lists the pins. The first layout of the ECC RTL had 12 such pins (at most 4.4 ps over), that of the transparent test 15 (at most 2.6 ps over) and the release layout none. |
 | An abort of a transparent group in its test pass can keep the group for up to one background iteration of the test pass | The restore point is the next LOOP or END (section 22.7 of the interface specification), so the bound grows with the depth of the memory. |
 | CONC is ignored in a transparent group | The prediction pass issues no write to pair a concurrent read with (section 22.4 of the interface specification). |
 | A transparent ECC group fails on a word that is not a code word | The group judges live data by its syndrome, so software must fill the memory with code words first, by functional writes or an ECC standard group (section 23.6 of the interface specification). |
