@@ -63,7 +63,7 @@ results of the tree are given in the following table.
 |---|---|---|---|
 | Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 1,587 s on 8 cores shared with a layout run and a full-tile synthesis, 663 tests passed and 0 failed, 708 of 715 (99.0%) blocks, 875 of 880 (99.4%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | 7b0bb5c | `bash .ci/run` |
 | The same on an idle machine | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed | c439e1f | `bash .ci/run` |
-| Full tile at 533 MHz | 832,529 cells, 114,130.9 um2, setup +107.0 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | 4b92323 | `make synth` |
+| Full tile at 533 MHz | 837,193 cells, 114,653.7 um2, setup +105.7 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | f025662 | `make synth` |
 | Reduced build at 533 MHz and its netlist from X in Icarus | 258,750 cells, 35,991.6 um2, setup +132.3 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | f025662 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
 | Layout of one controller with eight collars | every net routed, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC, 83,965 cells; routed netlist pass in 8,673 cycles, every control output known from cycle 3 on | f025662 | `make pnr`, `make gatesim GATE_CONFIG=layout` |
 
@@ -143,7 +143,7 @@ full tile's instrumented build from about 1,560 to 630 CPU seconds, because
 GCC no longer meets one huge compile unit.
 `make synth` synthesizes the full tile for ASAP7 and times it unplaced at both
 corners (set `SMB_CONFIG=reduced` for the reduced build). It needs
-`FLOW_HOME`, is not part of CI and takes 75 to 90 minutes for the full tile
+`FLOW_HOME`, is not part of CI and takes 75 to 100 minutes for the full tile
 and 17 to 21 for the reduced build, most of it in one flat ABC mapping. Its
 summary gives the cells and area of every unit and module beside the worst
 setup slack into each unit. `make gates` counts the generic Yosys gates of
@@ -187,43 +187,43 @@ pins cycle by cycle, with every fail cycle, log record and RA result.
 flat netlist. Flops and macros are placed by their names, and every other
 cell is given to the unit of the first named cell that it drives, so logic
 at a unit boundary counts with the unit whose registers it feeds. The full
-tile maps to 832,529 cells and 114,130.9 um2 at 4b92323, with the ECC-aware
+tile maps to 837,193 cells and 114,653.7 um2 at f025662, with the ECC-aware
 test, against 707,702 cells and 96,922.7 um2 at 5eab3e9 (the transparent
 test), 595,461 cells and 81,830.9 um2 at a082034 (the two-port access) and
 593,918 cells and 81,745 um2 at dd04aeb (the release). The ECC-aware test
 grows the SRAM collars by about 55% on shape A and 67% on shape B. The
 units are given in the following
-table (`make synth` at 4b92323).
+table (`make synth` at f025662).
 
 | Unit | Instances | Cells each | Area each (um2) | Cells in all |
 |---|---|---|---|---|
-| `smb_ra_slice` (shape A) | 24 | 8,085 | 1,000.9 | 194,041 |
-| `smb_collar_sram` (shape B) | 16 | 10,030 | 1,513.9 | 160,476 |
-| `smb_collar_sram` (shape A) | 24 | 6,347 | 946.0 | 152,338 |
-| `smb_controller` | 4 | 23,668 | 3,343.5 | 94,673 |
-| `smb_ra_slice` (shape B) | 16 | 5,184 | 632.8 | 82,947 |
-| `smb_diag_log` | 1 | 54,633 | 7,029.3 | 54,633 |
-| `smb_collar_rf` (shape C) | 6 | 5,172 | 829.4 | 31,034 |
-| `smb_scheduler` | 1 | 16,632 | 1,905.5 | 16,632 |
-| `smb_top` | 1 | 12,388 | 1,479.2 | 12,388 |
-| `smb_csr` | 1 | 9,926 | 1,312.2 | 9,926 |
-| `smb_repair_seg` (shape A) | 24 | 317 | 39.4 | 7,605 |
-| `smb_repair_seg` (shape B) | 16 | 239 | 28.8 | 3,826 |
-| `smb_ecc_regs` | 1 | 2,824 | 331.1 | 2,824 |
-| `smb_repair_regs` | 1 | 2,820 | 311.5 | 2,820 |
-| `smb_fuse_ctrl` | 1 | 2,075 | 282.2 | 2,075 |
-| `smb_rom_misr` (shape D) | 2 | 919 | 144.2 | 1,838 |
-| `smb_rom_sig_regs` | 1 | 1,065 | 143.5 | 1,065 |
-| `smb_tap_cdc` | 1 | 581 | 99.9 | 581 |
-| `smb_tap` | 1 | 355 | 57.3 | 355 |
-| `smb_collar_rom` (shape D) | 2 | 128 | 15.1 | 256 |
+| `smb_ra_slice` (shape A) | 24 | 8,097 | 1,002.0 | 194,323 |
+| `smb_collar_sram` (shape B) | 16 | 10,188 | 1,530.3 | 163,000 |
+| `smb_collar_sram` (shape A) | 24 | 6,425 | 953.8 | 154,193 |
+| `smb_controller` | 4 | 23,666 | 3,342.1 | 94,666 |
+| `smb_ra_slice` (shape B) | 16 | 5,143 | 629.7 | 82,281 |
+| `smb_diag_log` | 1 | 54,893 | 7,067.2 | 54,893 |
+| `smb_collar_rf` (shape C) | 6 | 5,219 | 838.2 | 31,313 |
+| `smb_scheduler` | 1 | 16,499 | 1,889.3 | 16,499 |
+| `smb_top` | 1 | 12,412 | 1,480.6 | 12,412 |
+| `smb_csr` | 1 | 10,123 | 1,331.8 | 10,123 |
+| `smb_repair_seg` (shape A) | 24 | 319 | 39.5 | 7,657 |
+| `smb_repair_seg` (shape B) | 16 | 241 | 28.8 | 3,854 |
+| `smb_repair_regs` | 1 | 2,869 | 317.8 | 2,869 |
+| `smb_ecc_regs` | 1 | 2,740 | 324.5 | 2,740 |
+| `smb_fuse_ctrl` | 1 | 2,090 | 282.9 | 2,090 |
+| `smb_rom_misr` (shape D) | 2 | 920 | 144.3 | 1,840 |
+| `smb_rom_sig_regs` | 1 | 1,044 | 143.8 | 1,044 |
+| `smb_tap_cdc` | 1 | 583 | 100.0 | 583 |
+| `smb_tap` | 1 | 353 | 57.2 | 353 |
+| `smb_collar_rom` (shape D) | 2 | 132 | 15.2 | 263 |
 | `smb_apb_slave` | 1 | 180 | 29.8 | 180 |
-| `smb_cmd_arbiter` | 1 | 14 | 2.0 | 14 |
+| `smb_cmd_arbiter` | 1 | 15 | 2.1 | 15 |
 | `smb_reset_sync` | 1 | 2 | 0.7 | 2 |
 
 A repairable instance costs its collar, its RA slice and its repair
-segment: about 14,700 cells for shape A and 15,500 for shape B, of which
-the RA slice is 55% and 34%. The 40 RA slices are 33% of the tile. The
+segment: about 14,800 cells for shape A and 15,600 for shape B, of which
+the RA slice is 55% and 33%. The 40 RA slices are 33% of the tile. The
 controllers and the log hold their microcode stores (64 x 32 bits each) and
 the 32 x 180-bit record store in flops, about 15,000 cells per store, so
 those two units are much smaller in the layout build, which maps the arrays
@@ -336,7 +336,7 @@ pass at 7b0bb5c too. The results are given in the following table.
 | ECC-aware transparent groups judge live data as the tile's decoder and keep it | contents unchanged on solid, checkerboard and LFSR; soft errors of one to three bits, a hard cell with ECC_CORRECT set and clear and a diagnosis stop with its syndrome record as the model says | `make test` (`ecc_tp_*`) |
 | The ECC setting leaves every cycle count as it is | exact counts of mixed groups of all four shapes, standard and transparent | `make test` (`ecc_tp_mixed_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile: 832,529 cells, 114,130.9 um2, worst setup slack +107.0 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at 4b92323; reduced build: 258,750 cells, +132.3 ps at WC, +36.2 ps at BC, no failing endpoint, at f025662; both unplaced with ideal clocks (1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
+| 533 MHz (1.876 ns) at the slow corner | full tile: 837,193 cells, 114,653.7 um2, worst setup slack +105.7 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at f025662; reduced build: 258,750 cells, +132.3 ps at WC, +36.2 ps at BC, no failing endpoint, at f025662; both unplaced with ideal clocks (4b92323: +107.0 ps and +172.2 ps at WC; 1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at f025662: 0 unrouted nets, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC with the parasitics of the routed wires, 83,965 cells (section 6) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 361 s | `make formal` |
 | Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
