@@ -332,13 +332,13 @@ pass at 7b0bb5c too. The results are given in the following table.
 | Transparent test finds stuck cells and words, a dead write port, coupling and decode faults | signature fail, INST_FAIL, dyn_fail cycle and log record as the model says on every shape | `make test` (`transparent_fault_*`) |
 | Transparent March C+: 13 operations and 4 bubbles per word in the test pass, 9 reads in the prediction pass | exact on every shape, with ROM members, and at full depth on shapes B (53,252 cycles, full tile) and C | `make test` (`transparent_cycle_count_*`, checker `a_builtin_exact`) |
 | Transparent abort keeps the contents | contents unchanged and `mbist_restored` pulsed after aborts in the prediction pass, mid element, in a WAIT, in a PAUSE and while held, each within the bound of section 22.7 of the interface specification | `make test` (`transparent_abort_*`) |
-| ECC-aware standard groups: code words written and expected, every read classified, tolerated cells, counts, capture, log and repair as the model says | met on shapes A and B for stuck data and check cells, two cells of one code word that never fail together, one cell in each code word of shape B, five single-cell words against four entries, a stuck word, a triple error, a faulty spare row, a faulty spare column beside a tolerated cell and two rows and two columns under tolerance, with ECC_CORRECT clear and set; 32 random fault sets over random members, programs and backgrounds and 12 random invocation sequences per seed, passed at seeds 1 to 13 | `make test` (`ecc_*`, `ecc_random_*` with `--seed N`) |
+| ECC-aware standard groups: code words written and expected, every read classified, tolerated cells, counts, capture, log and repair as the model says | met on shapes A and B for stuck data and check cells, two cells of one code word that never fail together, one cell in each code word of shape B, five single-cell words against four entries, a stuck word, a triple error, a faulty spare row, a faulty spare column beside a tolerated cell and two rows and two columns under tolerance, with ECC_CORRECT clear and set; 32 random fault sets over random members, programs and backgrounds and 12 random invocation sequences per seed, passed at seeds 1 to 20 | `make test` (`ecc_*`, `ecc_random_*` with `--seed N`) |
 | ECC-aware transparent groups judge live data as the tile's decoder and keep it | contents unchanged on solid, checkerboard and LFSR; soft errors of one to three bits, a hard cell with ECC_CORRECT set and clear and a diagnosis stop with its syndrome record as the model says | `make test` (`ecc_tp_*`) |
 | The ECC setting leaves every cycle count as it is | exact counts of mixed groups of all four shapes, standard and transparent | `make test` (`ecc_tp_mixed_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 837,193 cells, 114,653.7 um2, worst setup slack +105.7 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at f025662; reduced build: 258,750 cells, +132.3 ps at WC, +36.2 ps at BC, no failing endpoint, at f025662; both unplaced with ideal clocks (4b92323: +107.0 ps and +172.2 ps at WC; 1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at f025662: 0 unrouted nets, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC with the parasitics of the routed wires, 83,965 cells (section 6) | `make pnr` |
-| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 361 s | `make formal` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, I/O set order and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 361 s | `make formal` |
 | Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 708 of 715 (99.0%) statement blocks, which Verilator reports as line points, 875 of 880 (99.4%) branches, one exclusion (a branch of the RA slice that a formal proof shows unreachable), 53 of 53 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of f025662: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
