@@ -217,7 +217,19 @@ m_fuse_rdata        in   32        fuse read data
 m_fuse_rvalid       in   1         fuse read data valid
 m_fuse_prog         out  1         fuse program strobe
 m_fuse_wdata        out  32        fuse program data
+fuse_role           in   2         0 standalone, 1 primary, 2 secondary, 3
+                                   standalone; static (section 24.1)
+tile_id             in   4         tile number on the ring; static
+s_link_req          in   1         link request in (section 24.2)
+s_link_data         in   34        link word in
+s_link_ack          out  1         link acknowledge out
+m_link_req          out  1         link request out
+m_link_data         out  34        link word out
+m_link_ack          in   1         link acknowledge in
 ==================  ===  ========  =============================================
+
+``smb_top`` also has the parameter LINK_LIMIT_W (default 20), which sets the
+no-progress limit of section 24.8.
 
 The functional and macro ports of shapes A and B are given in the following
 table. Shape B has the same ports with prefix ``_b_``.
@@ -597,19 +609,26 @@ Bits     Field           Meaning
 29:28    COL_USED        spare columns the repair register uses
 =======  ==============  ====================================================
 
-FUSE_STATUS holds the fields in the following table. Bits 9 to 12 describe
-the last programming and are cleared when a PROGRAM is accepted.
+FUSE_STATUS holds the fields in the following table. Bits 8 to 23 describe
+the last programming and are cleared when a PROGRAM is accepted. Section
+24.7 gives the two registers of the fuse link at 0x40 and 0x44.
 
 =======  ==============  ====================================================
 Bits     Field           Meaning
 =======  ==============  ====================================================
 0        BUSY            boot load or programming in progress
-1        IMAGE           word 0 was non-blank at boot, or a programming started
+1        IMAGE           word 0 was non-blank at boot (a secondary: the applied
+                         frame was not blank), or a programming was accepted
+                         (standalone) or wrote a fuse word (primary)
 2        BOOT_ERR        the boot image was invalid (``repair_error``)
+3        LINK_ERR        the last broadcast or programming failed on the link
+                         (section 24.5 and 24.6); cleared when either starts
 8        PROG_DONE       the last programming finished without error
 9        VERIFY_ERR      a word stayed wrong after its retries
+12:10    PROG_ERR        why the last programming ended (section 24.6)
 23:16    WORDS           words programmed and verified by the last
-                         programming
+                         programming, bits 7:0
+15:13    WORDS_HI        the same count, bits 10:8
 31:24    RECORDS         records applied at boot
 =======  ==============  ====================================================
 
@@ -1694,10 +1713,11 @@ starts at word 0, as the following table shows.
 ===========  ==============================================================
 Word         Content
 ===========  ==============================================================
-0            header: magic 0x5342 in 31:16, zero in 15:8, record count n
-             in 7:0
+0            header: magic 0x5342 in 31:16, zero in 15:9, record count n
+             in 8:0 (bit 8 zero in a standalone image)
 1+2j         record j word 0: instance 5:0, row enables 7:6, column enables
-             9:8, column 0 I/O 17:10, column 1 I/O 25:18, zero in 31:26
+             9:8, column 0 I/O 17:10, column 1 I/O 25:18, tile 29:26 (zero
+             in a standalone image), zero in 31:30
 2+2j         record j word 1: row 0 in 9:0, row 1 in 25:16, zero elsewhere
 1+2n         check word: 0x5A5A_5A5A XOR every word from 0 to 2n
 ===========  ==============================================================
@@ -1705,9 +1725,10 @@ Word         Content
 There is one record per instance of shapes A and B whose fields have any
 enabled line, in ascending instance order. The row or I/O field of every
 disabled entry is zero, and so are the unused fields of shape B (row 1 and
-its enable). An image is valid when the magic matches, bits 15:8
-are zero, n is at most NUM_A+NUM_B, the instances ascend and are of shape A
-or B, unused fields are zero and the check word matches.
+its enable). A standalone tile finds an image valid when the magic matches, bits 15:8
+are zero, n is at most NUM_A+NUM_B, the tile fields are zero, the instances ascend and are of shape A
+or B, unused fields are zero and the check word matches. Section 24.5 gives
+the rules of an image that serves several tiles.
 
 21.3 Boot load
 --------------
@@ -2196,3 +2217,359 @@ per-read syndrome check in the field      two faulty cells of one code word
                                           are found only when live data
                                           exposes both
 ========================================  ====================================
+
+24 Fuse image broadcast
+=======================
+
+24.1 Roles
+----------
+
+A chip can hold several tiles that share one fuse array. The static inputs
+``fuse_role`` and ``tile_id`` set the part a tile plays, as the following
+table shows. Both must be stable while ``rst_n`` is high, and a change takes
+effect only through a reset.
+
+==========  =====  =========================================================
+Role        Code   Behaviour
+==========  =====  =========================================================
+standalone  0, 3   release behaviour at every port and register; the link
+                   outputs are held at zero and the link inputs are ignored
+primary     1      owns the fuse array, boots from it, broadcasts the image
+                   on the link and programs the image of every tile
+secondary   2      leaves its fuse port idle (every output zero) and takes
+                   the image from the link
+==========  =====  =========================================================
+
+The tiles form one ring. The link output of the primary feeds the secondary
+with the next higher ``tile_id``, each secondary feeds the next, and the last
+one feeds the primary. Tile numbers ascend from the primary along the ring,
+and every secondary's number is above the primary's. A tile forwards every
+word it receives, in order, and can insert words of its own between them.
+The primary takes every word off the ring and forwards none.
+
+24.2 Link handshake
+-------------------
+
+A link carries one word of 34 bits (``kind`` in 33:32 and ``data`` in 31:0)
+under a four-phase request and acknowledge handshake with bundled data. The
+link ports of ``smb_top`` are given in the following table.
+
+============  ===  =====  ==================================================
+Port          Dir  Width  Description
+============  ===  =====  ==================================================
+s_link_req    in   1      request from the previous tile
+s_link_data   in   34     word from the previous tile
+s_link_ack    out  1      acknowledge to the previous tile
+m_link_req    out  1      request to the next tile
+m_link_data   out  34     word to the next tile
+m_link_ack    in   1      acknowledge from the next tile
+============  ===  =====  ==================================================
+
+The sender loads ``m_link_data`` from its output register one of its own
+cycles before it raises ``m_link_req``, and holds both until it sees the
+acknowledge high. It then lowers the request and loads no new word until it
+has seen the acknowledge low. The receiver passes ``s_link_req`` through a
+two-flop synchronizer (``smb_sync``), captures ``s_link_data`` in the cycle
+after the synchronized request is first seen high, and raises ``s_link_ack``
+once its own use of the word is done and, for a forwarded word, its output
+register has taken it. It lowers the acknowledge after it has seen the
+synchronized request low. The acknowledge reaches the sender through the
+same synchronizer. A word therefore takes at most 16 cycles of the slower of
+the two clocks to pass one link when neither end waits on its own work.
+
+Tiles can run on unrelated clocks. The route from one tile's link output to
+the next tile's link input must keep every data bit's arrival no later than
+the request's arrival plus one clock period of the sending tile, less 100 ps.
+This is an integration constraint on the chip's routing, because the block
+can constrain only its own ports. Inside the block the link data pins are
+constrained with the input and output delays of section 4, and the request
+and acknowledge pins go only to a synchronizer.
+
+24.3 Resets and bypass
+----------------------
+
+A tile's link logic is reset with its ``clk`` domain (section 3). In reset
+the output register holds a zero word, ``m_link_req`` and ``s_link_ack`` are
+low, and no word is taken. The two handshake rules at reset are these:
+
+* A sender leaving reset keeps its request low until the synchronized
+  acknowledge has been low in a cycle at least three cycles after the domain
+  left reset, so a stale acknowledge from before the reset is never taken for
+  the acknowledge of a new word.
+* A receiver leaving reset with the synchronized request high takes that
+  word. It can repeat a word that the tile took before the reset, and the
+  framing of sections 24.5 and 24.6 catches the repeat.
+
+While ``rst_n`` is low, a secondary connects ``s_link_req`` to
+``m_link_req``, ``s_link_data`` to ``m_link_data`` and ``m_link_ack`` to
+``s_link_ack``, selected by the raw ``rst_n`` pin, so a secondary held in
+reset drops out of the ring. The switch at either edge of ``rst_n`` can lose
+or repeat the word in flight. The primary and a standalone tile never pass
+their link through, so while the primary is in reset the ring stalls.
+
+What a reset of one tile alone does is given in the following table.
+
+=========================  ===================================================
+Tile reset during          Effect
+=========================  ===================================================
+primary boot load          the load restarts after release, followed by one
+                           broadcast
+primary broadcast          the frame stops, a secondary receiving it restarts
+                           at the next frame start or requests again after the
+                           no-progress limit, and the primary broadcasts after
+                           its boot load
+primary poll or            locked secondaries stay locked until the frame
+collection                 start that follows the primary's boot load; the
+                           array keeps any words written, with the header
+                           unwritten, so it reads blank
+secondary waiting or       the secondary requests again after release; a frame
+receiving                  in flight loses or repeats a word, which its own
+                           check or the other tiles' checks reject
+secondary idle             the secondary requests a frame and reloads; the
+                           other tiles ignore that frame
+secondary at the poll or   the lock is lost; the collect word finds the
+collection                 secondary unlocked and it inserts an abort word,
+                           or the primary sees a count mismatch or the
+                           no-progress limit, and the programming ends with a
+                           link error and the header unwritten
+=========================  ===================================================
+
+24.4 Link words
+---------------
+
+The word kinds are given in the following table.
+
+=====  ======  ==============================================================
+Kind   Name    Data
+=====  ======  ==============================================================
+0      FRAME   image word 1 or later of a frame
+1      START   image word 0, the first word of a frame
+2      CTRL    control word, fields below
+3      RECORD  one word of a collected record (record word 0, then word 1)
+=====  ======  ==============================================================
+
+A control word has the opcode in 31:28 and the sending tile's ``tile_id`` in
+27:24. A status word adds the ready flag in bit 23 and the record count in
+8:0. Every other bit is zero. The opcodes are given in the following table.
+
+======  ========  ===========  ==============================================
+Opcode  Name      Sent by      Meaning
+======  ========  ===========  ==============================================
+1       REQUEST   secondary    the sender waits for a frame
+2       INVALID   primary      one-word frame: the primary's boot image was
+                               invalid
+3       POLL      primary      first step of a programming
+4       STATUS    secondary    answer to a poll
+5       COLLECT   primary      second step of a programming
+6       ABORT     secondary    a collect word found the sender unlocked
+7       RELEASE   primary      a programming ended without success
+======  ========  ===========  ==============================================
+
+A frame start is a START word or an INVALID word. A frame of a valid image is
+the START word followed by 2n + 1 FRAME words (the records and the check
+word, n from the header). A blank array is sent as one START word of zero.
+A word of another kind or opcode is forwarded by a secondary and dropped by
+the primary.
+
+24.5 Image and boot
+-------------------
+
+Section 21.2 gives the image format. Record word 0 carries the tile number in
+29:26 and the header carries the record count in 8:0. A standalone tile
+validates the image exactly as section 21.2 states (tile field zero, count at
+most NUM_A + NUM_B). A primary and a secondary validate every record of the
+image by the multi-tile rules: the magic, bits 15:9 of the header zero, each
+record's fields as in section 21.2 for its own instance number, the records
+strictly ascending by tile and then instance, and the check word. A record
+applies only to the tile whose number it carries. A one-tile image of tile 0
+is therefore a valid release image.
+
+The primary's boot load is the load of section 21.3 from its own array,
+which runs whatever the state of the ring. After every boot load the primary
+broadcasts once. It reads the array again from word 0 and sends:
+
+* an INVALID word when its boot load found the image invalid;
+* one START word of zero when word 0 reads blank;
+* otherwise the START word and the 2n + 1 words that follow it.
+
+A REQUEST word that reaches the primary sets a pending request, and the
+first word of every broadcast clears it. When a broadcast ends with a
+request pending, the primary broadcasts again, so every request that reaches
+the primary before a broadcast's first word is sent is served by that
+broadcast. Requests that arrive during a programming are served after it.
+
+The primary takes its own frame back and counts its words and their exclusive
+OR. The broadcast ends when the frame has returned with the count and the
+exclusive OR that were sent, or with FUSE_STATUS.LINK_ERR when the returned
+frame differs or when no word of it returns within the no-progress limit
+(section 24.8) of the last one. A word of a broadcast that has ended is
+dropped. FUSE_LINK.FRAMES counts the broadcasts.
+
+A secondary sends a REQUEST word after every reset and then waits for a
+frame. It starts a timer when the request is due and again at every word of
+the frame it takes. While it waits, a frame start (re)starts a load:
+
+* an INVALID word applies no repair, sets ``repair_error`` and FUSE_STATUS.
+  BOOT_ERR, clears every RA slice and raises ``repair_ready``;
+* a START word of zero applies no repair, clears every RA slice and raises
+  ``repair_ready``;
+* any other START word loads the frame as the boot load of section 21.3
+  loads the array, with the multi-tile rules. A valid frame shifts the
+  segments, updates every repair register once, clears every RA slice and
+  raises ``repair_ready``.
+
+A frame that fails a check (header, record or check word), and a timer that
+reaches the no-progress limit, are failed attempts. After a failed attempt
+the secondary applies nothing and sends a new REQUEST. After four failed
+attempts in a row it applies no repair, sets ``repair_error`` and
+FUSE_STATUS.BOOT_ERR, clears every RA slice and raises ``repair_ready``.
+Until then ``repair_ready`` stays low. A frame start in the middle of a frame
+restarts the load. A secondary that is not waiting forwards every frame word
+and does nothing else with it, so a reload of one tile never touches another
+tile's repair registers, soft repair or RA state.
+
+24.6 Programming
+----------------
+
+FUSE_CMD.PROGRAM is refused on a secondary. On the primary it is refused as
+section 21.4 states, where the array counts as holding an image once word 0
+read non-blank at the last boot load or a fuse word has been programmed
+since. FUSE_TILES names the secondaries that must take part. A programming
+on the primary runs in the following steps.
+
+1. Poll. The primary captures its chain, walks it to count its own records
+   and sends a POLL word. A secondary that receives the poll is ready when
+   no run is in progress, no RA slice allocates, and its fuse controller is
+   idle (a frame applied or given up, not locked). A ready secondary
+   captures its chain, locks, and walks the chain, keeping it, to count its
+   records. Every secondary then inserts a STATUS word and forwards the
+   poll. A locked secondary's fuse controller counts as working, so RA_CMD
+   is refused there.
+2. Checks. When the poll returns, the primary checks that the STATUS words
+   came from exactly the tiles of FUSE_TILES in strictly ascending order
+   above its own number, that every tile was ready, and that its own count
+   and the counts of the status words add up to at most 511 records. A
+   failed check ends the programming before any fuse word is written.
+3. Own records. The primary programs its own records from word 1 on as
+   section 21.4 states, and then sends a COLLECT word.
+4. Collection. A locked secondary that receives the collect word walks its
+   chain again, inserts each record as two RECORD words (word 0 with its
+   own number in the tile field, then word 1), unlocks and forwards the
+   collect word. An unlocked secondary inserts an ABORT word and forwards
+   the collect word. The primary programs each record word as it arrives at
+   the next address, and it acknowledges a word only once it is programmed,
+   so its programming pace holds the ring.
+5. Close. When the collect word returns and the records counted per tile
+   equal the status words, the primary programs the check word and then the
+   header with the total count.
+
+Every programming that does not end in success sends a RELEASE word as its
+last step, which unlocks every locked secondary. A locked secondary also
+unlocks at every frame start. The end of a programming is reported in
+FUSE_STATUS, with the codes of PROG_ERR in the following table. When several
+checks of step 2 fail, the lowest code is reported.
+
+====  ==========  ==========================================================
+Code  Name        Cause
+====  ==========  ==========================================================
+0     --          no error, or a verify error (VERIFY_ERR)
+1     TILES       the status words do not match FUSE_TILES or are not
+                  strictly ascending above the primary's number
+2     NOT_READY   a secondary was not ready
+3     TOO_LARGE   more than 511 records in all
+4     ABORT       an ABORT word arrived
+5     COUNT       the records of a tile differ from its status word
+6     TIMEOUT     no word returned within the no-progress limit
+====  ==========  ==========================================================
+
+Codes 4 to 6 also set FUSE_STATUS.LINK_ERR. After any unsuccessful end the
+header is unwritten, so the array reads blank and, when no fuse word was
+written, a new PROGRAM is accepted at once. While the primary waits for the
+poll or the collect word to return and holds no word, its timer runs, and it
+restarts at every word taken.
+
+24.7 Registers
+--------------
+
+The repair block (section 7.7) gains the registers in the following table.
+On a standalone tile both are refused, as an unmapped offset is.
+
+======  ==========  ====  ======  =====  =====================================
+Offset  Name        Type  Locked  Reset  Fields
+======  ==========  ====  ======  =====  =====================================
+0x40    FUSE_TILES  RW    no      0      15:0 secondaries expected by a
+                                         programming, bit t for tile t; the
+                                         primary's own bit is ignored; a write
+                                         while the fuse controller works is
+                                         refused
+0x44    FUSE_LINK   RO    no      0      see below
+======  ==========  ====  ======  =====  =====================================
+
+FUSE_LINK holds the fields in the following table.
+
+=======  ==========  =======================================================
+Bits     Field       Meaning
+=======  ==========  =======================================================
+7:0      FRAMES      primary: broadcasts started; secondary: frame starts
+                     taken while waiting; both saturate at 255
+10:8     ATTEMPTS    secondary: failed attempts in a row (0 to 4)
+16       WAITING     secondary: waiting for a frame
+17       LOCKED      secondary: locked by a poll
+18       PENDING     primary: a request is pending
+=======  ==========  =======================================================
+
+24.8 No-progress limit
+----------------------
+
+The no-progress limit is 2^LINK_LIMIT_W cycles of the tile's own clock.
+LINK_LIMIT_W is a parameter of ``smb_top``, 20 in the full tile and the
+layout build and 17 in the reduced build. The clock periods of any two tiles
+on the ring must be within a ratio of R = 4, and a ring holds at most 16
+tiles. The limit is sized above the longest gap that a working ring can
+show, in cycles of the slowest clock (P is the primary, N the tiles):
+
+* a word crossing one tile without being used: at most 16 cycles (section
+  24.2), so 16 N = 256 cycles around the ring;
+* the primary's boot load of a 1,024-word image (section 21.3 with L = 16
+  and S = 1,520): at most 32 + 1,024 x 20 + 1,520 + 40 + 16 = 22,088 cycles,
+  which a secondary can wait through before the frame start, after a
+  broadcast already under way of up to 1,024 x 16 + 256 = 16,640 cycles;
+* a secondary's chain walk at the poll or collection: S + 4 (NUM_A + NUM_B)
+  = 1,680 cycles, for each of up to 15 secondaries, 25,200 cycles;
+* the primary's pace in a collection does not count, because its timer runs
+  only while it holds no word.
+
+The largest sum is 22,088 + 16,640 + 256 = 38,984 slow cycles, or 155,936
+cycles of a tile four times faster, below 2^20 = 1,048,576. The reduced
+build's images hold at most 14 words and its chains 284 bits, which keeps
+the same sum below 2^17. A secondary that requests while the primary
+programs waits for the end of the programming, and can give up when the
+programming lasts more than four limits.
+
+24.9 Link unit interface
+------------------------
+
+``smb_fuse_link`` holds the synchronizers, the receive register, the output
+register, the bypass and the handshake of both sides. The fuse controller
+sees it through the ports in the following table.
+
+=============  ===  =====  =================================================
+Port           Dir  Width  Description
+=============  ===  =====  =================================================
+rst_n_pin      in   1      raw ``rst_n``, selects the bypass
+bypass_en      in   1      the tile is a secondary
+link_en        in   1      the tile is a primary or a secondary
+rx_valid       out  1      a received word is held in the receive register
+rx_word        out  34     the received word
+rx_take        in   1      the fuse controller is done with the word
+rx_forward     in   1      with rx_take: load the word into the output
+                           register, allowed only with tx_ready
+tx_valid       in   1      insert tx_word, allowed only without rx_take
+tx_word        in   34     word to insert
+tx_ready       out  1      the output register is free
+=============  ===  =====  =================================================
+
+A word taken with ``rx_take`` and ``rx_forward`` low is dropped. The link
+acknowledges a word after ``rx_take`` and never holds more than one word in
+the receive register and one in the output register. With ``link_en`` low
+every output of the unit is zero.

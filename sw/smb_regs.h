@@ -189,6 +189,8 @@
 #define SMB_FUSE_STATUS         0x0A34u
 #define SMB_FUSE_PULSE          0x0A38u
 #define SMB_FUSE_RETRY          0x0A3Cu
+#define SMB_FUSE_TILES          0x0A40u
+#define SMB_FUSE_LINK           0x0A44u
 
 #define SMB_RA_CMD_CLEAR        (1u << 0)
 #define SMB_RA_CMD_APPLY        (1u << 1)
@@ -211,9 +213,25 @@
 #define SMB_FST_BUSY            (1u << 0)
 #define SMB_FST_IMAGE           (1u << 1)
 #define SMB_FST_BOOT_ERR        (1u << 2)
+#define SMB_FST_LINK_ERR        (1u << 3)
 #define SMB_FST_PROG_DONE       (1u << 8)
 #define SMB_FST_VERIFY_ERR      (1u << 9)
-#define SMB_FST_WORDS(v)        (((v) >> 16) & 0xFFu)
+#define SMB_FST_PROG_ERR(v)     (((v) >> 10) & 0x7u)
+#define SMB_FST_WORDS(v)        ((((v) >> 16) & 0xFFu) | ((((v) >> 13) & 0x7u) << 8))
+
+#define SMB_PERR_NONE           0u
+#define SMB_PERR_TILES          1u
+#define SMB_PERR_NOT_READY      2u
+#define SMB_PERR_TOO_LARGE      3u
+#define SMB_PERR_ABORT          4u
+#define SMB_PERR_COUNT          5u
+#define SMB_PERR_TIMEOUT        6u
+
+#define SMB_FLK_FRAMES(v)       ((v) & 0xFFu)
+#define SMB_FLK_ATTEMPTS(v)     (((v) >> 8) & 0x7u)
+#define SMB_FLK_WAITING         (1u << 16)
+#define SMB_FLK_LOCKED          (1u << 17)
+#define SMB_FLK_PENDING         (1u << 18)
 #define SMB_FST_RECORDS(v)      (((v) >> 24) & 0xFFu)
 
 /* ---------------------------------------------------------------------------
@@ -253,5 +271,22 @@
  * --------------------------------------------------------------------------- */
 #define SMB_FUSE_MAGIC          0x5342u
 #define SMB_FUSE_CHECK_SEED     0x5A5A5A5Au
+#define SMB_FREC_TILE(v)        (((v) >> 26) & 0xFu)
+
+#define SMB_ROLE_STANDALONE     0u
+#define SMB_ROLE_PRIMARY        1u
+#define SMB_ROLE_SECONDARY      2u
+
+#define SMB_LINK_FRAME          0u
+#define SMB_LINK_START          1u
+#define SMB_LINK_CTRL           2u
+#define SMB_LINK_RECORD         3u
+#define SMB_LOP_REQUEST         1u
+#define SMB_LOP_INVALID         2u
+#define SMB_LOP_POLL            3u
+#define SMB_LOP_STATUS          4u
+#define SMB_LOP_COLLECT         5u
+#define SMB_LOP_ABORT           6u
+#define SMB_LOP_RELEASE         7u
 
 #endif

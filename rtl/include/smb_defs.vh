@@ -306,6 +306,56 @@
 `define SMB_FREC_ROW0_LO      0
 `define SMB_FREC_ROW1_LO      16
 `define SMB_FREC_ROW_W        10
+// multi-tile image fields
+`define SMB_FREC_TILE_LO      26
+`define SMB_FREC_TILE_HI      29
+`define SMB_FHDR_COUNT_W      9
+`define SMB_FUSE_MAX_RECORDS  511
+`define SMB_FUSE_WORDS_W      11
+
+// ----------------------------------------------------------------------------
+// Fuse link
+// ----------------------------------------------------------------------------
+`define SMB_TILE_W            4
+`define SMB_ROLE_W            2
+`define SMB_ROLE_STANDALONE   2'd0
+`define SMB_ROLE_PRIMARY      2'd1
+`define SMB_ROLE_SECONDARY    2'd2
+`define SMB_LINK_W            34
+`define SMB_LINK_KIND_LO      32
+`define SMB_LINK_KIND_HI      33
+`define SMB_LINK_FRAME        2'd0
+`define SMB_LINK_START        2'd1
+`define SMB_LINK_CTRL         2'd2
+`define SMB_LINK_RECORD       2'd3
+// control word fields
+`define SMB_LCTL_OP_LO        28
+`define SMB_LCTL_OP_HI        31
+`define SMB_LCTL_TILE_LO      24
+`define SMB_LCTL_TILE_HI      27
+`define SMB_LCTL_READY        23
+`define SMB_LCTL_COUNT_LO     0
+`define SMB_LCTL_COUNT_HI     8
+// control opcodes
+`define SMB_LOP_REQUEST       4'd1
+`define SMB_LOP_INVALID       4'd2
+`define SMB_LOP_POLL          4'd3
+`define SMB_LOP_STATUS        4'd4
+`define SMB_LOP_COLLECT       4'd5
+`define SMB_LOP_ABORT         4'd6
+`define SMB_LOP_RELEASE       4'd7
+// failed attempts before a secondary gives up
+`define SMB_LINK_ATTEMPTS     4
+`define SMB_LINK_LIMIT_W_TILE 20
+// programming end codes
+`define SMB_PERR_W            3
+`define SMB_PERR_NONE         3'd0
+`define SMB_PERR_TILES        3'd1
+`define SMB_PERR_NOT_READY    3'd2
+`define SMB_PERR_TOO_LARGE    3'd3
+`define SMB_PERR_ABORT        3'd4
+`define SMB_PERR_COUNT        3'd5
+`define SMB_PERR_TIMEOUT      3'd6
 
 // ----------------------------------------------------------------------------
 // Scan isolation modes

@@ -191,6 +191,8 @@
 `define SMB_RREG_FUSE_STATUS     16'h0034
 `define SMB_RREG_FUSE_PULSE      16'h0038
 `define SMB_RREG_FUSE_RETRY      16'h003c
+`define SMB_RREG_FUSE_TILES      16'h0040
+`define SMB_RREG_FUSE_LINK       16'h0044
 
 // RA_CMD and FUSE_CMD fields
 `define SMB_RACMD_CLEAR          0
@@ -223,12 +225,26 @@
 `define SMB_FST_BUSY             0
 `define SMB_FST_IMAGE            1
 `define SMB_FST_BOOT_ERR         2
+`define SMB_FST_LINK_ERR         3
 `define SMB_FST_PROG_DONE        8
 `define SMB_FST_VERIFY_ERR       9
+`define SMB_FST_PROG_ERR_LO      10
+`define SMB_FST_PROG_ERR_HI      12
+`define SMB_FST_WORDS_HI_LO      13
+`define SMB_FST_WORDS_HI_HI      15
 `define SMB_FST_WORDS_LO         16
 `define SMB_FST_WORDS_HI         23
 `define SMB_FST_RECORDS_LO       24
 `define SMB_FST_RECORDS_HI       31
+
+// FUSE_LINK fields
+`define SMB_FLK_FRAMES_LO        0
+`define SMB_FLK_FRAMES_HI        7
+`define SMB_FLK_ATTEMPTS_LO      8
+`define SMB_FLK_ATTEMPTS_HI      10
+`define SMB_FLK_WAITING          16
+`define SMB_FLK_LOCKED           17
+`define SMB_FLK_PENDING          18
 
 `define SMB_FUSE_PULSE_RESET     16'h0100
 `define SMB_FUSE_RETRY_RESET     4'd2
