@@ -60,7 +60,10 @@ Diagnostic log           smb_fail_tree, smb_diag_log,         1
 ROM test                 smb_rom_misr                         2
 Redundancy analysis      smb_ra_slice, smb_ra_table,          40
                          smb_ra_final
-Repair and fuse          smb_repair_seg, smb_fuse_ctrl        40, 1
+Repair and fuse          smb_repair_seg, smb_fuse_ctrl,       40, 1
+                         smb_fuse_array, smb_fuse_walk,
+                         smb_fuse_ring, smb_fuse_second,
+                         smb_fuse_link
 Wrappers                 smb_sync, smb_reset_sync,            --
                          smb_ram_1r1w
 =======================  ===================================  =======
@@ -413,3 +416,50 @@ cleared with the RA state, so a tolerated cell stays tolerated in the next
 invocation. Counts, capture and table of every collar are read through the
 ECC register block at 0x500. The layout build's shapes have no code words,
 so its collars build none of this logic.
+
+17 Fuse image broadcast
+=======================
+
+Several tiles of a chip share one fuse array. One tile, the primary, owns
+the array and passes the image around a ring of tiles, and every tile applies
+only the records that carry its own number. A standalone tile, the default
+tie of ``fuse_role``, keeps the release behaviour at every port.
+
+The link between two tiles is a four-phase handshake with bundled data, so
+the tiles can run on unrelated clocks. ``smb_fuse_link`` holds the
+synchronizers, one receive register and one output register. A word is
+acknowledged only after the fuse controller is done with it and, for a
+forwarded word, the output register has taken it, so a tile that is busy
+with a word holds the ring behind it. Words are never queued deeper than
+that, because the primary's programming pace must reach back along the ring
+to the secondary that inserts records.
+
+The link carries the image as a frame whose first word is marked, followed
+by the records and the check word. Resets are the hard part. A secondary in
+reset wires its link through, so a tile that is held in reset or power-gated
+leaves the ring instead of stalling it, and the switch can lose or repeat the
+word in flight. The frame start, the header count and the check word catch
+that for an image, and the expected-tile register, the per-tile counts and
+the ascending tile order catch it for a collection. A secondary that sees
+nothing within the no-progress limit asks again, and gives up after four
+failed attempts, so a broken link ends in ``repair_error`` rather than a
+tile that never becomes ready.
+
+The primary boots from the array as a standalone tile does and broadcasts
+afterwards, so its own repair never waits for the ring. Requests that reach
+it before a broadcast's first word are served by that broadcast, which keeps
+a chip boot to one frame.
+
+Programming runs in three steps over the ring. A poll asks every secondary
+whether it can give its results and locks those that can, the primary checks
+the answers before it writes any fuse word, and a collect word then gathers
+the records of every secondary behind the primary's own, at the primary's
+programming pace. The header is written last, as before, so every failure
+leaves the array reading blank. Every unsuccessful end sends a release word,
+and every frame start also releases, so no lock outlives the programming
+that took it.
+
+The fuse controller is split into the array sequencer (``smb_fuse_array``),
+the chain walk (``smb_fuse_walk``), the primary's ring sequence
+(``smb_fuse_ring``) and the secondary's (``smb_fuse_second``) under
+``smb_fuse_ctrl``, beside the link unit.

@@ -68,3 +68,17 @@ set_false_path -from [get_ports rst_n]
 # scan_mode and scan_iso_mode are set before a scan session or a functional
 # run and held static throughout it, so no at-speed path starts at them.
 set_false_path -from [get_ports {scan_mode scan_iso_mode}]
+
+# fuse_role and tile_id are tied at the chip level and change only with
+# rst_n held low.
+set_false_path -from [get_ports {fuse_role* tile_id*}]
+
+# s_link_req and m_link_ack come from a neighbouring tile on an unrelated
+# clock and reach our flops only through the first stage of a link
+# synchronizer. The bypass of a secondary in reset also wires them through to
+# m_link_req and s_link_ack, and that port-to-port path keeps its port
+# delays. The link data are captured at least two cycles after the request
+# arrives, and the skew that the integration must hold on the route between
+# tiles is stated in the interface specification, so the data ports keep the
+# ordinary clk port delays, which bound the block's own share.
+set_false_path -from [get_ports {s_link_req m_link_ack}] -to [all_registers -data_pins]
