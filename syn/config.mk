@@ -109,6 +109,17 @@ export MACRO_PLACE_HALO = 2 2
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
 
 # ----------------------------------------------------------------------------
+# Slew and load repair
+# ----------------------------------------------------------------------------
+# repair_design runs after placement and after global route, on estimated
+# parasitics and by default only up to the limits themselves. The routed
+# layouts then had up to 15 input pins over the 320 ps slew limit, by at most
+# 16.2 ps (5%). Slews and loads are repaired to 20% inside their limits
+# (256 ps for 320 ps) to leave room for the routed wires.
+export SLEW_MARGIN = 20
+export CAP_MARGIN  = 20
+
+# ----------------------------------------------------------------------------
 # Clock tree and hold
 # ----------------------------------------------------------------------------
 # With the default macro clustering, up to four macros shared one clock leaf

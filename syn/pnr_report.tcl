@@ -87,6 +87,97 @@ set setup_ws  [expr {[sta::worst_slack_scene $wc max] * 1e12}]
 set setup_tns [expr {[sta::total_negative_slack_scene_cmd $wc max] * 1e12}]
 set hold_ws   [expr {[sta::worst_slack_scene $bc min] * 1e12}]
 
+# ----------------------------------------------------------------------------
+# Slew, capacitance and fanout
+# ----------------------------------------------------------------------------
+# The sta violation counters merge the scenes, so the rows of
+# report_check_types are read back for each scene. The pins violating at WC
+# or BC must add up to the merged count, which stops the report when a row
+# is not read.
+set limit_checks {
+  slew        -max_slew        max_slew_violation_count        time
+  capacitance -max_capacitance max_capacitance_violation_count capacitance
+  fanout      -max_fanout      max_fanout_violation_count      {}
+}
+
+proc limit_rows {flag scene violators} {
+  set options [list $flag -scenes $scene -no_line_splits]
+  if {$violators} {
+    lappend options -violators
+  }
+  sta::redirect_string_begin
+  set failed [catch {report_check_types {*}$options} message]
+  set text [sta::redirect_string_end]
+  if {$failed} {
+    error "report_check_types $options: $message"
+  }
+  if {$violators && [string trim $text] ne ""} {
+    puts "$flag violators at $scene"
+    puts $text
+  }
+
+  set rows [list]
+  foreach line [split $text \n] {
+    if {![regexp {\((MET|VIOLATED)\)} $line]} {
+      continue
+    }
+    if {![regexp {^(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+\((MET|VIOLATED)\)$} $line \
+           -> pin limit value slack status]
+        || ![string is double -strict $limit]
+        || ![string is double -strict $value]
+        || ![string is double -strict $slack]
+        || ($violators && $status ne "VIOLATED")} {
+      error "unreadable $flag row at $scene: $line"
+    }
+    lappend rows [list $pin $limit $value $status]
+  }
+  return $rows
+}
+
+foreach {check flag counter unit} $limit_checks {
+  if {$unit eq ""} {
+    set number "%.0f"
+  } else {
+    set number "%.1f [sta::unit_scale_abbrev_suffix $unit]"
+  }
+  set limited [expr {[sta::max_${check}_check_limit] < 1e30}]
+  set pins [list]
+  foreach scene {WC BC} {
+    set violations [limit_rows $flag $scene 1]
+    set worst [limit_rows $flag $scene 0]
+    foreach row $violations {
+      lappend pins [lindex $row 0]
+    }
+    set count [llength $violations]
+
+    if {[llength $worst] > 1 || ($limited && [llength $worst] == 0)} {
+      error "no single worst $check row at $scene"
+    }
+    if {[llength $worst] == 0} {
+      if {$count > 0} {
+        error "$count $check violations at $scene without a worst row"
+      }
+      set text "0 violations, no limit set"
+    } else {
+      lassign [lindex $worst 0] pin limit value status
+      if {($status eq "VIOLATED") != ($count > 0)} {
+        error "$count $check violations at $scene with a worst row that has $status"
+      }
+      set noun [expr {$count == 1 ? "violation" : "violations"}]
+      set text [format "%d %s, worst $number against $number at %s" \
+        $count $noun $value $limit $pin]
+    }
+    dict set limit_counts $check $scene $count
+    dict set limit_lines  $check $scene $text
+  }
+
+  set merged [sta::$counter]
+  set union  [llength [lsort -unique $pins]]
+  if {$union != $merged} {
+    error "$union pins violate max $check at WC or BC, the merged count is $merged"
+  }
+}
+
 proc path_table {channel path_ends} {
   puts $channel [format "  %9s  %s" "slack ps" "start point -> end point"]
   foreach path_end $path_ends {
@@ -113,6 +204,13 @@ if {$setup_ws < 0} {
 if {$hold_ws < 0} {
   lappend failures "hold at BC"
 }
+foreach {check flag counter unit} $limit_checks {
+  foreach scene {WC BC} {
+    if {[dict get $limit_counts $check $scene] > 0} {
+      lappend failures "max $check at $scene"
+    }
+  }
+}
 
 set channel [open $::env(SMB_PNR_SUMMARY) w]
 puts $channel "Design                $::env(DESIGN_NAME) ($::env(SMB_CONFIG))"
@@ -127,6 +225,12 @@ puts $channel "  worst slack         [format %.1f $setup_ws] ps"
 puts $channel "  total negative      [format %.1f $setup_tns] ps"
 puts $channel "Hold at BC"
 puts $channel "  worst slack         [format %.1f $hold_ws] ps"
+foreach {check flag counter unit} $limit_checks {
+  puts $channel "Max $check"
+  foreach scene {WC BC} {
+    puts $channel [format "  %-19s %s" $scene [dict get $limit_lines $check $scene]]
+  }
+}
 puts $channel ""
 puts $channel "Worst setup paths at WC"
 path_table $channel [find_timing_paths -path_delay max -scenes WC \

@@ -153,7 +153,8 @@ a few minutes.
 `make pnr` places and routes the layout build (section 6) with the
 stock OpenROAD flow, from the same `syn/config.mk` and `syn/constraint.sdc`
 as `make synth`, and prints a summary of cells, area, utilization, unrouted
-nets, router violations, setup slack at WC and hold slack at BC after route.
+nets, router violations, setup slack at WC, hold slack at BC and the max
+slew, capacitance and fanout violations at both corners after route.
 It fails when a section of the summary is missing or a criterion is missed.
 It needs `FLOW_HOME` and is not part of CI. It took 94 to 132 minutes on
 8 cores in its last three runs, and its detailed route peaks at about 24 GB
@@ -272,6 +273,14 @@ about 190 ps of wire, and after global route 8 macro input pins missed hold
 at BC by up to 19.9 ps (`make pnr` at adc8460). A cluster of one macro stops
 the clock tree step of this OpenROAD with a segmentation fault.
 
+Slews and loads are repaired to 20% inside their library limits
+(`SLEW_MARGIN` and `CAP_MARGIN` in `syn/config.mk`), because the repair
+before route works on estimated parasitics. Without the margin the layout of
+f025662 had 8 input pins over the 320 ps slew limit by up to 16.2 ps.
+`make pnr` fails on any max slew, capacitance or fanout violation at WC or
+BC and gives the count and the worst pin of each. The ASAP7 libraries and
+`syn/constraint.sdc` set no fanout limit, so the fanout check finds none.
+
 The layout figures are given in the following table. They were measured by
 `make pnr` at f025662, the RTL of the ECC-aware test, on 8 cores shared
 with a full-tile synthesis and a CI run, with 32 GB of swap added as a
@@ -366,7 +375,7 @@ table.
 | The ID register reads the same on every build | Only the full tile is a product build (design review row 50). |
 | With TWIST set on shape C, a row-fast concurrent read of logical rows 2j+1 and 2j+2 reaches a cell two physical rows away, not the bit-line neighbour | Taking the physical neighbour would make the expected data depend on whether the element has visited it (design review row 58). TWIST resets to 0 on shape C, and section 8.3 of the interface specification states the limit. |
 | A netlist simulation from X can show an unknown output where a register without reset is logically masked | Icarus evaluates each cell alone, so a mapped term such as `a | ~a` stays unknown while `a` is. The reduced and layout netlists pass `make gatesim` from X. The transparent held word was given a reset for this reason (section 6), and the other registers without reset have not been checked one by one. |
-| 8 input pins of the routed layout exceed the 320 ps slew limit by at most 16.2 ps | `make pnr` checks routing, router violations and setup and hold slack, which all pass with these slews. The flow's final report lists the pins. The first layout of the ECC RTL had 12 such pins (at most 4.4 ps over), that of the transparent test 15 (at most 2.6 ps over) and the release layout none. |
+| 8 input pins of the routed layout of f025662 exceed the 320 ps slew limit by at most 16.2 ps | That run had no slew or load margin and `make pnr` did not yet check slews. The margins and the check of section 6 were added after it, and the layout has not been run with them. The first layout of the ECC RTL had 12 such pins (at most 4.4 ps over), that of the transparent test 15 (at most 2.6 ps over) and the release layout none. |
 | An abort of a transparent group in its test pass can keep the group for up to one background iteration of the test pass | The restore point is the next LOOP or END (section 22.7 of the interface specification), so the bound grows with the depth of the memory. |
 | CONC is ignored in a transparent group | The prediction pass issues no write to pair a concurrent read with (section 22.4 of the interface specification). |
 | A transparent ECC group fails on a word that is not a code word | The group judges live data by its syndrome, so software must fill the memory with code words first, by functional writes or an ECC standard group (section 23.6 of the interface specification). |
