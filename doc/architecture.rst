@@ -393,6 +393,8 @@ of the check cells.
 The comparator keeps its two stages. The first registers the masked
 difference and looks up the tolerated-cell table by the read's address,
 with a bypass of the entry that the second stage adds in the same cycle.
+A code word matches one entry at most, so the lookup registers only the
+bit index of the hit, which the second stage decodes.
 The second forms the syndrome and the class of each code word, removes the
 tolerated bit or takes the lowest failing bit as a new entry, and reduces
 what remains to the fail flags, so the fail latency is unchanged. The
@@ -402,8 +404,8 @@ failing bits, which also catches a triple error. A transparent read is
 classified by its syndrome, because the content is not known. Its fail
 takes the read's tag to the log with the syndromes as failing bits, and
 never reaches the RA slice. With ECC_CORRECT set the signature takes the
-corrected word, and the held word stays raw, because the write must store
-what the memory held.
+corrected word, decoded from the registered syndrome, and the held word
+stays raw, because the write must store what the memory held.
 
 A table of four tolerated cells per collar decides tolerance per code word
 over the whole test, because per read two cells of one code word that the

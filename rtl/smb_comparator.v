@@ -94,10 +94,8 @@ module smb_comparator #(
       localparam CODE_W = ECC_WORDS * WORD_W;
 
       wire [           CODE_W-1:0] code_diff = diff_reg[CODE_W-1:0];
-      wire [           CODE_W-1:0] lowest;
       wire [           CODE_W-1:0] rest;
       wire [  ECC_WORDS*IDX_W-1:0] index;
-      wire [           CODE_W-1:0] flip;
       wire [ECC_WORDS*CHECK_W-1:0] syndrome;
       wire [ECC_WORDS*CLASS_W-1:0] code_class;
       wire [        ECC_WORDS-1:0] word_cor;
@@ -109,6 +107,11 @@ module smb_comparator #(
         wire [CLASS_W-1:0] tp_class;
         wire [CLASS_W-1:0] std_class;
 
+        // the correction is decoded after the syndrome register
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [ WORD_W-1:0] flip;
+        /* verilator lint_on UNUSEDSIGNAL */
+
         smb_ecc_syndrome u_syndrome (
             .word    (failing),
             .syndrome(syndrome[w*CHECK_W+:CHECK_W])
@@ -117,14 +120,13 @@ module smb_comparator #(
         smb_ecc_decode u_decode (
             .syndrome  (syndrome[w*CHECK_W+:CHECK_W]),
             .code_class(tp_class),
-            .flip      (flip[w*WORD_W+:WORD_W])
+            .flip      (flip)
         );
 
         smb_ecc_lowest u_lowest (
-            .bits  (failing),
-            .lowest(lowest[w*WORD_W+:WORD_W]),
-            .rest  (rest[w*WORD_W+:WORD_W]),
-            .index (index[w*IDX_W+:IDX_W])
+            .bits (failing),
+            .rest (rest[w*WORD_W+:WORD_W]),
+            .index(index[w*IDX_W+:IDX_W])
         );
 
         // a standard group counts the failing bits
@@ -152,7 +154,6 @@ module smb_comparator #(
           .enable     (tolerate),
           .addr       (diff_addr_reg),
           .failing    (code_diff),
-          .lowest     (lowest),
           .rest       (rest),
           .index      (index),
           .residual   (residual),
@@ -168,7 +169,6 @@ module smb_comparator #(
       reg                         fix_valid_reg;
       reg [ECC_WORDS*CLASS_W-1:0] class_reg;
       reg [ECC_WORDS*CHECK_W-1:0] syndrome_reg;
-      reg [           CODE_W-1:0] fix_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -183,13 +183,27 @@ module smb_comparator #(
       always @(posedge clk) begin
         class_reg    <= code_class;
         syndrome_reg <= syndrome;
-        fix_reg      <= flip;
+      end
+
+      wire [CODE_W-1:0] fix;
+
+      for (w = 0; w < ECC_WORDS; w = w + 1) begin : g_fix
+        // the class is taken before the register
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [CLASS_W-1:0] fix_class;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        smb_ecc_decode u_fix_decode (
+            .syndrome  (syndrome_reg[w*CHECK_W+:CHECK_W]),
+            .code_class(fix_class),
+            .flip      (fix[w*WORD_W+:WORD_W])
+        );
       end
 
       assign ecc_valid     = ecc_valid_reg;
       assign ecc_class     = class_reg;
       assign ecc_syndrome  = syndrome_reg;
-      assign ecc_fix       = fix_valid_reg ? fix_reg : {DATA_W{1'b0}};
+      assign ecc_fix       = fix_valid_reg ? fix : {DATA_W{1'b0}};
       assign ecc_tolerated = tolerated;
     end else begin : g_no_ecc
       // no code words, so the ECC inputs stay unused

@@ -5,7 +5,6 @@
 
 module smb_ecc_lowest (
     input  wire [   `SMB_ECC_WORD_W-1:0] bits,
-    output wire [   `SMB_ECC_WORD_W-1:0] lowest,
     output wire [   `SMB_ECC_WORD_W-1:0] rest,
     output reg  [`SMB_ECC_BIT_IDX_W-1:0] index
 );
@@ -40,9 +39,9 @@ module smb_ecc_lowest (
 
   // inclusive prefix, shifted up by one bit
   wire [WORD_W-1:0] below = {prefix[WORD_W*LEVELS+:WORD_W-1], 1'b0};
+  wire [WORD_W-1:0] lowest = bits & ~below;
 
-  assign lowest = bits & ~below;
-  assign rest   = bits & below;
+  assign rest = bits & below;
 
   // ==========================================================================
   // Index

@@ -16,7 +16,6 @@ module smb_ecc_tolerate #(
     input  wire                                enable,
     input  wire [                  ADDR_W-1:0] addr,
     input  wire [   WORDS*`SMB_ECC_WORD_W-1:0] failing,
-    input  wire [   WORDS*`SMB_ECC_WORD_W-1:0] lowest,
     input  wire [   WORDS*`SMB_ECC_WORD_W-1:0] rest,
     input  wire [WORDS*`SMB_ECC_BIT_IDX_W-1:0] index,
     output reg  [   WORDS*`SMB_ECC_WORD_W-1:0] residual,
@@ -48,11 +47,13 @@ module smb_ecc_tolerate #(
   // Stage 1 : lookup by address
   // ==========================================================================
   // The entries that stage 2 adds in the same cycle are matched as well, so
-  // a read sees every entry added by the read one cycle ahead of it.
+  // a read sees every entry added by the read one cycle ahead of it. An entry
+  // is only added where none matched, so one entry at most matches a read's
+  // code word, and the bit index of the hit is registered in place of a mask.
   reg  [             WORDS-1:0] hit_reg;
-  reg  [      WORDS*WORD_W-1:0] hit_mask_reg;
+  reg  [       WORDS*IDX_W-1:0] hit_bit_reg;
   reg  [             WORDS-1:0] hit_next;
-  reg  [      WORDS*WORD_W-1:0] hit_mask_next;
+  reg  [       WORDS*IDX_W-1:0] hit_bit_next;
   reg  [             WORDS-1:0] add;
 
   wire                          same_addr = (addr == lookup_addr);
@@ -62,15 +63,14 @@ module smb_ecc_tolerate #(
     integer k;
     for (w = 0; w < WORDS; w = w + 1) begin
       hit_next[w] = add[w] & same_addr;
-      hit_mask_next[w*WORD_W+:WORD_W] = add[w] & same_addr ? lowest[w*WORD_W+:WORD_W] :
-          {WORD_W{1'b0}};
+      hit_bit_next[w*IDX_W+:IDX_W] = add[w] & same_addr ? index[w*IDX_W+:IDX_W] : {IDX_W{1'b0}};
       for (k = 0; k < ENTRIES; k = k + 1) begin
         if (!ra_clear && (k[COUNT_W-1:0] < count_reg) &&
             (entry_addr_reg[k*ADDR_W+:ADDR_W] == lookup_addr) &&
             (entry_word_reg[k*WORD_IDX_W+:WORD_IDX_W] == w[WORD_IDX_W-1:0])) begin
           hit_next[w] = 1'b1;
-          hit_mask_next[w*WORD_W+:WORD_W] = hit_mask_next[w*WORD_W+:WORD_W] |
-              ({{(WORD_W - 1) {1'b0}}, 1'b1} << entry_bit_reg[k*IDX_W+:IDX_W]);
+          hit_bit_next[w*IDX_W+:IDX_W] = hit_bit_next[w*IDX_W+:IDX_W] |
+              entry_bit_reg[k*IDX_W+:IDX_W];
         end
       end
     end
@@ -85,7 +85,7 @@ module smb_ecc_tolerate #(
   end
 
   always @(posedge clk) begin
-    hit_mask_reg <= hit_mask_next;
+    hit_bit_reg <= hit_bit_next;
   end
 
   // ==========================================================================
@@ -96,13 +96,15 @@ module smb_ecc_tolerate #(
     integer w;
     reg [COUNT_W-1:0] fill;
     reg [WORD_W-1:0] bits;
+    reg [WORD_W-1:0] hit_mask;
     fill = count_reg;
     for (w = 0; w < WORDS; w = w + 1) begin
-      bits   = failing[w*WORD_W+:WORD_W];
-      add[w] = enable & ~hit_reg[w] & (|bits) & (fill < ENTRIES);
-      fill   = fill + {{(COUNT_W - 1) {1'b0}}, add[w]};
+      bits     = failing[w*WORD_W+:WORD_W];
+      hit_mask = {{(WORD_W - 1) {1'b0}}, 1'b1} << hit_bit_reg[w*IDX_W+:IDX_W];
+      add[w]   = enable & ~hit_reg[w] & (|bits) & (fill < ENTRIES);
+      fill     = fill + {{(COUNT_W - 1) {1'b0}}, add[w]};
       if (enable && hit_reg[w]) begin
-        residual[w*WORD_W+:WORD_W] = bits & ~hit_mask_reg[w*WORD_W+:WORD_W];
+        residual[w*WORD_W+:WORD_W] = bits & ~hit_mask;
       end else if (add[w]) begin
         residual[w*WORD_W+:WORD_W] = rest[w*WORD_W+:WORD_W];
       end else begin
