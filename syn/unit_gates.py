@@ -27,12 +27,22 @@ UNITS = [
 # ----------------------------------------------------------------------------
 # Shape parameters
 # ----------------------------------------------------------------------------
+# A define is a number or a sum of other defines, such as
+# SMB_A_ADDR_W = (`SMB_A_ROW_BITS + `SMB_A_COL_BITS).
 def read_defines():
     values = {}
+    sums = {}
     for line in DEFINES.read_text().splitlines():
         match = re.match(r"`define\s+(SMB_\w+)\s+(\d+)\s*$", line)
         if match:
-            values[match.group(1)] = int(match.group(2))
+            values.setdefault(match.group(1), int(match.group(2)))
+            continue
+        match = re.match(r"`define\s+(SMB_\w+)\s+\(\s*(`SMB_\w+(?:\s*\+\s*`SMB_\w+)*)\s*\)\s*$", line)
+        if match:
+            sums.setdefault(match.group(1), re.findall(r"`(SMB_\w+)", match.group(2)))
+    for name, terms in sums.items():
+        if all(term in values for term in terms):
+            values[name] = sum(values[term] for term in terms)
     return values
 
 
