@@ -2277,11 +2277,14 @@ synchronized request low. The acknowledge reaches the sender through the
 same synchronizer. A word therefore takes at most 16 cycles of the slower of
 the two clocks to pass one link when neither end waits on its own work.
 
-Tiles can run on unrelated clocks. The route from one tile's link output to
-the next tile's link input must keep every data bit's arrival no later than
-the request's arrival plus one clock period of the sending tile, less 100 ps.
-This is an integration constraint on the chip's routing, because the block
-can constrain only its own ports. Inside the block the link data pins are
+Tiles can run on unrelated clocks. The data leave the sender one sending
+clock period before the request, and the receiver captures them at least
+three of its own clock periods after the request arrives. The route from one
+tile's link output to the next tile's link input must therefore keep the
+delay of every data bit at most the delay of the request plus one clock
+period of the sending tile plus two clock periods of the receiving tile,
+less 100 ps. This is an integration constraint on the chip's routing,
+because the block can constrain only its own ports. Inside the block the link data pins are
 constrained with the input and output delays of section 4, and the request
 and acknowledge pins go only to a synchronizer.
 
