@@ -241,6 +241,32 @@ No.   Failing case                                 Severity  Fix                
       than the ECC needs.                                    RA gets only the rest. The table size still
                                                              limits tolerance, as the specification states
                                                              (interface 23.8).
+70    A secondary whose reset is shorter than      Serious   A sender leaving reset keeps its request low    ``ring_reset_secondary_during_boot_frame``,
+      one cycle of its slower neighbour takes a              until it has seen the acknowledge low, and a    ``ring_reset_secondary_during_reload``,
+      stale acknowledge for its request word, so             receiver leaving reset with the request high    ``ring_reset_secondary_during_poll``, link
+      the request is lost and the tile never                 takes the word. A waiting secondary repeats     bench, ``fuse_link`` proof
+      becomes ready.                                         its request after the no-progress limit.
+71    A secondary reset while the collect word     Serious   Every unsuccessful programming sends a          ``ring_reset_secondary_during_collection``,
+      sits in its output register, or a reset of             release word, and a locked secondary also       ``ring_reset_primary_during_poll``,
+      the primary during the poll, leaves other              unlocks at every frame start.                   ``ring_reset_primary_during_collection``,
+      secondaries locked for good.                                                                           lock checker
+72    A programming that fails at the poll blocks  Serious   The array holds an image from the first fuse    ``ring_program_not_ready``
+      every retry until the primary is reset.                word programmed, not from the acceptance of
+                                                             PROGRAM.
+73    A tile held in reset stalls the ring.        Serious   A secondary in reset wires its link through,    ``ring_boot_secondary_held``,
+                                                             selected by the raw reset pin. FUSE_TILES       ``ring_reset_secondary_held_through_programming``
+                                                             names the tiles a programming expects.
+74    A stuck link data bit makes a secondary      Minor     After four failed attempts the secondary        ``ring_boot_stuck_data_bit``
+      request without end.                                   applies no repair, sets ``repair_error`` and
+                                                             raises ``repair_ready``.
+75    FUSE_STATUS.WORDS cannot count an image of   Minor     WORDS_HI in bits 15:13 extends the count to     ``ring_program_words_over_255``
+      more than 255 words.                                   11 bits.
+76    The link data skew is a 533 MHz constraint   Minor     The sender loads the data one cycle before the  ``ring_boot_data_skew``, ``constraint.sdc``
+      that no block SDC can bound.                           request, and the specification gives the
+                                                             integrator the skew rule (interface 24.2).
+77    Every chip boot sends two frames, because    Minor     A request that reaches the primary before a     ``ring_boot_one_broadcast``
+      the requests of the secondaries arrive                 broadcast's first word is served by it.
+      during the primary's boot load.
 ====  ===========================================  ========  ==============================================  ============================================
 
 Row 25 was found by reading the RTL against the specification after the plan
@@ -272,3 +298,9 @@ test.
 
 Rows 61 to 69 come from a review of the same kind of the plan for the
 ECC-aware test, made before it was built.
+
+Rows 70 to 77 come from a review of the same kind of the plan for the fuse
+image broadcast, made before it was built. Its budget checks (the
+no-progress limit against the primary's boot load, a broadcast under way
+and the chain walks of the poll, and the 11-bit word count of a 1,024-word
+image) are worked in section 24.8 of the interface specification.
