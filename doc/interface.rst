@@ -2296,18 +2296,30 @@ the output register holds a zero word, ``m_link_req`` and ``s_link_ack`` are
 low, and no word is taken. The two handshake rules at reset are these:
 
 * A sender leaving reset keeps its request low until the synchronized
-  acknowledge has been low in a cycle at least three cycles after the domain
-  left reset, so a stale acknowledge from before the reset is never taken for
-  the acknowledge of a new word.
+  acknowledge has been low in a cycle at least 15 cycles after the domain
+  left reset, so a stale acknowledge from before the reset, including one
+  from a receiver four times slower that took the word just before it saw
+  the request fall, is never taken for the acknowledge of a new word.
 * A receiver leaving reset with the synchronized request high takes that
   word. It can repeat a word that the tile took before the reset, and the
   framing of sections 24.5 and 24.6 catches the repeat.
+* A receiver whose synchronized request falls before it has raised the
+  acknowledge (the sender was reset, or a bypass switched) still hands the
+  word to the fuse controller but never acknowledges it, because a late
+  acknowledge would complete the sender's next word.
 
 While ``rst_n`` is low, a secondary connects ``s_link_req`` to
 ``m_link_req``, ``s_link_data`` to ``m_link_data`` and ``m_link_ack`` to
 ``s_link_ack``, selected by the raw ``rst_n`` pin, so a secondary held in
 reset drops out of the ring. The switch at either edge of ``rst_n`` can lose
-or repeat the word in flight. The primary and a standalone tile never pass
+or repeat the words in flight (those in the output registers of the tile and
+of the tile feeding it, and the first words that these load afterwards), or
+deliver one word made of the bits of two of them or of zero. A pulse on
+``rst_n`` too short to reach the synchronized reset switches the bypass
+without resetting the link logic, with the same effects. Through a secondary
+held in reset the two routes and the bypass form one route from the tile
+before it to the tile after it, which must meet the skew rule of section
+24.2 for those two tiles. The primary and a standalone tile never pass
 their link through, so while the primary is in reset the ring stalls.
 
 What a reset of one tile alone does is given in the following table.
