@@ -37,7 +37,7 @@ module smb_fuse_link #(
   // ==========================================================================
   localparam RX_STATE_W = 2;
   localparam TX_STATE_W = 3;
-  localparam SETTLE_W   = 2;
+  localparam SETTLE_W   = 4;
 
   localparam [RX_STATE_W-1:0] RX_IDLE    = 2'd0;
   localparam [RX_STATE_W-1:0] RX_CAPTURE = 2'd1;
@@ -50,8 +50,11 @@ module smb_fuse_link #(
   localparam [TX_STATE_W-1:0] TX_REQ    = 3'd3;
   localparam [TX_STATE_W-1:0] TX_RTZ    = 3'd4;
 
-  // cycles after reset before a low acknowledge is trusted
-  localparam [SETTLE_W-1:0] SETTLE_LAST = 2'd3;
+  // A low acknowledge is trusted from 15 cycles after reset, where section
+  // 24.3 asks for at least three. A receiver up to four times slower can
+  // take the word of the sender just before it sees the request fall, and
+  // its acknowledge reaches this side within that time.
+  localparam [SETTLE_W-1:0] SETTLE_LAST = 4'd15;
 
   // A standalone tile holds its link logic in reset.
   wire active = rst_n & link_en;
@@ -87,23 +90,31 @@ module smb_fuse_link #(
   // ==========================================================================
   // Receiver
   // ==========================================================================
-  reg [RX_STATE_W-1:0] rx_state_reg;
-  reg                  ack_reg;
-  reg [     WIDTH-1:0] rx_reg;
+  // A request that falls before the acknowledge has risen was withdrawn by a
+  // reset of the sender or by a bypass switch. The word is still presented,
+  // but it is not acknowledged, because a late acknowledge would complete
+  // the next word of the sender, which then goes missing.
+  reg  [RX_STATE_W-1:0] rx_state_reg;
+  reg                   ack_reg;
+  reg                   withdrawn_reg;
+  reg  [     WIDTH-1:0] rx_reg;
 
-  reg [RX_STATE_W-1:0] rx_state_next;
-  reg                  ack_next;
+  reg  [RX_STATE_W-1:0] rx_state_next;
+  reg                   ack_next;
+  reg                   withdrawn_next;
 
-  wire                 rx_full = (rx_state_reg == RX_FULL);
-  wire                 take    = rx_full & rx_take;
-  wire                 forward = take & rx_forward;
+  wire                  rx_full = (rx_state_reg == RX_FULL);
+  wire                  take    = rx_full & rx_take;
+  wire                  forward = take & rx_forward;
 
   always @(*) begin
-    rx_state_next = rx_state_reg;
-    ack_next      = ack_reg;
+    rx_state_next  = rx_state_reg;
+    ack_next       = ack_reg;
+    withdrawn_next = withdrawn_reg | ~req_sync;
 
     case (rx_state_reg)
       RX_IDLE: begin
+        withdrawn_next = 1'b0;
         if (req_sync) begin
           rx_state_next = RX_CAPTURE;
         end
@@ -112,7 +123,9 @@ module smb_fuse_link #(
         rx_state_next = RX_FULL;
       end
       RX_FULL: begin
-        if (rx_take) begin
+        if (rx_take && withdrawn_next) begin
+          rx_state_next = RX_IDLE;
+        end else if (rx_take) begin
           rx_state_next = RX_ACK;
           ack_next      = 1'b1;
         end
@@ -128,11 +141,13 @@ module smb_fuse_link #(
 
   always @(posedge clk) begin
     if (!active) begin
-      rx_state_reg <= RX_IDLE;
-      ack_reg      <= 1'b0;
+      rx_state_reg  <= RX_IDLE;
+      ack_reg       <= 1'b0;
+      withdrawn_reg <= 1'b0;
     end else begin
-      rx_state_reg <= rx_state_next;
-      ack_reg      <= ack_next;
+      rx_state_reg  <= rx_state_next;
+      ack_reg       <= ack_next;
+      withdrawn_reg <= withdrawn_next;
     end
   end
 
@@ -149,17 +164,17 @@ module smb_fuse_link #(
   // ==========================================================================
   // Sender
   // ==========================================================================
-  reg [TX_STATE_W-1:0] tx_state_reg;
-  reg [  SETTLE_W-1:0] settle_reg;
-  reg                  req_reg;
-  reg [     WIDTH-1:0] out_reg;
+  reg  [TX_STATE_W-1:0] tx_state_reg;
+  reg  [  SETTLE_W-1:0] settle_reg;
+  reg                   req_reg;
+  reg  [     WIDTH-1:0] out_reg;
 
-  reg [TX_STATE_W-1:0] tx_state_next;
-  reg [  SETTLE_W-1:0] settle_next;
-  reg                  req_next;
+  reg  [TX_STATE_W-1:0] tx_state_next;
+  reg  [  SETTLE_W-1:0] settle_next;
+  reg                   req_next;
 
-  wire                 tx_free = (tx_state_reg == TX_FREE);
-  wire                 load    = tx_free & (forward | tx_valid);
+  wire                  tx_free = (tx_state_reg == TX_FREE);
+  wire                  load    = tx_free & (forward | tx_valid);
 
   always @(*) begin
     tx_state_next = tx_state_reg;
