@@ -63,6 +63,36 @@ masking, scan isolation) and the redundancy analysis slice (directed cases
 and the repair target over 1,000 random fault maps per shape, fed with March
 C+ fail streams and judged by the exhaustive solver).
 
+The fuse link unit has a bench of its own (``tb_link``). Three units form a
+ring, each on its own clock, with periods of 1,876 ps, 4,690 ps and 7,504 ps
+or all equal, and random phases. The bench carries every wire between the
+units with its own delay, and every data bit of a route arrives within the
+margin of section 24.2 of the interface specification, spread at random, all
+at the margin, or split between no delay and the margin. Unit 0 takes every
+word off the ring as the primary does, units 1 and 2 forward the words of the
+others or drop one in five, and all three insert words that carry their
+origin, a sequence number and a check field. Every unit holds a received word
+for up to 12 cycles before it takes it. A scoreboard expects every word
+exactly once and in order on every link, and the link properties of the
+proof (section 4) run on every link. The bench also checks that every output
+is zero with ``link_en`` low, the reset values, the settle rule after reset,
+at most 16 cycles of the slower clock per word with prompt takes and routes
+below 0.4 of the faster period, a ring through a secondary held in reset with
+its clock stopped, and, as a check of the bench itself, that data 8 cycles
+beyond the margin is caught.
+
+In the reset tests one tile at a time has its reset pin low for 3 to 400 of
+its cycles, at random times in the traffic. The words in flight at a pin edge
+of a tile are the words in the output registers of the tile and of the unit
+that feeds it, whether or not their handshake has ended, the word that the
+synchronized reset clears, and in the ring also the first two words that each
+of these units loads after the edge. Each edge may lose each of its words in
+flight, let a unit take it once more, or let a unit take a word whose bits
+all come from these words or zero. Every other word must arrive exactly once,
+in order and unchanged. With two units, a reset of the sender loses at most
+one word and repeats none, and a reset of the receiver repeats at most one
+word and loses none.
+
 2 Test plan
 ===========
 
@@ -302,8 +332,9 @@ assumptions, keeps the history it needs in its own registers and states every
 property as a single expression over that history, because the flow accepts
 no implication or sequence. Every property also has a concurrent SVA twin in
 a bound checker of ``rtl/sva``, so it is checked in every Verilator test as
-well. Each task prints one summary line, and a task that fails, is undecided
-or does not run fails the target.
+well. The twins of the fuse link properties are kept in the proof file and
+run on every link of ``tb_link`` that no reset touches. Each task prints one summary line, and a
+task that fails, is undecided or does not run fails the target.
 
 The environment of each proof is given in the following table.
 
@@ -322,6 +353,16 @@ diag_log        The lock spans the run and falls after the last fail has left
                 follows a read of its lane by four cycles. The log is cleared
                 with no fail in the four cycles before, and the overflow count
                 is below saturation. The record store is cut free.
+fuse_link       A sender and a receiver unit of 3 (order tasks) or 1 (bounds
+                tasks) bits per word, on clocks divided from the proof clock
+                with a free phase. Each half period lasts 1 to 2 proof cycles
+                on both sides (``equal``, ratios 1:2 to 2:1), or 3 to 4
+                against 1 (``slow_tx`` and ``slow_rx``, ratios 3:1 to 4:1).
+                Both units leave reset once each has seen a clock edge in
+                reset and stay out of it. The request and acknowledge arrive
+                zero or one proof cycle late, and the data shows free values
+                from each change until the request arrives. The words and
+                the receiver's take are free.
 ra_slice        Reset in the first cycle, every other input free. The
                 ``shape_a`` and ``shape_b`` tasks take the tile's parameters
                 of shapes A and B.
@@ -379,6 +420,24 @@ one access and one            tap_cdc    ``smb_tap_checker``:                   
 acknowledge per request                  ``a_take_needs_request``,
                                          ``a_one_access_per_take``,
                                          ``a_one_ack_per_request``
+one word in flight, never     fuse_link  ``fuse_link_formal``:                  PDR, unbounded   pass
+lost, repeated or changed                ``a_no_loss``, ``a_no_duplicate``,
+                                         ``a_word_value``
+data loaded a cycle before    fuse_link  ``fuse_link_formal``:                  PDR, unbounded   pass
+the request and held, the                ``a_data_held``,
+acknowledge rising only                  ``a_ack_after_take``
+after a take
+word presented within 4       fuse_link  ``fuse_link_formal``:                  PDR, unbounded   pass
+cycles of the request,                   ``a_present_bound``,
+request and acknowledge                  ``a_drop_req_bound``,
+dropped and sender freed                 ``a_drop_ack_bound``,
+within 3 cycles of the other             ``a_free_bound``,
+side's change, sender ready              ``a_settle_bound``
+16 cycles after reset
+loaded word presented within  fuse_link  none (``a_deliver_bound`` of the       PDR, unbounded   pass
+7, 9 and 5 receiver cycles               harness)
+(``equal``, ``slow_tx``,
+``slow_rx``)
 ============================  =========  =====================================  ===============  ======
 
 The log accounting uses a balance of fails in minus records written minus
@@ -389,6 +448,10 @@ cycles. A lost fail leaves it too high and a duplicated one too low.
 In the CI run of ffe9f3e on two cores (``bash .ci/run``) the budget proof
 took 251 s and every other task 145 s or less. The tasks run in parallel,
 so the target takes about as long as the budget proof.
+
+Every bound of the fuse link proof is the smallest that passes, and each one
+less fails. Run one at a time on a shared machine, its six tasks took 28 s
+to 101 s each, about 400 s of processor time in all.
 
 5 Coverage
 ==========

@@ -13,7 +13,7 @@ module fuse_link_formal #(
     parameter PRESENT_MAX  = 4,
     parameter DROP_REQ_MAX = 3,
     parameter DROP_ACK_MAX = 3,
-    parameter FREE_MAX     = 4,
+    parameter FREE_MAX     = 3,
     parameter SETTLE_MAX   = 16
 ) (
     input wire enable,
@@ -225,7 +225,7 @@ module fuse_link_pair #(
     parameter TX_HALF_MAX = 1,
     parameter RX_HALF_MIN = 1,
     parameter RX_HALF_MAX = 1,
-    parameter DELIVER_MAX = 16
+    parameter DELIVER_MAX = 15
 ) (
     input wire             gclk,
     input wire             tx_stretch,
@@ -240,7 +240,7 @@ module fuse_link_pair #(
 );
 
   localparam PHASE_W = 3;
-  localparam WAIT_W  = 6;
+  localparam WAIT_W  = 4;
 
   // ==========================================================================
   // Clocks and resets
@@ -400,11 +400,11 @@ module fuse_link_pair #(
   // ==========================================================================
   // Delivery
   // ==========================================================================
-  // A loaded word is presented to the receiver within DELIVER_MAX proof
-  // clock cycles.
+  // A loaded word is presented to the receiver within DELIVER_MAX cycles of
+  // the receiver clock.
   reg [WAIT_W-1:0] deliver_wait_reg = {WAIT_W{1'b0}};
 
-  always @(posedge gclk) begin
+  always @(posedge rx_clk) begin
     if (!tx_rst_n || !rx_rst_n || !u_link_formal.outstanding || rx_valid) begin
       deliver_wait_reg <= {WAIT_W{1'b0}};
     end else begin

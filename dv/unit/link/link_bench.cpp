@@ -42,21 +42,23 @@ bool DelayLine::at(Time now) {
         &top_->tx_word_##k, &top_->tx_ready_##k                                                    \
   }
 
+namespace {
+
+std::vector<Role> roles_of(const BenchSetup& setup) {
+  std::vector<Role> roles;
+  for (const auto& u : setup.units) roles.push_back(u.role);
+  return roles;
+}
+
+}  // namespace
+
 Bench::Bench(const BenchSetup& setup)
     : setup_(setup),
       context_(new VerilatedContext),
       top_(new Vtb_link_top(context_.get())),
-      board_(std::vector<Role>(), std::vector<int>(), setup.strict),
+      board_(roles_of(setup), std::vector<int>(setup.upstream.begin(), setup.upstream.end()), setup.strict),
       rng_(setup.seed) {
   pins_ = {{LINK_PINS(0), LINK_PINS(1), LINK_PINS(2)}};
-
-  std::vector<Role> roles;
-  std::vector<int> upstream;
-  for (int unit = 0; unit < kUnits; ++unit) {
-    roles.push_back(setup.units[unit].role);
-    upstream.push_back(setup.upstream[unit]);
-  }
-  board_ = Board(roles, upstream, setup.strict);
 
   // every unit starts with its reset pin low
   for (int unit = 0; unit < kUnits; ++unit) {
