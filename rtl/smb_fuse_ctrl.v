@@ -5,10 +5,18 @@
 
 module smb_fuse_ctrl #(
     parameter NUM_A = `SMB_FULL_NUM_A,
-    parameter NUM_B = `SMB_FULL_NUM_B
+    parameter NUM_B        = `SMB_FULL_NUM_B,
+    /* verilator lint_off UNUSEDPARAM */
+    parameter LINK_LIMIT_W = `SMB_LINK_LIMIT_W_TILE
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-    input wire clk,
-    input wire rst_n,
+    input wire                   clk,
+    input wire                   rst_n,
+    // the ring sequences are not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`SMB_ROLE_W-1:0] fuse_role,
+    input wire [`SMB_TILE_W-1:0] tile_id,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // commands from the repair register block, one-cycle pulses
     input wire                         cmd_clear,
@@ -16,6 +24,11 @@ module smb_fuse_ctrl #(
     input wire                         cmd_program,
     input wire [`SMB_FUSE_PULSE_W-1:0] cfg_pulse,
     input wire [`SMB_FUSE_RETRY_W-1:0] cfg_retry,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [                 15:0] cfg_tiles,
+    input wire                         run_active,
+    input wire                         ra_allocating,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // repair chain and RA slices
     output wire chain_shift,
@@ -26,14 +39,21 @@ module smb_fuse_ctrl #(
     output wire ra_clear,
 
     // status
-    output wire       busy,
-    output wire       image,
-    output wire       prog_done,
-    output wire       verify_err,
-    output wire [7:0] words,
-    output wire [7:0] records,
-    output wire       repair_ready,
-    output wire       repair_error,
+    output wire                         busy,
+    output wire                         image,
+    output wire                         prog_done,
+    output wire                         verify_err,
+    output wire                         link_err,
+    output wire [      `SMB_PERR_W-1:0] prog_err,
+    output wire [`SMB_FUSE_WORDS_W-1:0] words,
+    output wire [                  7:0] records,
+    output wire [                  7:0] frames,
+    output wire [                  2:0] attempts,
+    output wire                         waiting,
+    output wire                         locked,
+    output wire                         pending,
+    output wire                         repair_ready,
+    output wire                         repair_error,
 
     // fuse array
     output wire [`SMB_FUSE_ADDR_W-1:0] m_fuse_addr,
@@ -41,7 +61,20 @@ module smb_fuse_ctrl #(
     input  wire [`SMB_FUSE_DATA_W-1:0] m_fuse_rdata,
     input  wire                        m_fuse_rvalid,
     output wire                        m_fuse_prog,
-    output wire [`SMB_FUSE_DATA_W-1:0] m_fuse_wdata
+    output wire [`SMB_FUSE_DATA_W-1:0] m_fuse_wdata,
+
+    // fuse link
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                   rx_valid,
+    input  wire [`SMB_LINK_W-1:0] rx_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                   rx_take,
+    output wire                   rx_forward,
+    output wire                   tx_valid,
+    output wire [`SMB_LINK_W-1:0] tx_word,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                   tx_ready
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ==========================================================================
@@ -688,7 +721,7 @@ module smb_fuse_ctrl #(
   assign image         = image_reg;
   assign prog_done     = prog_done_reg;
   assign verify_err    = verify_err_reg;
-  assign words         = words_reg;
+  assign words         = {3'd0, words_reg};
   assign records       = records_reg;
   assign repair_ready  = ready_reg;
   assign repair_error  = error_reg;
@@ -697,5 +730,17 @@ module smb_fuse_ctrl #(
   assign m_fuse_rd     = rd_reg;
   assign m_fuse_prog   = prog_reg;
   assign m_fuse_wdata  = wdata_reg;
+
+  assign link_err      = 1'b0;
+  assign prog_err      = 3'd0;
+  assign frames        = 8'd0;
+  assign attempts      = 3'd0;
+  assign waiting       = 1'b0;
+  assign locked        = 1'b0;
+  assign pending       = 1'b0;
+  assign rx_take       = 1'b0;
+  assign rx_forward    = 1'b0;
+  assign tx_valid      = 1'b0;
+  assign tx_word       = {`SMB_LINK_W{1'b0}};
 
 endmodule

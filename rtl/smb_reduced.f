@@ -24,6 +24,7 @@ rtl/smb_lane_select.v
 rtl/smb_log_regs.v
 rtl/smb_data_gen.v
 rtl/smb_fuse_ctrl.v
+rtl/smb_fuse_link.v
 rtl/smb_march_rom.v
 rtl/smb_ra_final.v
 rtl/smb_ra_slice.v
@@ -48,3 +49,4 @@ rtl/smb_tp_sig.v
 -GNUM_B=2
 -GNUM_C=2
 -GNUM_D=2
+-GLINK_LIMIT_W=17

@@ -37,18 +37,27 @@ module smb_repair_regs #(
     input wire [                (NUM_A+NUM_B)*2-1:0] rep_col_en,
 
     // fuse controller
+    input  wire [      `SMB_ROLE_W-1:0] fuse_role,
     input  wire                         fuse_busy,
     input  wire                         fuse_image,
     input  wire                         fuse_boot_err,
+    input  wire                         fuse_link_err,
     input  wire                         fuse_prog_done,
     input  wire                         fuse_verify_err,
-    input  wire [                  7:0] fuse_words,
+    input  wire [      `SMB_PERR_W-1:0] fuse_prog_err,
+    input  wire [`SMB_FUSE_WORDS_W-1:0] fuse_words,
     input  wire [                  7:0] fuse_records,
+    input  wire [                  7:0] fuse_frames,
+    input  wire [                  2:0] fuse_attempts,
+    input  wire                         fuse_waiting,
+    input  wire                         fuse_locked,
+    input  wire                         fuse_pending,
     output wire                         cmd_clear,
     output wire                         cmd_apply,
     output wire                         cmd_program,
     output wire [`SMB_FUSE_PULSE_W-1:0] cfg_pulse,
-    output wire [`SMB_FUSE_RETRY_W-1:0] cfg_retry
+    output wire [`SMB_FUSE_RETRY_W-1:0] cfg_retry,
+    output wire [                 15:0] cfg_tiles
 );
 
   // ==========================================================================
@@ -63,6 +72,8 @@ module smb_repair_regs #(
   localparam COL_W   = `SMB_FREC_COL_W;
   localparam PULSE_W = `SMB_FUSE_PULSE_W;
   localparam RETRY_W = `SMB_FUSE_RETRY_W;
+  localparam WORDS_W = `SMB_FUSE_WORDS_W;
+  localparam TILES_W = 16;
   localparam VEC_W   = 2 * WORD_W;
 
   localparam WORD_LO = 2;
@@ -84,10 +95,18 @@ module smb_repair_regs #(
   wire is_fuse_cmd   = (offset == `SMB_RREG_FUSE_CMD);
   wire is_fuse_pulse = (offset == `SMB_RREG_FUSE_PULSE);
   wire is_fuse_retry = (offset == `SMB_RREG_FUSE_RETRY);
+  wire is_fuse_tiles = (offset == `SMB_RREG_FUSE_TILES);
+  wire is_fuse_link  = (offset == `SMB_RREG_FUSE_LINK);
+
+  // the link registers exist only on a tile of a ring
+  wire secondary = (fuse_role == `SMB_ROLE_SECONDARY);
+  wire linked    = (fuse_role == `SMB_ROLE_PRIMARY) | secondary;
 
   wire mapped   = (offset <= `SMB_RREG_RA_COLS) |
-                  ((offset >= `SMB_RREG_FUSE_CMD) & (offset <= `SMB_RREG_FUSE_RETRY));
-  wire writable = is_ra_cmd | is_ra_sel | is_fuse_cmd | is_fuse_pulse | is_fuse_retry;
+                  ((offset >= `SMB_RREG_FUSE_CMD) & (offset <= `SMB_RREG_FUSE_RETRY)) |
+                  (linked & (is_fuse_tiles | is_fuse_link));
+  wire writable = is_ra_cmd | is_ra_sel | is_fuse_cmd | is_fuse_pulse | is_fuse_retry |
+                  is_fuse_tiles;
 
   // command fields in unstrobed bytes are taken as zero
   wire clear_bit   = wdata[`SMB_RACMD_CLEAR] & strb[0];
@@ -100,6 +119,7 @@ module smb_repair_regs #(
   reg [PULSE_W-1:0] pulse_reg;
   reg [RETRY_W-1:0] retry_reg;
   reg [ INST_W-1:0] sel_reg;
+  reg [TILES_W-1:0] tiles_reg;
 
   // A command accepted in the previous cycle has not reached the fuse
   // controller's busy yet, so it counts as work here.
@@ -107,16 +127,19 @@ module smb_repair_regs #(
   wire allocating   = |ra_busy;
   wire cmd_blocked  = blk_lock | fuse_working | allocating;
 
-  wire [PULSE_W-1:0] pulse_mask = {{8{strb[1]}}, {8{strb[0]}}};
-  wire [PULSE_W-1:0] pulse_new  = (pulse_reg & ~pulse_mask) | (wdata[PULSE_W-1:0] & pulse_mask);
+  wire [FIELD_W-1:0] field_mask = {{8{strb[1]}}, {8{strb[0]}}};
+  wire [PULSE_W-1:0] pulse_new  = (pulse_reg & ~field_mask) | (wdata[PULSE_W-1:0] & field_mask);
+  wire [TILES_W-1:0] tiles_new  = (tiles_reg & ~field_mask) | (wdata[TILES_W-1:0] & field_mask);
 
   wire bad_ra_cmd  = is_ra_cmd & (clear_bit | apply_bit) & cmd_blocked;
-  wire bad_program = is_fuse_cmd & program_bit & (cmd_blocked | fuse_image);
+  wire bad_program = is_fuse_cmd & program_bit & (cmd_blocked | fuse_image | secondary);
   wire bad_sel     = is_ra_sel & strb[0] & (wdata[INST_W-1:0] >= SEL_LIMIT);
   wire bad_pulse   = is_fuse_pulse & (fuse_working | (pulse_new == {PULSE_W{1'b0}}));
   wire bad_retry   = is_fuse_retry & fuse_working;
+  wire bad_tiles   = is_fuse_tiles & fuse_working;
 
-  wire write_err = ~writable | bad_ra_cmd | bad_program | bad_sel | bad_pulse | bad_retry;
+  wire write_err = ~writable | bad_ra_cmd | bad_program | bad_sel | bad_pulse | bad_retry |
+                   bad_tiles;
   wire req_err   = ~mapped | (blk_write & write_err);
 
   wire wr_ok = blk_req & blk_write & ~req_err;
@@ -135,6 +158,7 @@ module smb_repair_regs #(
       pulse_reg         <= `SMB_FUSE_PULSE_RESET;
       retry_reg         <= `SMB_FUSE_RETRY_RESET;
       sel_reg           <= {INST_W{1'b0}};
+      tiles_reg         <= {TILES_W{1'b0}};
     end else begin
       clear_pulse_reg   <= wr_ok & is_ra_cmd & clear_bit;
       apply_pulse_reg   <= wr_ok & is_ra_cmd & apply_bit;
@@ -148,6 +172,9 @@ module smb_repair_regs #(
       if (wr_ok & is_ra_sel & strb[0]) begin
         sel_reg <= wdata[INST_W-1:0];
       end
+      if (wr_ok & is_fuse_tiles) begin
+        tiles_reg <= tiles_new;
+      end
     end
   end
 
@@ -156,6 +183,7 @@ module smb_repair_regs #(
   assign cmd_program = program_pulse_reg;
   assign cfg_pulse   = pulse_reg;
   assign cfg_retry   = retry_reg;
+  assign cfg_tiles   = tiles_reg;
 
   // ==========================================================================
   // Result views
@@ -245,16 +273,27 @@ module smb_repair_regs #(
         read_word[COL_W+:COL_W] = sel_col[COL_W+:COL_W];
       end
       `SMB_RREG_FUSE_STATUS: begin
-        read_word[`SMB_FST_BUSY]                           = fuse_busy;
-        read_word[`SMB_FST_IMAGE]                          = fuse_image;
-        read_word[`SMB_FST_BOOT_ERR]                       = fuse_boot_err;
-        read_word[`SMB_FST_PROG_DONE]                      = fuse_prog_done;
-        read_word[`SMB_FST_VERIFY_ERR]                     = fuse_verify_err;
-        read_word[`SMB_FST_WORDS_HI:`SMB_FST_WORDS_LO]     = fuse_words;
-        read_word[`SMB_FST_RECORDS_HI:`SMB_FST_RECORDS_LO] = fuse_records;
+        read_word[`SMB_FST_BUSY]                             = fuse_busy;
+        read_word[`SMB_FST_IMAGE]                            = fuse_image;
+        read_word[`SMB_FST_BOOT_ERR]                         = fuse_boot_err;
+        read_word[`SMB_FST_LINK_ERR]                         = fuse_link_err;
+        read_word[`SMB_FST_PROG_DONE]                        = fuse_prog_done;
+        read_word[`SMB_FST_VERIFY_ERR]                       = fuse_verify_err;
+        read_word[`SMB_FST_PROG_ERR_HI:`SMB_FST_PROG_ERR_LO] = fuse_prog_err;
+        read_word[`SMB_FST_WORDS_HI_HI:`SMB_FST_WORDS_HI_LO] = fuse_words[WORDS_W-1:8];
+        read_word[`SMB_FST_WORDS_HI:`SMB_FST_WORDS_LO]       = fuse_words[7:0];
+        read_word[`SMB_FST_RECORDS_HI:`SMB_FST_RECORDS_LO]   = fuse_records;
       end
       `SMB_RREG_FUSE_PULSE:     read_word[PULSE_W-1:0] = pulse_reg;
       `SMB_RREG_FUSE_RETRY:     read_word[RETRY_W-1:0] = retry_reg;
+      `SMB_RREG_FUSE_TILES:     read_word[TILES_W-1:0] = tiles_reg;
+      `SMB_RREG_FUSE_LINK: begin
+        read_word[`SMB_FLK_FRAMES_HI:`SMB_FLK_FRAMES_LO]     = fuse_frames;
+        read_word[`SMB_FLK_ATTEMPTS_HI:`SMB_FLK_ATTEMPTS_LO] = fuse_attempts;
+        read_word[`SMB_FLK_WAITING]                          = fuse_waiting;
+        read_word[`SMB_FLK_LOCKED]                           = fuse_locked;
+        read_word[`SMB_FLK_PENDING]                          = fuse_pending;
+      end
       default:                  read_word = {WORD_W{1'b0}};
     endcase
   end

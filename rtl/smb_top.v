@@ -5,12 +5,13 @@
 `include "smb_regs.vh"
 
 module smb_top #(
-    parameter NUM_CTRL = `SMB_NUM_CTRL,
-    parameter NUM_A    = `SMB_FULL_NUM_A,
-    parameter NUM_B    = `SMB_FULL_NUM_B,
-    parameter NUM_C    = `SMB_FULL_NUM_C,
-    parameter NUM_D    = `SMB_FULL_NUM_D,
-    parameter IDCODE   = `SMB_IDCODE_DEFAULT
+    parameter NUM_CTRL     = `SMB_NUM_CTRL,
+    parameter NUM_A        = `SMB_FULL_NUM_A,
+    parameter NUM_B        = `SMB_FULL_NUM_B,
+    parameter NUM_C        = `SMB_FULL_NUM_C,
+    parameter NUM_D        = `SMB_FULL_NUM_D,
+    parameter IDCODE       = `SMB_IDCODE_DEFAULT,
+    parameter LINK_LIMIT_W = `SMB_LINK_LIMIT_W_TILE
 ) (
     // ------------------------------------------------------------------------
     // clocks, resets, APB, JTAG
@@ -59,6 +60,18 @@ module smb_top #(
     input  wire                               m_fuse_rvalid,
     output wire                               m_fuse_prog,
     output wire [                       31:0] m_fuse_wdata,
+
+    // ------------------------------------------------------------------------
+    // fuse link
+    // ------------------------------------------------------------------------
+    input  wire [`SMB_ROLE_W-1:0] fuse_role,
+    input  wire [`SMB_TILE_W-1:0] tile_id,
+    input  wire                   s_link_req,
+    input  wire [`SMB_LINK_W-1:0] s_link_data,
+    output wire                   s_link_ack,
+    output wire                   m_link_req,
+    output wire [`SMB_LINK_W-1:0] m_link_data,
+    input  wire                   m_link_ack,
 
     // ------------------------------------------------------------------------
     // shape A, single-port SRAM
@@ -221,6 +234,10 @@ module smb_top #(
         (AW_B > `SMB_ADDR_MAX_W)) begin : g_bad_shape_b
       smb_error_shape_b_geometry_out_of_range u_error ();
     end
+    // The link timer also counts the 17 cycles of the fuse drain.
+    if ((LINK_LIMIT_W < 5) || (LINK_LIMIT_W > 24)) begin : g_bad_link_limit
+      smb_error_link_limit_out_of_range u_error ();
+    end
   endgenerate
 
   // ==========================================================================
@@ -264,17 +281,25 @@ module smb_top #(
   wire [         NAB*2-1:0] ra_col_used;
 
   // fuse controller status and settings
-  wire               fuse_busy;
-  wire               fuse_image;
-  wire               fuse_prog_done;
-  wire               fuse_verify_err;
-  wire [        7:0] fuse_words;
-  wire [        7:0] fuse_records;
-  wire               fuse_cmd_clear;
-  wire               fuse_cmd_apply;
-  wire               fuse_cmd_program;
-  wire [PULSE_W-1:0] fuse_cfg_pulse;
-  wire [RETRY_W-1:0] fuse_cfg_retry;
+  wire                         fuse_busy;
+  wire                         fuse_image;
+  wire                         fuse_prog_done;
+  wire                         fuse_verify_err;
+  wire                         fuse_link_err;
+  wire [      `SMB_PERR_W-1:0] fuse_prog_err;
+  wire [`SMB_FUSE_WORDS_W-1:0] fuse_words;
+  wire [                  7:0] fuse_records;
+  wire [                  7:0] fuse_frames;
+  wire [                  2:0] fuse_attempts;
+  wire                         fuse_waiting;
+  wire                         fuse_locked;
+  wire                         fuse_pending;
+  wire                         fuse_cmd_clear;
+  wire                         fuse_cmd_apply;
+  wire                         fuse_cmd_program;
+  wire [          PULSE_W-1:0] fuse_cfg_pulse;
+  wire [          RETRY_W-1:0] fuse_cfg_retry;
+  wire [                 15:0] fuse_cfg_tiles;
 
   // ==========================================================================
   // TAP and command crossing
@@ -1542,19 +1567,60 @@ module smb_top #(
   assign ra_final_busy = ra_busy_ctrl;
 
   // ==========================================================================
+  // Fuse link
+  // ==========================================================================
+  wire                   link_rx_valid;
+  wire [`SMB_LINK_W-1:0] link_rx_word;
+  wire                   link_rx_take;
+  wire                   link_rx_forward;
+  wire                   link_tx_valid;
+  wire [`SMB_LINK_W-1:0] link_tx_word;
+  wire                   link_tx_ready;
+
+  wire role_primary   = (fuse_role == `SMB_ROLE_PRIMARY);
+  wire role_secondary = (fuse_role == `SMB_ROLE_SECONDARY);
+
+  smb_fuse_link u_fuse_link (
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .rst_n_pin  (rst_n),
+      .bypass_en  (role_secondary),
+      .link_en    (role_primary | role_secondary),
+      .s_link_req (s_link_req),
+      .s_link_data(s_link_data),
+      .s_link_ack (s_link_ack),
+      .m_link_req (m_link_req),
+      .m_link_data(m_link_data),
+      .m_link_ack (m_link_ack),
+      .rx_valid   (link_rx_valid),
+      .rx_word    (link_rx_word),
+      .rx_take    (link_rx_take),
+      .rx_forward (link_rx_forward),
+      .tx_valid   (link_tx_valid),
+      .tx_word    (link_tx_word),
+      .tx_ready   (link_tx_ready)
+  );
+
+  // ==========================================================================
   // Fuse controller and repair register block
   // ==========================================================================
   smb_fuse_ctrl #(
-      .NUM_A(NUM_A),
-      .NUM_B(NUM_B)
+      .NUM_A       (NUM_A),
+      .NUM_B       (NUM_B),
+      .LINK_LIMIT_W(LINK_LIMIT_W)
   ) u_fuse_ctrl (
       .clk          (clk),
       .rst_n        (rst_n_sync),
+      .fuse_role    (fuse_role),
+      .tile_id      (tile_id),
       .cmd_clear    (fuse_cmd_clear),
       .cmd_apply    (fuse_cmd_apply),
       .cmd_program  (fuse_cmd_program),
       .cfg_pulse    (fuse_cfg_pulse),
       .cfg_retry    (fuse_cfg_retry),
+      .cfg_tiles    (fuse_cfg_tiles),
+      .run_active   (run_busy),
+      .ra_allocating(|ra_busy),
       .chain_shift  (chain_shift),
       .chain_capture(chain_capture),
       .chain_update (chain_update),
@@ -1565,8 +1631,15 @@ module smb_top #(
       .image        (fuse_image),
       .prog_done    (fuse_prog_done),
       .verify_err   (fuse_verify_err),
+      .link_err     (fuse_link_err),
+      .prog_err     (fuse_prog_err),
       .words        (fuse_words),
       .records      (fuse_records),
+      .frames       (fuse_frames),
+      .attempts     (fuse_attempts),
+      .waiting      (fuse_waiting),
+      .locked       (fuse_locked),
+      .pending      (fuse_pending),
       .repair_ready (repair_ready),
       .repair_error (repair_error),
       .m_fuse_addr  (m_fuse_addr),
@@ -1574,7 +1647,14 @@ module smb_top #(
       .m_fuse_rdata (m_fuse_rdata),
       .m_fuse_rvalid(m_fuse_rvalid),
       .m_fuse_prog  (m_fuse_prog),
-      .m_fuse_wdata (m_fuse_wdata)
+      .m_fuse_wdata (m_fuse_wdata),
+      .rx_valid     (link_rx_valid),
+      .rx_word      (link_rx_word),
+      .rx_take      (link_rx_take),
+      .rx_forward   (link_rx_forward),
+      .tx_valid     (link_tx_valid),
+      .tx_word      (link_tx_word),
+      .tx_ready     (link_tx_ready)
   );
 
   smb_repair_regs #(
@@ -1601,18 +1681,27 @@ module smb_top #(
       .ra_col_bad     (ra_col_bad),
       .rep_row_en     (ra_row_used),
       .rep_col_en     (ra_col_used),
+      .fuse_role      (fuse_role),
       .fuse_busy      (fuse_busy),
       .fuse_image     (fuse_image),
       .fuse_boot_err  (repair_error),
+      .fuse_link_err  (fuse_link_err),
       .fuse_prog_done (fuse_prog_done),
       .fuse_verify_err(fuse_verify_err),
+      .fuse_prog_err  (fuse_prog_err),
       .fuse_words     (fuse_words),
       .fuse_records   (fuse_records),
+      .fuse_frames    (fuse_frames),
+      .fuse_attempts  (fuse_attempts),
+      .fuse_waiting   (fuse_waiting),
+      .fuse_locked    (fuse_locked),
+      .fuse_pending   (fuse_pending),
       .cmd_clear      (fuse_cmd_clear),
       .cmd_apply      (fuse_cmd_apply),
       .cmd_program    (fuse_cmd_program),
       .cfg_pulse      (fuse_cfg_pulse),
-      .cfg_retry      (fuse_cfg_retry)
+      .cfg_retry      (fuse_cfg_retry),
+      .cfg_tiles      (fuse_cfg_tiles)
   );
 
   // ==========================================================================

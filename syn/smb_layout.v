@@ -60,6 +60,18 @@ module smb_layout #(
     output wire [                             31:0] m_fuse_wdata,
 
     // ------------------------------------------------------------------------
+    // fuse link
+    // ------------------------------------------------------------------------
+    input  wire [`SMB_ROLE_W-1:0] fuse_role,
+    input  wire [`SMB_TILE_W-1:0] tile_id,
+    input  wire                   s_link_req,
+    input  wire [`SMB_LINK_W-1:0] s_link_data,
+    output wire                   s_link_ack,
+    output wire                   m_link_req,
+    output wire [`SMB_LINK_W-1:0] m_link_data,
+    input  wire                   m_link_ack,
+
+    // ------------------------------------------------------------------------
     // shape A, functional side and repair
     // ------------------------------------------------------------------------
     input  wire [                                  NUM_A-1:0] s_func_a_ce,
@@ -172,6 +184,14 @@ module smb_layout #(
       .m_fuse_rvalid     (m_fuse_rvalid),
       .m_fuse_prog       (m_fuse_prog),
       .m_fuse_wdata      (m_fuse_wdata),
+      .fuse_role         (fuse_role),
+      .tile_id           (tile_id),
+      .s_link_req        (s_link_req),
+      .s_link_data       (s_link_data),
+      .s_link_ack        (s_link_ack),
+      .m_link_req        (m_link_req),
+      .m_link_data       (m_link_data),
+      .m_link_ack        (m_link_ack),
       .s_func_a_ce       (s_func_a_ce),
       .s_func_a_we       (s_func_a_we),
       .s_func_a_wmask    (s_func_a_wmask),

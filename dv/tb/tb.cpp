@@ -157,6 +157,13 @@ Tb::Tb(const TbOptions& options) : options_(options), rng_(mix_seed(options.seed
     fuse_ = std::make_shared<FuseModel>(*this);
     add_agent(fuse_);
 
+    // every test runs a standalone tile, so the link inputs are idle
+    top_->fuse_role = 0;
+    top_->tile_id = 0;
+    top_->s_link_req = 0;
+    top_->s_link_data = 0;
+    top_->m_link_ack = 0;
+
     rst_n_pin_ = false;
     top_->clk = 0;
     drive_inputs();
