@@ -1,22 +1,17 @@
 // ============================================================================
-// smb_fuse_ctrl.v : fuse boot load, programming and repair chain control
+// smb_fuse_ctrl.v : fuse boot load, programming and image broadcast
 // ============================================================================
 `include "smb_defs.vh"
 
 module smb_fuse_ctrl #(
-    parameter NUM_A = `SMB_FULL_NUM_A,
+    parameter NUM_A        = `SMB_FULL_NUM_A,
     parameter NUM_B        = `SMB_FULL_NUM_B,
-    /* verilator lint_off UNUSEDPARAM */
     parameter LINK_LIMIT_W = `SMB_LINK_LIMIT_W_TILE
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input wire                   clk,
     input wire                   rst_n,
-    // the ring sequences are not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`SMB_ROLE_W-1:0] fuse_role,
     input wire [`SMB_TILE_W-1:0] tile_id,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // commands from the repair register block, one-cycle pulses
     input wire                         cmd_clear,
@@ -24,11 +19,11 @@ module smb_fuse_ctrl #(
     input wire                         cmd_program,
     input wire [`SMB_FUSE_PULSE_W-1:0] cfg_pulse,
     input wire [`SMB_FUSE_RETRY_W-1:0] cfg_retry,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [                 15:0] cfg_tiles,
-    input wire                         run_active,
-    input wire                         ra_allocating,
-    /* verilator lint_on UNUSEDSIGNAL */
+
+    // what keeps a secondary from answering a poll ready
+    input wire run_active,
+    input wire ra_allocating,
 
     // repair chain and RA slices
     output wire chain_shift,
@@ -64,17 +59,13 @@ module smb_fuse_ctrl #(
     output wire [`SMB_FUSE_DATA_W-1:0] m_fuse_wdata,
 
     // fuse link
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                   rx_valid,
     input  wire [`SMB_LINK_W-1:0] rx_word,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                   rx_take,
     output wire                   rx_forward,
     output wire                   tx_valid,
     output wire [`SMB_LINK_W-1:0] tx_word,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                   tx_ready
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // ==========================================================================
@@ -83,25 +74,18 @@ module smb_fuse_ctrl #(
   localparam NAB     = NUM_A + NUM_B;
   localparam FA_W    = `SMB_FUSE_ADDR_W;
   localparam FD_W    = `SMB_FUSE_DATA_W;
-  localparam PULSE_W = `SMB_FUSE_PULSE_W;
-  localparam RETRY_W = `SMB_FUSE_RETRY_W;
   localparam INST_W  = `SMB_INST_W;
-  localparam COUNT_W = 8;
-  localparam TIMER_W = PULSE_W;
+  localparam TILE_W  = `SMB_TILE_W;
+  localparam LINK_W  = `SMB_LINK_W;
+  localparam COUNT_W = `SMB_FHDR_COUNT_W;
+  localparam WORDS_W = `SMB_FUSE_WORDS_W;
+  localparam KEY_W   = TILE_W + INST_W;
+  localparam TIMER_W = LINK_LIMIT_W;
 
   localparam SR_A = `SMB_A_SPARE_ROWS;
   localparam SR_B = `SMB_B_SPARE_ROWS;
   localparam SC_A = `SMB_A_SPARE_IO;
   localparam SC_B = `SMB_B_SPARE_IO;
-  localparam RB_A = `SMB_A_ROW_BITS;
-  localparam RB_B = `SMB_B_ROW_BITS;
-  localparam IW_A = `SMB_A_IO_IDX_W;
-  localparam IW_B = `SMB_B_IO_IDX_W;
-
-  localparam SEG_A_W   = `SMB_A_SEG_W;
-  localparam SEG_B_W   = `SMB_B_SEG_W;
-  localparam SEG_W     = (SEG_A_W > SEG_B_W) ? SEG_A_W : SEG_B_W;
-  localparam SEG_CNT_W = 6;
 
   localparam ROW_W = `SMB_FREC_ROW_W;
   localparam COL_W = `SMB_FREC_COL_W;
@@ -109,8 +93,6 @@ module smb_fuse_ctrl #(
   // The array may still answer a read issued before a reset, so the first
   // read waits out the longest read latency.
   localparam [TIMER_W-1:0] DRAIN_LAST = 16;
-  // a response registered in cycle r + 65 left the pins within 64 cycles
-  localparam [TIMER_W-1:0] READ_EXPIRED = `SMB_FUSE_READ_TIMEOUT + 1;
 
   localparam [FD_W-1:0] CHECK_SEED = `SMB_FUSE_CHECK_SEED;
 
@@ -119,6 +101,7 @@ module smb_fuse_ctrl #(
   localparam [FD_W-1:0] INST_MASK = (1 << INST_W) - 1;
   localparam [FD_W-1:0] COL_MASK  = (1 << COL_W) - 1;
   localparam [FD_W-1:0] ROW_MASK  = (1 << ROW_W) - 1;
+  localparam [FD_W-1:0] TILE_MASK = ((1 << TILE_W) - 1) << `SMB_FREC_TILE_LO;
   localparam [FD_W-1:0] COLS_USED = (COL_MASK << `SMB_FREC_COL0_LO) | (COL_MASK << `SMB_FREC_COL1_LO);
   localparam [FD_W-1:0] USED0_A   = INST_MASK | COLS_USED |
                                     (((1 << SR_A) - 1) << `SMB_FREC_ROW_EN_LO) |
@@ -130,9 +113,6 @@ module smb_fuse_ctrl #(
                                     ((SR_A > 1) ? (ROW_MASK << `SMB_FREC_ROW1_LO) : 0);
   localparam [FD_W-1:0] USED1_B   = (ROW_MASK << `SMB_FREC_ROW0_LO) |
                                     ((SR_B > 1) ? (ROW_MASK << `SMB_FREC_ROW1_LO) : 0);
-
-  localparam [SEG_CNT_W-1:0] SEG_A_LAST = SEG_A_W - 1;
-  localparam [SEG_CNT_W-1:0] SEG_B_LAST = SEG_B_W - 1;
 
   localparam LAST_A_INDEX = NUM_A - 1;
 
@@ -152,9 +132,10 @@ module smb_fuse_ctrl #(
   localparam [STATE_W-1:0] ST_CAPTURE   = 4'd7;
   localparam [STATE_W-1:0] ST_P_INST    = 4'd8;
   localparam [STATE_W-1:0] ST_P_REC     = 4'd9;
-  localparam [STATE_W-1:0] ST_W_SETUP   = 4'd10;
-  localparam [STATE_W-1:0] ST_W_PULSE   = 4'd11;
-  localparam [STATE_W-1:0] ST_W_HOLD    = 4'd12;
+  localparam [STATE_W-1:0] ST_WRITE     = 4'd10;
+  localparam [STATE_W-1:0] ST_RING      = 4'd11;
+  localparam [STATE_W-1:0] ST_SEND      = 4'd12;
+  localparam [STATE_W-1:0] ST_LOCKED    = 4'd13;
 
   // what a read or a programmed word is for
   localparam STEP_W                   = 3;
@@ -168,96 +149,20 @@ module smb_fuse_ctrl #(
   localparam [MODE_W-1:0] MODE_APPLY   = 2'd1;
   localparam [MODE_W-1:0] MODE_PROGRAM = 2'd2;
 
-  // ==========================================================================
-  // Segment and record conversion
-  // ==========================================================================
-  function [SEG_W-1:0] record_to_seg;
-    input is_a;
-    // The instance number and the zero fields were checked as the record
-    // was read, so only the repair fields are taken here.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input [FD_W-1:0] word0;
-    input [FD_W-1:0] word1;
-    /* verilator lint_on UNUSEDSIGNAL */
-    reg [1:0] row_en;
-    reg [1:0] col_en;
-    begin
-      row_en = word0[`SMB_FREC_ROW_EN_HI:`SMB_FREC_ROW_EN_LO];
-      col_en = word0[`SMB_FREC_COL_EN_HI:`SMB_FREC_COL_EN_LO];
-      record_to_seg = {SEG_W{1'b0}};
-      if (is_a) begin
-        record_to_seg[SEG_A_W-1:0] = {
-          word0[`SMB_FREC_COL1_LO+:IW_A],
-          word0[`SMB_FREC_COL0_LO+:IW_A],
-          col_en[SC_A-1:0],
-          word1[`SMB_FREC_ROW1_LO+:RB_A],
-          word1[`SMB_FREC_ROW0_LO+:RB_A],
-          row_en
-        };
-      end else begin
-        record_to_seg[SEG_B_W-1:0] = {
-          word0[`SMB_FREC_COL1_LO+:IW_B],
-          word0[`SMB_FREC_COL0_LO+:IW_B],
-          col_en[SC_B-1:0],
-          word1[`SMB_FREC_ROW0_LO+:RB_B],
-          row_en[SR_B-1:0]
-        };
-      end
-    end
-  endfunction
-
-  // A collected segment sits at the top of the register, low bit first.
-  function [2*FD_W:0] seg_to_record;
-    input is_a;
-    input [INST_W-1:0] inst;
-    input [SEG_W-1:0] seg;
-    reg [SEG_A_W-1:0] seg_a;
-    reg [SEG_B_W-1:0] seg_b;
-    reg [        1:0] row_en;
-    reg [        1:0] col_en;
-    reg [  ROW_W-1:0] row0;
-    reg [  ROW_W-1:0] row1;
-    reg [  COL_W-1:0] col0;
-    reg [  COL_W-1:0] col1;
-    reg [   FD_W-1:0] word0;
-    reg [   FD_W-1:0] word1;
-    begin
-      seg_a  = seg[SEG_W-1-:SEG_A_W];
-      seg_b  = seg[SEG_W-1-:SEG_B_W];
-      row_en = 2'd0;
-      row0   = {ROW_W{1'b0}};
-      row1   = {ROW_W{1'b0}};
-      col0   = {COL_W{1'b0}};
-      col1   = {COL_W{1'b0}};
-      if (is_a) begin
-        {col1[IW_A-1:0], col0[IW_A-1:0], col_en, row1[RB_A-1:0], row0[RB_A-1:0], row_en} = seg_a;
-      end else begin
-        {col1[IW_B-1:0], col0[IW_B-1:0], col_en, row0[RB_B-1:0], row_en[SR_B-1:0]} = seg_b;
-      end
-      // entries with a clear enable are written as zero
-      row0 = row_en[0] ? row0 : {ROW_W{1'b0}};
-      row1 = row_en[1] ? row1 : {ROW_W{1'b0}};
-      col0 = col_en[0] ? col0 : {COL_W{1'b0}};
-      col1 = col_en[1] ? col1 : {COL_W{1'b0}};
-      word0 = {FD_W{1'b0}};
-      word0[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO] = inst;
-      word0[`SMB_FREC_ROW_EN_HI:`SMB_FREC_ROW_EN_LO] = row_en;
-      word0[`SMB_FREC_COL_EN_HI:`SMB_FREC_COL_EN_LO] = col_en;
-      word0[`SMB_FREC_COL0_LO+:COL_W] = col0;
-      word0[`SMB_FREC_COL1_LO+:COL_W] = col1;
-      word1 = {FD_W{1'b0}};
-      word1[`SMB_FREC_ROW0_LO+:ROW_W] = row0;
-      word1[`SMB_FREC_ROW1_LO+:ROW_W] = row1;
-      seg_to_record = {(|row_en) | (|col_en), word1, word0};
-    end
-  endfunction
-
   function [FD_W-1:0] header_word;
     input [COUNT_W-1:0] count;
     begin
-      header_word = {`SMB_FUSE_MAGIC, 8'd0, count};
+      header_word = {`SMB_FUSE_MAGIC, 7'd0, count};
     end
   endfunction
+
+  // ==========================================================================
+  // Role
+  // ==========================================================================
+  wire              primary   = (fuse_role == `SMB_ROLE_PRIMARY);
+  wire              secondary = (fuse_role == `SMB_ROLE_SECONDARY);
+  wire              multi     = primary | secondary;
+  wire [TILE_W-1:0] own_tile  = multi ? tile_id : {TILE_W{1'b0}};
 
   // ==========================================================================
   // Registers
@@ -270,28 +175,8 @@ module smb_fuse_ctrl #(
   reg [ STEP_W-1:0] step_next;
   reg [TIMER_W-1:0] timer_reg;
   reg [TIMER_W-1:0] timer_next;
-  reg [RETRY_W-1:0] retry_reg;
-  reg [RETRY_W-1:0] retry_next;
-
-  // fuse pins
-  reg [FA_W-1:0] addr_reg;
-  reg [FA_W-1:0] addr_next;
-  reg [FD_W-1:0] wdata_reg;
-  reg [FD_W-1:0] wdata_next;
-  reg            rd_reg;
-  reg            rd_next;
-  reg            prog_reg;
-  reg            prog_next;
-  reg            rvalid_reg;
-  reg [FD_W-1:0] rdata_reg;
-
-  // chain walk
-  reg [   INST_W-1:0] inst_reg;
-  reg [   INST_W-1:0] inst_next;
-  reg [SEG_CNT_W-1:0] bits_reg;
-  reg [SEG_CNT_W-1:0] bits_next;
-  reg [    SEG_W-1:0] seg_reg;
-  reg [    SEG_W-1:0] seg_next;
+  reg               counting_reg;
+  reg               counting_next;
 
   // image
   reg [COUNT_W-1:0] count_reg;
@@ -306,6 +191,10 @@ module smb_fuse_ctrl #(
   reg [   FD_W-1:0] rec1_next;
   reg [   FD_W-1:0] check_reg;
   reg [   FD_W-1:0] check_next;
+  reg [  KEY_W-1:0] key_reg;
+  reg [  KEY_W-1:0] key_next;
+  reg [        7:0] applied_reg;
+  reg [        7:0] applied_next;
 
   // status
   reg               ready_reg;
@@ -318,61 +207,126 @@ module smb_fuse_ctrl #(
   reg               prog_done_next;
   reg               verify_err_reg;
   reg               verify_err_next;
-  reg [COUNT_W-1:0] words_reg;
-  reg [COUNT_W-1:0] words_next;
-  reg [COUNT_W-1:0] records_reg;
-  reg [COUNT_W-1:0] records_next;
+  reg [WORDS_W-1:0] words_reg;
+  reg [WORDS_W-1:0] words_next;
+  reg [        7:0] records_reg;
+  reg [        7:0] records_next;
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+  // array
+  wire            read_done;
+  wire            read_expired;
+  wire [FD_W-1:0] read_data;
+  wire            write_done;
+  wire            write_failed;
+  wire [FA_W-1:0] array_addr;
+  reg             fetch;
+  reg             write;
+  reg  [FA_W-1:0] start_addr;
+  reg  [FD_W-1:0] start_data;
+
+  // chain walk
+  wire [INST_W-1:0] inst;
+  wire              at_end;
+  wire              last_bit;
+  wire              used;
+  wire [  FD_W-1:0] walk_word0;
+  wire [  FD_W-1:0] walk_word1;
+  reg               walk_restart;
+  reg               walk_advance;
+  reg               walk_begin;
+  reg               walk_fill;
+  reg               walk_apply;
+
+  // primary side of the ring
+  wire              ring_read;
+  wire              ring_write;
+  wire [  FA_W-1:0] ring_addr;
+  wire [  FD_W-1:0] ring_data;
+  wire              ring_restart;
+  wire              ring_want;
+  wire              ring_own;
+  wire              ring_done;
+  wire              ring_success;
+  wire              ring_take;
+  wire              ring_tx_valid;
+  wire [LINK_W-1:0] ring_tx_word;
+  wire [       7:0] ring_frames;
+  reg               ring_bcast;
+  reg               ring_poll;
+  reg               ring_collect;
+  reg               ring_release;
+
+  // secondary side
+  wire              link_start;
+  wire              link_frame;
+  wire              link_restart;
+  wire              poll_held;
+  wire              poll_start;
+  wire              collect_start;
+  wire              send_ready;
+  wire              last_attempt;
+  wire              second_take;
+  wire              second_tx_valid;
+  wire [LINK_W-1:0] second_tx_word;
+  wire [       7:0] second_frames;
+  reg               count_done;
+  reg               collect_done;
+  reg               load_fail;
 
   // ==========================================================================
   // Decode
   // ==========================================================================
-  wire                 inst_is_a = (inst_reg <= LAST_A);
-  wire [SEG_CNT_W-1:0] seg_last  = inst_is_a ? SEG_A_LAST : SEG_B_LAST;
+  // A secondary takes its image words from the link, everyone else from the
+  // array.
+  wire [FD_W-1:0] word      = secondary ? rx_word[FD_W-1:0] : read_data;
+  wire            word_done = secondary ? (link_start | link_frame) : read_done;
+  wire            invalid   = link_start & (rx_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO] ==
+                                            `SMB_LINK_CTRL);
 
   wire [INST_W-1:0] rec_inst  = rec0_reg[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
+  wire [TILE_W-1:0] rec_tile  = rec0_reg[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO];
   wire              rec_is_a  = (rec_inst <= LAST_A);
-  wire [INST_W-1:0] read_inst = rdata_reg[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
-  wire              read_is_a = (read_inst <= LAST_A);
+  wire [INST_W-1:0] word_inst = word[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
+  wire [ KEY_W-1:0] word_key  = {word[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO], word_inst};
+  wire              word_is_a = (word_inst <= LAST_A);
+  wire [  FD_W-1:0] used0     = (word_is_a ? USED0_A : USED0_B) | (multi ? TILE_MASK : {FD_W{1'b0}});
 
-  wire header_ok = (rdata_reg[31:16] == `SMB_FUSE_MAGIC) & (rdata_reg[15:8] == 8'd0) &
-                   (rdata_reg[COUNT_W-1:0] <= MAX_RECORDS);
-  wire rec0_ok = (read_inst < END_AB) & ~|(rdata_reg & ~(read_is_a ? USED0_A : USED0_B));
-  wire rec1_ok = ~|(rdata_reg & ~(rec_is_a ? USED1_A : USED1_B));
+  // A ring image may hold up to 511 records, a standalone one NUM_A + NUM_B.
+  wire header_ok = (word[31:16] == `SMB_FUSE_MAGIC) & (word[15:COUNT_W] == 0) &
+                   (multi | (word[COUNT_W-1:0] <= MAX_RECORDS));
+  wire ascending = ~multi | (index_reg == {COUNT_W{1'b0}}) | (word_key > key_reg);
+  wire rec0_ok   = (word_inst < END_AB) & ~|(word & ~used0) & ascending;
+  wire rec1_ok   = ~|(word & ~(rec_is_a ? USED1_A : USED1_B));
 
-  wire read_done    = (timer_reg != {TIMER_W{1'b0}}) & rvalid_reg;
-  wire read_expired = (timer_reg == READ_EXPIRED) & ~rvalid_reg;
-  wire readback_ok  = read_done & (rdata_reg == wdata_reg);
+  wire [FD_W-1:0] header   = header_word(index_reg);
+  wire [FA_W-1:0] rec_addr = {index_reg, 1'b1};
 
-  wire [SEG_W-1:0] record_seg = record_to_seg(inst_is_a, rec0_reg, rec1_reg);
-  wire [ FD_W-1:0] header     = header_word(index_reg);
-  wire [ 2*FD_W:0] collected  = seg_to_record(inst_is_a, inst_reg, seg_reg);
-  wire             collected_used = collected[2*FD_W];
-
-  // first and second word of record j
-  wire [FA_W-1:0] rec_addr = {{(FA_W - COUNT_W - 1) {1'b0}}, index_reg, 1'b1};
+  wire timer_expired = &timer_reg;
+  wire loading       = secondary & (mode_reg == MODE_BOOT) &
+                       ((state_reg == ST_READ_WAIT) | (state_reg == ST_INST) | (state_reg == ST_SHIFT));
+  wire can_lock      = (state_reg == ST_IDLE) & ~cmd_apply & ~run_active & ~ra_allocating;
 
   // ==========================================================================
   // Sequence
   // ==========================================================================
   always @(*) begin : walk
+    reg reject;
+
     state_next      = state_reg;
     mode_next       = mode_reg;
     step_next       = step_reg;
-    timer_next      = timer_reg;
-    retry_next      = retry_reg;
-    addr_next       = addr_reg;
-    wdata_next      = wdata_reg;
-    rd_next         = 1'b0;
-    prog_next       = 1'b0;
-    inst_next       = inst_reg;
-    bits_next       = bits_reg;
-    seg_next        = seg_reg;
+    counting_next   = counting_reg;
     count_next      = count_reg;
     index_next      = index_reg;
     rec_valid_next  = rec_valid_reg;
     rec0_next       = rec0_reg;
     rec1_next       = rec1_reg;
     check_next      = check_reg;
+    key_next        = key_reg;
+    applied_next    = applied_reg;
     ready_next      = ready_reg;
     error_next      = error_reg;
     image_next      = image_reg;
@@ -380,119 +334,102 @@ module smb_fuse_ctrl #(
     verify_err_next = verify_err_reg;
     words_next      = words_reg;
     records_next    = records_reg;
+    fetch           = 1'b0;
+    write           = 1'b0;
+    start_addr      = {FA_W{1'b0}};
+    start_data      = {FD_W{1'b0}};
+    walk_restart    = 1'b0;
+    walk_advance    = 1'b0;
+    walk_begin      = 1'b0;
+    walk_fill       = 1'b0;
+    walk_apply      = 1'b0;
+    ring_bcast      = 1'b0;
+    ring_poll       = 1'b0;
+    ring_collect    = 1'b0;
+    ring_release    = 1'b0;
+    count_done      = 1'b0;
+    collect_done    = 1'b0;
+    load_fail       = 1'b0;
+    reject          = 1'b0;
 
     case (state_reg)
       // ----------------------------------------------------------------------
       // boot load
       // ----------------------------------------------------------------------
       ST_DRAIN: begin
-        timer_next = timer_reg + 1'b1;
-        if (timer_reg == DRAIN_LAST) begin
+        if (secondary) begin
           state_next = ST_READ_WAIT;
           step_next  = STEP_HEADER;
-          addr_next  = {FA_W{1'b0}};
-          rd_next    = 1'b1;
-          timer_next = {TIMER_W{1'b0}};
+        end else if (timer_reg == DRAIN_LAST) begin
+          state_next = ST_READ_WAIT;
+          step_next  = STEP_HEADER;
+          fetch      = 1'b1;
         end
       end
 
       ST_READ_WAIT: begin
-        timer_next = timer_reg + 1'b1;
-        if (mode_reg == MODE_PROGRAM) begin
-          if (readback_ok) begin
-            words_next = words_reg + 1'b1;
-            retry_next = cfg_retry;
-            case (step_reg)
-              STEP_REC0: begin
-                state_next = ST_W_SETUP;
-                step_next  = STEP_REC1;
-                addr_next  = addr_reg + 1'b1;
-                wdata_next = rec1_reg;
-              end
-              STEP_REC1: begin
-                state_next = ST_P_INST;
-                index_next = index_reg + 1'b1;
-                inst_next  = inst_reg + 1'b1;
-              end
-              STEP_CHECK: begin
-                state_next = ST_W_SETUP;
-                step_next  = STEP_HEADER;
-                addr_next  = {FA_W{1'b0}};
-                wdata_next = header;
-              end
-              default: begin
-                state_next     = ST_IDLE;
-                prog_done_next = 1'b1;
-              end
-            endcase
-          end else if (read_done | read_expired) begin
-            // A word that reads back wrong is programmed again until the
-            // retries run out, and the header is then never written.
-            if (retry_reg != {RETRY_W{1'b0}}) begin
-              state_next = ST_W_SETUP;
-              retry_next = retry_reg - 1'b1;
-            end else begin
-              state_next      = ST_IDLE;
-              verify_err_next = 1'b1;
-            end
-          end
-        end else if (read_expired) begin
+        if (read_expired) begin
           state_next = ST_CLEAR;
           error_next = 1'b1;
           if (step_reg == STEP_HEADER) begin
             image_next = 1'b1;
           end
-        end else if (read_done) begin
+        end else if (link_restart) begin
+          step_next = STEP_HEADER;
+        end else if (word_done) begin
           case (step_reg)
             STEP_HEADER: begin
-              if (rdata_reg == {FD_W{1'b0}}) begin
-                state_next = ST_CLEAR;
-              end else if (!header_ok) begin
+              if (invalid) begin
                 state_next = ST_CLEAR;
                 image_next = 1'b1;
                 error_next = 1'b1;
+              end else if (word == {FD_W{1'b0}}) begin
+                state_next = ST_CLEAR;
+                image_next = 1'b0;
+              end else if (!header_ok) begin
+                reject     = 1'b1;
+                image_next = 1'b1;
               end else begin
                 state_next     = ST_INST;
                 image_next     = 1'b1;
-                count_next     = rdata_reg[COUNT_W-1:0];
+                count_next     = word[COUNT_W-1:0];
                 index_next     = {COUNT_W{1'b0}};
-                inst_next      = {INST_W{1'b0}};
+                walk_restart   = 1'b1;
                 rec_valid_next = 1'b0;
-                check_next     = CHECK_SEED ^ rdata_reg;
+                applied_next   = 8'd0;
+                check_next     = CHECK_SEED ^ word;
               end
             end
             STEP_REC0: begin
               if (!rec0_ok) begin
-                state_next = ST_CLEAR;
-                error_next = 1'b1;
+                reject = 1'b1;
               end else begin
                 step_next  = STEP_REC1;
-                addr_next  = addr_reg + 1'b1;
-                rd_next    = 1'b1;
-                timer_next = {TIMER_W{1'b0}};
-                rec0_next  = rdata_reg;
-                check_next = check_reg ^ rdata_reg;
+                fetch      = 1'b1;
+                start_addr = array_addr + 1'b1;
+                rec0_next  = word;
+                key_next   = word_key;
+                check_next = check_reg ^ word;
               end
             end
+            // records of other tiles are read and checked, then dropped
             STEP_REC1: begin
               if (!rec1_ok) begin
-                state_next = ST_CLEAR;
-                error_next = 1'b1;
+                reject = 1'b1;
               end else begin
                 state_next     = ST_INST;
-                rec1_next      = rdata_reg;
-                rec_valid_next = 1'b1;
+                rec1_next      = word;
+                rec_valid_next = (rec_tile == own_tile);
                 index_next     = index_reg + 1'b1;
-                check_next     = check_reg ^ rdata_reg;
+                check_next     = check_reg ^ word;
               end
             end
             default: begin
-              if (rdata_reg == check_reg) begin
+              if (word == check_reg) begin
                 state_next   = ST_UPDATE;
-                records_next = count_reg;
+                records_next = applied_reg;
               end else begin
-                state_next = ST_CLEAR;
-                error_next = 1'b1;
+                reject = 1'b1;
               end
             end
           endcase
@@ -502,50 +439,46 @@ module smb_fuse_ctrl #(
       // Every instance takes its record when the next record names it and
       // zeros otherwise. A record behind the walk broke the ascending order.
       ST_INST: begin
-        if (inst_reg == END_AB) begin
-          if (rec_valid_reg || (index_reg != count_reg)) begin
-            state_next = ST_CLEAR;
-            error_next = 1'b1;
+        if (at_end) begin
+          if (rec_valid_reg || (!multi && (index_reg != count_reg))) begin
+            reject = 1'b1;
+          end else if (index_reg != count_reg) begin
+            state_next = ST_READ_WAIT;
+            step_next  = STEP_REC0;
+            fetch      = 1'b1;
+            start_addr = rec_addr;
           end else begin
             state_next = ST_READ_WAIT;
             step_next  = STEP_CHECK;
-            addr_next  = {{(FA_W - COUNT_W - 1) {1'b0}}, count_reg, 1'b1};
-            rd_next    = 1'b1;
-            timer_next = {TIMER_W{1'b0}};
+            fetch      = 1'b1;
+            start_addr = rec_addr;
           end
         end else if (!rec_valid_reg && (index_reg != count_reg)) begin
           state_next = ST_READ_WAIT;
           step_next  = STEP_REC0;
-          addr_next  = rec_addr;
-          rd_next    = 1'b1;
-          timer_next = {TIMER_W{1'b0}};
-        end else if (rec_valid_reg && (rec_inst < inst_reg)) begin
-          state_next = ST_CLEAR;
-          error_next = 1'b1;
+          fetch      = 1'b1;
+          start_addr = rec_addr;
+        end else if (rec_valid_reg && (rec_inst < inst)) begin
+          reject = 1'b1;
         end else begin
           state_next = ST_SHIFT;
-          bits_next  = seg_last;
-          seg_next   = {SEG_W{1'b0}};
-          if (rec_valid_reg && (rec_inst == inst_reg)) begin
-            seg_next       = record_seg;
+          walk_begin = 1'b1;
+          walk_fill  = 1'b1;
+          if (rec_valid_reg && (rec_inst == inst)) begin
+            walk_apply     = 1'b1;
             rec_valid_next = 1'b0;
+            applied_next   = applied_reg + 1'b1;
           end
         end
       end
 
       ST_SHIFT: begin
-        bits_next = bits_reg - 1'b1;
-        if (mode_reg == MODE_PROGRAM) begin
-          seg_next = {chain_out, seg_reg[SEG_W-1:1]};
-        end else begin
-          seg_next = {1'b0, seg_reg[SEG_W-1:1]};
-        end
-        if (bits_reg == {SEG_CNT_W{1'b0}}) begin
+        if (last_bit) begin
           if (mode_reg == MODE_PROGRAM) begin
             state_next = ST_P_REC;
           end else begin
-            state_next = ST_INST;
-            inst_next  = inst_reg + 1'b1;
+            state_next   = ST_INST;
+            walk_advance = 1'b1;
           end
         end
       end
@@ -554,9 +487,14 @@ module smb_fuse_ctrl #(
         state_next = ST_CLEAR;
       end
 
+      // After its boot load the primary sends its image round the ring.
       ST_CLEAR: begin
         state_next = ST_IDLE;
         ready_next = 1'b1;
+        if (primary && (mode_reg == MODE_BOOT)) begin
+          state_next = ST_RING;
+          ring_bcast = 1'b1;
+        end
       end
 
       // ----------------------------------------------------------------------
@@ -566,13 +504,21 @@ module smb_fuse_ctrl #(
         if (cmd_program) begin
           state_next      = ST_CAPTURE;
           mode_next       = MODE_PROGRAM;
-          image_next      = 1'b1;
+          counting_next   = primary;
+          image_next      = image_reg | ~primary;
           prog_done_next  = 1'b0;
           verify_err_next = 1'b0;
-          words_next      = {COUNT_W{1'b0}};
+          words_next      = {WORDS_W{1'b0}};
         end else if (cmd_apply) begin
           state_next = ST_CAPTURE;
           mode_next  = MODE_APPLY;
+        end else if (poll_start) begin
+          state_next    = ST_CAPTURE;
+          mode_next     = MODE_PROGRAM;
+          counting_next = 1'b1;
+        end else if (ring_want) begin
+          state_next = ST_RING;
+          ring_bcast = 1'b1;
         end
       end
 
@@ -580,70 +526,173 @@ module smb_fuse_ctrl #(
         if (mode_reg == MODE_APPLY) begin
           state_next = ST_UPDATE;
         end else begin
-          state_next = ST_P_INST;
-          inst_next  = {INST_W{1'b0}};
-          index_next = {COUNT_W{1'b0}};
-          check_next = CHECK_SEED;
+          state_next   = ST_P_INST;
+          walk_restart = 1'b1;
+          index_next   = {COUNT_W{1'b0}};
+          check_next   = CHECK_SEED;
         end
       end
 
       // ----------------------------------------------------------------------
-      // programming: records, check word, header
+      // programming walk: count, program or send the records
       // ----------------------------------------------------------------------
       ST_P_INST: begin
-        retry_next = cfg_retry;
-        if (inst_reg == END_AB) begin
-          state_next = ST_W_SETUP;
-          step_next  = STEP_CHECK;
-          addr_next  = rec_addr;
-          wdata_next = check_reg ^ header;
-        end else begin
+        if (!at_end) begin
           state_next = ST_SHIFT;
-          bits_next  = seg_last;
+          walk_begin = 1'b1;
+        end else if (counting_reg) begin
+          counting_next = 1'b0;
+          if (secondary) begin
+            state_next = ST_LOCKED;
+            count_done = 1'b1;
+          end else begin
+            state_next = ST_RING;
+            ring_poll  = 1'b1;
+          end
+        end else if (secondary) begin
+          state_next   = ST_IDLE;
+          collect_done = 1'b1;
+        end else if (primary) begin
+          state_next   = ST_RING;
+          ring_collect = 1'b1;
+        end else begin
+          state_next = ST_WRITE;
+          step_next  = STEP_CHECK;
+          write      = 1'b1;
+          start_addr = rec_addr;
+          start_data = check_reg ^ header;
         end
       end
 
       ST_P_REC: begin
-        if (collected_used) begin
-          state_next = ST_W_SETUP;
+        if (!used) begin
+          state_next   = ST_P_INST;
+          walk_advance = 1'b1;
+        end else if (counting_reg) begin
+          state_next   = ST_P_INST;
+          walk_advance = 1'b1;
+          index_next   = index_reg + 1'b1;
+        end else if (secondary) begin
+          state_next = ST_SEND;
+        end else begin
+          state_next = ST_WRITE;
           step_next  = STEP_REC0;
-          addr_next  = rec_addr;
-          wdata_next = collected[FD_W-1:0];
-          rec1_next  = collected[2*FD_W-1:FD_W];
-          check_next = check_reg ^ collected[FD_W-1:0] ^ collected[2*FD_W-1:FD_W];
-        end else begin
-          state_next = ST_P_INST;
-          inst_next  = inst_reg + 1'b1;
+          write      = 1'b1;
+          start_addr = rec_addr;
+          start_data = walk_word0;
+          rec1_next  = walk_word1;
+          check_next = check_reg ^ walk_word0 ^ walk_word1;
         end
       end
 
-      // Address and data are set up one cycle ahead of the strobe and held
-      // one cycle after it.
-      ST_W_SETUP: begin
-        state_next = ST_W_PULSE;
-        prog_next  = 1'b1;
-        timer_next = {{(TIMER_W - 1) {1'b0}}, 1'b1};
-      end
-
-      ST_W_PULSE: begin
-        if (timer_reg == cfg_pulse) begin
-          state_next = ST_W_HOLD;
-        end else begin
-          prog_next  = 1'b1;
-          timer_next = timer_reg + 1'b1;
+      ST_WRITE: begin
+        if (write_done) begin
+          case (step_reg)
+            STEP_REC0: begin
+              step_next  = STEP_REC1;
+              write      = 1'b1;
+              start_addr = array_addr + 1'b1;
+              start_data = rec1_reg;
+            end
+            STEP_REC1: begin
+              state_next   = ST_P_INST;
+              index_next   = index_reg + 1'b1;
+              walk_advance = 1'b1;
+            end
+            STEP_CHECK: begin
+              step_next  = STEP_HEADER;
+              write      = 1'b1;
+              start_data = header;
+            end
+            default: begin
+              state_next     = ST_IDLE;
+              prog_done_next = 1'b1;
+            end
+          endcase
+        end else if (write_failed) begin
+          // The header is never written, and the primary releases the ring.
+          state_next   = primary ? ST_RING : ST_IDLE;
+          ring_release = primary;
         end
       end
 
-      ST_W_HOLD: begin
-        state_next = ST_READ_WAIT;
-        rd_next    = 1'b1;
-        timer_next = {TIMER_W{1'b0}};
+      // ----------------------------------------------------------------------
+      // ring
+      // ----------------------------------------------------------------------
+      ST_RING: begin
+        if (ring_own) begin
+          state_next   = ST_P_INST;
+          walk_restart = 1'b1;
+          index_next   = {COUNT_W{1'b0}};
+          check_next   = CHECK_SEED;
+        end else if (ring_done) begin
+          state_next     = ST_IDLE;
+          prog_done_next = ring_success;
+        end
+      end
+
+      ST_SEND: begin
+        if (send_ready) begin
+          state_next   = ST_P_INST;
+          walk_advance = 1'b1;
+        end
+      end
+
+      ST_LOCKED: begin
+        if (collect_start) begin
+          state_next   = ST_P_INST;
+          walk_restart = 1'b1;
+        end else if (!locked) begin
+          state_next = ST_IDLE;
+        end
       end
 
       default: begin
         state_next = ST_IDLE;
       end
     endcase
+
+    // A secondary that waits through the no-progress limit has failed too.
+    if (loading && timer_expired && !link_start && !link_frame) begin
+      reject = 1'b1;
+    end
+
+    // A failed check ends the boot load with an error, and a secondary tries
+    // again until its attempts run out.
+    if (reject) begin
+      load_fail = secondary;
+      if (secondary && !last_attempt) begin
+        state_next = ST_READ_WAIT;
+        step_next  = STEP_HEADER;
+      end else begin
+        state_next = ST_CLEAR;
+        error_next = 1'b1;
+      end
+    end
+
+    // array results, whoever started the word
+    if (write_done) begin
+      words_next = words_reg + 1'b1;
+    end
+    if (write_failed) begin
+      verify_err_next = 1'b1;
+    end
+    if (primary && (write || ring_write)) begin
+      image_next = 1'b1;
+    end
+  end
+
+  // The timer counts the drain after reset and the no-progress limit of the
+  // ring, and stops at the limit.
+  wire timer_restart = secondary ? (link_start | link_frame | load_fail) : ring_restart;
+
+  always @(*) begin : link_timer
+    timer_next = timer_reg;
+    if (timer_restart) begin
+      timer_next = {TIMER_W{1'b0}};
+    end else if (!timer_expired) begin
+      timer_next = timer_reg + 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -652,50 +701,36 @@ module smb_fuse_ctrl #(
       mode_reg       <= MODE_BOOT;
       step_reg       <= STEP_HEADER;
       timer_reg      <= {TIMER_W{1'b0}};
-      retry_reg      <= {RETRY_W{1'b0}};
-      addr_reg       <= {FA_W{1'b0}};
-      wdata_reg      <= {FD_W{1'b0}};
-      rd_reg         <= 1'b0;
-      prog_reg       <= 1'b0;
-      rvalid_reg     <= 1'b0;
-      rdata_reg      <= {FD_W{1'b0}};
-      inst_reg       <= {INST_W{1'b0}};
-      bits_reg       <= {SEG_CNT_W{1'b0}};
-      seg_reg        <= {SEG_W{1'b0}};
+      counting_reg   <= 1'b0;
       count_reg      <= {COUNT_W{1'b0}};
       index_reg      <= {COUNT_W{1'b0}};
       rec_valid_reg  <= 1'b0;
       rec0_reg       <= {FD_W{1'b0}};
       rec1_reg       <= {FD_W{1'b0}};
       check_reg      <= {FD_W{1'b0}};
+      key_reg        <= {KEY_W{1'b0}};
+      applied_reg    <= 8'd0;
       ready_reg      <= 1'b0;
       error_reg      <= 1'b0;
       image_reg      <= 1'b0;
       prog_done_reg  <= 1'b0;
       verify_err_reg <= 1'b0;
-      words_reg      <= {COUNT_W{1'b0}};
-      records_reg    <= {COUNT_W{1'b0}};
+      words_reg      <= {WORDS_W{1'b0}};
+      records_reg    <= 8'd0;
     end else begin
       state_reg      <= state_next;
       mode_reg       <= mode_next;
       step_reg       <= step_next;
       timer_reg      <= timer_next;
-      retry_reg      <= retry_next;
-      addr_reg       <= addr_next;
-      wdata_reg      <= wdata_next;
-      rd_reg         <= rd_next;
-      prog_reg       <= prog_next;
-      rvalid_reg     <= m_fuse_rvalid;
-      rdata_reg      <= m_fuse_rdata;
-      inst_reg       <= inst_next;
-      bits_reg       <= bits_next;
-      seg_reg        <= seg_next;
+      counting_reg   <= counting_next;
       count_reg      <= count_next;
       index_reg      <= index_next;
       rec_valid_reg  <= rec_valid_next;
       rec0_reg       <= rec0_next;
       rec1_reg       <= rec1_next;
       check_reg      <= check_next;
+      key_reg        <= key_next;
+      applied_reg    <= applied_next;
       ready_reg      <= ready_next;
       error_reg      <= error_next;
       image_reg      <= image_next;
@@ -707,40 +742,174 @@ module smb_fuse_ctrl #(
   end
 
   // ==========================================================================
-  // Outputs
+  // Array
+  // ==========================================================================
+  wire in_ring = (state_reg == ST_RING);
+
+  smb_fuse_array u_array (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_pulse    (cfg_pulse),
+      .cfg_retry    (cfg_retry),
+      .read_start   ((fetch & ~secondary) | ring_read),
+      .write_start  (write | ring_write),
+      .start_addr   (in_ring ? ring_addr : start_addr),
+      .start_data   (in_ring ? ring_data : start_data),
+      .read_done    (read_done),
+      .read_expired (read_expired),
+      .read_data    (read_data),
+      .write_done   (write_done),
+      .write_failed (write_failed),
+      .addr         (array_addr),
+      .m_fuse_addr  (m_fuse_addr),
+      .m_fuse_rd    (m_fuse_rd),
+      .m_fuse_rdata (m_fuse_rdata),
+      .m_fuse_rvalid(m_fuse_rvalid),
+      .m_fuse_prog  (m_fuse_prog),
+      .m_fuse_wdata (m_fuse_wdata)
+  );
+
+  // ==========================================================================
+  // Chain walk
   // ==========================================================================
   // A programming walk feeds the chain back into itself so the captured
   // results survive it.
+  smb_fuse_walk #(
+      .NUM_A(NUM_A),
+      .NUM_B(NUM_B)
+  ) u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .restart    (walk_restart),
+      .advance    (walk_advance),
+      .begin_shift(walk_begin),
+      .fill       (walk_fill),
+      .apply      (walk_apply),
+      .shift      (chain_shift),
+      .feedback   (mode_reg == MODE_PROGRAM),
+      .rec0       (rec0_reg),
+      .rec1       (rec1_reg),
+      .tile       (own_tile),
+      .chain_in   (chain_in),
+      .chain_out  (chain_out),
+      .inst       (inst),
+      .at_end     (at_end),
+      .last_bit   (last_bit),
+      .used       (used),
+      .out_word0  (walk_word0),
+      .out_word1  (walk_word1)
+  );
+
+  // ==========================================================================
+  // Ring, primary side
+  // ==========================================================================
+  smb_fuse_ring u_ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (primary),
+      .tile_id      (tile_id),
+      .cfg_tiles    (cfg_tiles),
+      .cmd_program  (cmd_program & (state_reg == ST_IDLE)),
+      .cmd_bcast    (ring_bcast),
+      .cmd_poll     (ring_poll),
+      .cmd_collect  (ring_collect),
+      .cmd_release  (ring_release),
+      .boot_invalid (error_reg),
+      .own_index    (index_reg),
+      .own_check    (check_reg),
+      .read_start   (ring_read),
+      .write_start  (ring_write),
+      .start_addr   (ring_addr),
+      .start_data   (ring_data),
+      .read_done    (read_done),
+      .read_expired (read_expired),
+      .read_data    (read_data),
+      .write_done   (write_done),
+      .write_failed (write_failed),
+      .timer_restart(ring_restart),
+      .timer_expired(timer_expired),
+      .rx_valid     (rx_valid),
+      .rx_word      (rx_word),
+      .rx_take      (ring_take),
+      .tx_valid     (ring_tx_valid),
+      .tx_word      (ring_tx_word),
+      .tx_ready     (tx_ready),
+      .bcast_want   (ring_want),
+      .own_go       (ring_own),
+      .done         (ring_done),
+      .success      (ring_success),
+      .pending      (pending),
+      .frames       (ring_frames),
+      .link_err     (link_err),
+      .prog_err     (prog_err)
+  );
+
+  // ==========================================================================
+  // Ring, secondary side
+  // ==========================================================================
+  smb_fuse_second u_second (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (secondary),
+      .tile_id      (tile_id),
+      .want_start   (secondary & (state_reg == ST_READ_WAIT) & (mode_reg == MODE_BOOT) &
+                     (step_reg == STEP_HEADER)),
+      .want_frame   (secondary & (state_reg == ST_READ_WAIT) & (mode_reg == MODE_BOOT) &
+                     (step_reg != STEP_HEADER)),
+      .hold_frame   (loading & (state_reg != ST_READ_WAIT)),
+      .can_lock     (can_lock),
+      .count_done   (count_done),
+      .count        (index_reg),
+      .send_valid   (state_reg == ST_SEND),
+      .send_word0   (walk_word0),
+      .send_word1   (walk_word1),
+      .collect_done (collect_done),
+      .load_fail    (load_fail),
+      .link_start   (link_start),
+      .link_frame   (link_frame),
+      .link_restart (link_restart),
+      .poll_held    (poll_held),
+      .poll_start   (poll_start),
+      .collect_start(collect_start),
+      .send_ready   (send_ready),
+      .last_attempt (last_attempt),
+      .rx_valid     (rx_valid),
+      .rx_word      (rx_word),
+      .rx_take      (second_take),
+      .tx_valid     (second_tx_valid),
+      .tx_word      (second_tx_word),
+      .tx_ready     (tx_ready),
+      .locked       (locked),
+      .attempts     (attempts),
+      .frames       (second_frames)
+  );
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
   assign chain_shift   = (state_reg == ST_SHIFT);
   assign chain_capture = (state_reg == ST_CAPTURE);
   assign chain_update  = (state_reg == ST_UPDATE);
-  assign chain_in      = (mode_reg == MODE_PROGRAM) ? chain_out : seg_reg[0];
   assign ra_clear      = (state_reg == ST_CLEAR) | cmd_clear;
 
-  assign busy          = (state_reg != ST_IDLE);
+  // A poll or a broadcast about to start counts as work, so that the
+  // register block refuses a command that would meet it.
+  assign busy          = (state_reg != ST_IDLE) | poll_held | ring_want;
   assign image         = image_reg;
   assign prog_done     = prog_done_reg;
   assign verify_err    = verify_err_reg;
-  assign words         = {3'd0, words_reg};
+  assign words         = words_reg;
   assign records       = records_reg;
+  assign frames        = ring_frames | second_frames;
+  assign waiting       = secondary & ~ready_reg;
   assign repair_ready  = ready_reg;
   assign repair_error  = error_reg;
 
-  assign m_fuse_addr   = addr_reg;
-  assign m_fuse_rd     = rd_reg;
-  assign m_fuse_prog   = prog_reg;
-  assign m_fuse_wdata  = wdata_reg;
-
-  assign link_err      = 1'b0;
-  assign prog_err      = 3'd0;
-  assign frames        = 8'd0;
-  assign attempts      = 3'd0;
-  assign waiting       = 1'b0;
-  assign locked        = 1'b0;
-  assign pending       = 1'b0;
-  assign rx_take       = 1'b0;
-  assign rx_forward    = 1'b0;
-  assign tx_valid      = 1'b0;
-  assign tx_word       = {`SMB_LINK_W{1'b0}};
+  // The primary takes every word and forwards none, a secondary forwards
+  // every word it takes.
+  assign rx_take       = ring_take | second_take;
+  assign rx_forward    = second_take;
+  assign tx_valid      = ring_tx_valid | second_tx_valid;
+  assign tx_word       = ring_tx_word | second_tx_word;
 
 endmodule

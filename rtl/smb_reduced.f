@@ -23,8 +23,12 @@ rtl/smb_fail_tree.v
 rtl/smb_lane_select.v
 rtl/smb_log_regs.v
 rtl/smb_data_gen.v
+rtl/smb_fuse_array.v
 rtl/smb_fuse_ctrl.v
 rtl/smb_fuse_link.v
+rtl/smb_fuse_ring.v
+rtl/smb_fuse_second.v
+rtl/smb_fuse_walk.v
 rtl/smb_march_rom.v
 rtl/smb_ra_final.v
 rtl/smb_ra_slice.v
