@@ -71,90 +71,43 @@ module smb_fuse_ctrl #(
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam NAB     = NUM_A + NUM_B;
   localparam FA_W    = `SMB_FUSE_ADDR_W;
   localparam FD_W    = `SMB_FUSE_DATA_W;
-  localparam INST_W  = `SMB_INST_W;
   localparam TILE_W  = `SMB_TILE_W;
   localparam LINK_W  = `SMB_LINK_W;
   localparam COUNT_W = `SMB_FHDR_COUNT_W;
   localparam WORDS_W = `SMB_FUSE_WORDS_W;
-  localparam KEY_W   = TILE_W + INST_W;
   localparam TIMER_W = LINK_LIMIT_W;
-
-  localparam SR_A = `SMB_A_SPARE_ROWS;
-  localparam SR_B = `SMB_B_SPARE_ROWS;
-  localparam SC_A = `SMB_A_SPARE_IO;
-  localparam SC_B = `SMB_B_SPARE_IO;
-
-  localparam ROW_W = `SMB_FREC_ROW_W;
-  localparam COL_W = `SMB_FREC_COL_W;
 
   // The array may still answer a read issued before a reset, so the first
   // read waits out the longest read latency.
   localparam [TIMER_W-1:0] DRAIN_LAST = 16;
 
-  localparam [FD_W-1:0] CHECK_SEED = `SMB_FUSE_CHECK_SEED;
-
-  // Record bits that a shape may set, everything else must read zero. Field
-  // values wider than the shape's entries are cut to the entry width.
-  localparam [FD_W-1:0] INST_MASK = (1 << INST_W) - 1;
-  localparam [FD_W-1:0] COL_MASK  = (1 << COL_W) - 1;
-  localparam [FD_W-1:0] ROW_MASK  = (1 << ROW_W) - 1;
-  localparam [FD_W-1:0] TILE_MASK = ((1 << TILE_W) - 1) << `SMB_FREC_TILE_LO;
-  localparam [FD_W-1:0] COLS_USED = (COL_MASK << `SMB_FREC_COL0_LO) | (COL_MASK << `SMB_FREC_COL1_LO);
-  localparam [FD_W-1:0] USED0_A   = INST_MASK | COLS_USED |
-                                    (((1 << SR_A) - 1) << `SMB_FREC_ROW_EN_LO) |
-                                    (((1 << SC_A) - 1) << `SMB_FREC_COL_EN_LO);
-  localparam [FD_W-1:0] USED0_B   = INST_MASK | COLS_USED |
-                                    (((1 << SR_B) - 1) << `SMB_FREC_ROW_EN_LO) |
-                                    (((1 << SC_B) - 1) << `SMB_FREC_COL_EN_LO);
-  localparam [FD_W-1:0] USED1_A   = (ROW_MASK << `SMB_FREC_ROW0_LO) |
-                                    ((SR_A > 1) ? (ROW_MASK << `SMB_FREC_ROW1_LO) : 0);
-  localparam [FD_W-1:0] USED1_B   = (ROW_MASK << `SMB_FREC_ROW0_LO) |
-                                    ((SR_B > 1) ? (ROW_MASK << `SMB_FREC_ROW1_LO) : 0);
-
-  localparam LAST_A_INDEX = NUM_A - 1;
-
-  localparam [INST_W-1:0] LAST_A       = LAST_A_INDEX[INST_W-1:0];
-  localparam [INST_W-1:0] END_AB       = NAB[INST_W-1:0];
-  localparam [COUNT_W-1:0] MAX_RECORDS = NAB[COUNT_W-1:0];
-
   // controller states
-  localparam STATE_W                    = 4;
-  localparam [STATE_W-1:0] ST_DRAIN     = 4'd0;
-  localparam [STATE_W-1:0] ST_READ_WAIT = 4'd1;
-  localparam [STATE_W-1:0] ST_INST      = 4'd2;
-  localparam [STATE_W-1:0] ST_SHIFT     = 4'd3;
-  localparam [STATE_W-1:0] ST_UPDATE    = 4'd4;
-  localparam [STATE_W-1:0] ST_CLEAR     = 4'd5;
-  localparam [STATE_W-1:0] ST_IDLE      = 4'd6;
-  localparam [STATE_W-1:0] ST_CAPTURE   = 4'd7;
-  localparam [STATE_W-1:0] ST_P_INST    = 4'd8;
-  localparam [STATE_W-1:0] ST_P_REC     = 4'd9;
-  localparam [STATE_W-1:0] ST_WRITE     = 4'd10;
-  localparam [STATE_W-1:0] ST_RING      = 4'd11;
-  localparam [STATE_W-1:0] ST_SEND      = 4'd12;
-  localparam [STATE_W-1:0] ST_LOCKED    = 4'd13;
+  localparam STATE_W                  = 4;
+  localparam [STATE_W-1:0] ST_DRAIN   = 4'd0;
+  localparam [STATE_W-1:0] ST_LOAD    = 4'd1;
+  localparam [STATE_W-1:0] ST_UPDATE  = 4'd2;
+  localparam [STATE_W-1:0] ST_CLEAR   = 4'd3;
+  localparam [STATE_W-1:0] ST_IDLE    = 4'd4;
+  localparam [STATE_W-1:0] ST_CAPTURE = 4'd5;
+  localparam [STATE_W-1:0] ST_WALK    = 4'd6;
+  localparam [STATE_W-1:0] ST_WRITE   = 4'd7;
+  localparam [STATE_W-1:0] ST_SEND    = 4'd8;
+  localparam [STATE_W-1:0] ST_RING    = 4'd9;
+  localparam [STATE_W-1:0] ST_LOCKED  = 4'd10;
 
-  // what a read or a programmed word is for
-  localparam STEP_W                   = 3;
-  localparam [STEP_W-1:0] STEP_HEADER = 3'd0;
-  localparam [STEP_W-1:0] STEP_REC0   = 3'd1;
-  localparam [STEP_W-1:0] STEP_REC1   = 3'd2;
-  localparam [STEP_W-1:0] STEP_CHECK  = 3'd3;
+  // the word being programmed
+  localparam STEP_W                   = 2;
+  localparam [STEP_W-1:0] STEP_HEADER = 2'd0;
+  localparam [STEP_W-1:0] STEP_REC0   = 2'd1;
+  localparam [STEP_W-1:0] STEP_REC1   = 2'd2;
+  localparam [STEP_W-1:0] STEP_CHECK  = 2'd3;
 
   localparam MODE_W                    = 2;
   localparam [MODE_W-1:0] MODE_BOOT    = 2'd0;
   localparam [MODE_W-1:0] MODE_APPLY   = 2'd1;
   localparam [MODE_W-1:0] MODE_PROGRAM = 2'd2;
-
-  function [FD_W-1:0] header_word;
-    input [COUNT_W-1:0] count;
-    begin
-      header_word = {`SMB_FUSE_MAGIC, 7'd0, count};
-    end
-  endfunction
 
   // ==========================================================================
   // Role
@@ -177,24 +130,6 @@ module smb_fuse_ctrl #(
   reg [TIMER_W-1:0] timer_next;
   reg               counting_reg;
   reg               counting_next;
-
-  // image
-  reg [COUNT_W-1:0] count_reg;
-  reg [COUNT_W-1:0] count_next;
-  reg [COUNT_W-1:0] index_reg;
-  reg [COUNT_W-1:0] index_next;
-  reg               rec_valid_reg;
-  reg               rec_valid_next;
-  reg [   FD_W-1:0] rec0_reg;
-  reg [   FD_W-1:0] rec0_next;
-  reg [   FD_W-1:0] rec1_reg;
-  reg [   FD_W-1:0] rec1_next;
-  reg [   FD_W-1:0] check_reg;
-  reg [   FD_W-1:0] check_next;
-  reg [  KEY_W-1:0] key_reg;
-  reg [  KEY_W-1:0] key_next;
-  reg [        7:0] applied_reg;
-  reg [        7:0] applied_next;
 
   // status
   reg               ready_reg;
@@ -222,23 +157,31 @@ module smb_fuse_ctrl #(
   wire            write_done;
   wire            write_failed;
   wire [FA_W-1:0] array_addr;
-  reg             fetch;
+  reg             read;
   reg             write;
   reg  [FA_W-1:0] start_addr;
   reg  [FD_W-1:0] start_data;
 
-  // chain walk
-  wire [INST_W-1:0] inst;
-  wire              at_end;
-  wire              last_bit;
-  wire              used;
-  wire [  FD_W-1:0] walk_word0;
-  wire [  FD_W-1:0] walk_word1;
-  reg               walk_restart;
-  reg               walk_advance;
-  reg               walk_begin;
-  reg               walk_fill;
-  reg               walk_apply;
+  // image and chain walk
+  wire               fetch;
+  wire [   FA_W-1:0] fetch_addr;
+  wire               want_word;
+  wire               at_header;
+  wire               header_taken;
+  wire               walk_reject;
+  wire               blank;
+  wire               loaded;
+  wire [        7:0] applied;
+  wire               walk_end;
+  wire               rec_ready;
+  wire [   FD_W-1:0] rec_word0;
+  wire [   FD_W-1:0] rec_word1;
+  wire [COUNT_W-1:0] index;
+  wire [   FD_W-1:0] check;
+  reg                load_start;
+  reg                load_abort;
+  reg                walk_start;
+  reg                rec_done;
 
   // primary side of the ring
   wire              ring_read;
@@ -281,52 +224,27 @@ module smb_fuse_ctrl #(
   // ==========================================================================
   // A secondary takes its image words from the link, everyone else from the
   // array.
-  wire [FD_W-1:0] word      = secondary ? rx_word[FD_W-1:0] : read_data;
-  wire            word_done = secondary ? (link_start | link_frame) : read_done;
-  wire            invalid   = link_start & (rx_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO] ==
-                                            `SMB_LINK_CTRL);
+  wire [FD_W-1:0] word       = secondary ? rx_word[FD_W-1:0] : read_data;
+  wire            word_valid = secondary ? (link_start | link_frame) : read_done;
+  wire            invalid    = link_start & (rx_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO] ==
+                                             `SMB_LINK_CTRL);
 
-  wire [INST_W-1:0] rec_inst  = rec0_reg[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
-  wire [TILE_W-1:0] rec_tile  = rec0_reg[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO];
-  wire              rec_is_a  = (rec_inst <= LAST_A);
-  wire [INST_W-1:0] word_inst = word[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
-  wire [ KEY_W-1:0] word_key  = {word[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO], word_inst};
-  wire              word_is_a = (word_inst <= LAST_A);
-  wire [  FD_W-1:0] used0     = (word_is_a ? USED0_A : USED0_B) | (multi ? TILE_MASK : {FD_W{1'b0}});
-
-  // A ring image may hold up to 511 records, a standalone one NUM_A + NUM_B.
-  wire header_ok = (word[31:16] == `SMB_FUSE_MAGIC) & (word[15:COUNT_W] == 0) &
-                   (multi | (word[COUNT_W-1:0] <= MAX_RECORDS));
-  wire ascending = ~multi | (index_reg == {COUNT_W{1'b0}}) | (word_key > key_reg);
-  wire rec0_ok   = (word_inst < END_AB) & ~|(word & ~used0) & ascending;
-  wire rec1_ok   = ~|(word & ~(rec_is_a ? USED1_A : USED1_B));
-
-  wire [FD_W-1:0] header   = header_word(index_reg);
-  wire [FA_W-1:0] rec_addr = {index_reg, 1'b1};
+  wire [FD_W-1:0] header = {`SMB_FUSE_MAGIC, 7'd0, index};
 
   wire timer_expired = &timer_reg;
-  wire loading       = secondary & (mode_reg == MODE_BOOT) &
-                       ((state_reg == ST_READ_WAIT) | (state_reg == ST_INST) | (state_reg == ST_SHIFT));
+  wire loading       = secondary & (state_reg == ST_LOAD);
   wire can_lock      = (state_reg == ST_IDLE) & ~cmd_apply & ~run_active & ~ra_allocating;
 
   // ==========================================================================
   // Sequence
   // ==========================================================================
-  always @(*) begin : walk
+  always @(*) begin : control
     reg reject;
 
     state_next      = state_reg;
     mode_next       = mode_reg;
     step_next       = step_reg;
     counting_next   = counting_reg;
-    count_next      = count_reg;
-    index_next      = index_reg;
-    rec_valid_next  = rec_valid_reg;
-    rec0_next       = rec0_reg;
-    rec1_next       = rec1_reg;
-    check_next      = check_reg;
-    key_next        = key_reg;
-    applied_next    = applied_reg;
     ready_next      = ready_reg;
     error_next      = error_reg;
     image_next      = image_reg;
@@ -334,15 +252,14 @@ module smb_fuse_ctrl #(
     verify_err_next = verify_err_reg;
     words_next      = words_reg;
     records_next    = records_reg;
-    fetch           = 1'b0;
+    read            = 1'b0;
     write           = 1'b0;
     start_addr      = {FA_W{1'b0}};
     start_data      = {FD_W{1'b0}};
-    walk_restart    = 1'b0;
-    walk_advance    = 1'b0;
-    walk_begin      = 1'b0;
-    walk_fill       = 1'b0;
-    walk_apply      = 1'b0;
+    load_start      = 1'b0;
+    load_abort      = 1'b0;
+    walk_start      = 1'b0;
+    rec_done        = 1'b0;
     ring_bcast      = 1'b0;
     ring_poll       = 1'b0;
     ring_collect    = 1'b0;
@@ -357,129 +274,34 @@ module smb_fuse_ctrl #(
       // boot load
       // ----------------------------------------------------------------------
       ST_DRAIN: begin
-        if (secondary) begin
-          state_next = ST_READ_WAIT;
-          step_next  = STEP_HEADER;
-        end else if (timer_reg == DRAIN_LAST) begin
-          state_next = ST_READ_WAIT;
-          step_next  = STEP_HEADER;
-          fetch      = 1'b1;
+        if (secondary || (timer_reg == DRAIN_LAST)) begin
+          state_next = ST_LOAD;
+          load_start = 1'b1;
+          read       = ~secondary;
         end
       end
 
-      ST_READ_WAIT: begin
-        if (read_expired) begin
+      // The walk checks every word, the controller fetches them.
+      ST_LOAD: begin
+        read       = fetch & ~secondary;
+        start_addr = fetch_addr;
+        if (header_taken) begin
+          image_next = (word != {FD_W{1'b0}});
+        end
+        if (read_expired || invalid) begin
           state_next = ST_CLEAR;
           error_next = 1'b1;
-          if (step_reg == STEP_HEADER) begin
+          load_abort = 1'b1;
+          if (at_header) begin
             image_next = 1'b1;
           end
-        end else if (link_restart) begin
-          step_next = STEP_HEADER;
-        end else if (word_done) begin
-          case (step_reg)
-            STEP_HEADER: begin
-              if (invalid) begin
-                state_next = ST_CLEAR;
-                image_next = 1'b1;
-                error_next = 1'b1;
-              end else if (word == {FD_W{1'b0}}) begin
-                state_next = ST_CLEAR;
-                image_next = 1'b0;
-              end else if (!header_ok) begin
-                reject     = 1'b1;
-                image_next = 1'b1;
-              end else begin
-                state_next     = ST_INST;
-                image_next     = 1'b1;
-                count_next     = word[COUNT_W-1:0];
-                index_next     = {COUNT_W{1'b0}};
-                walk_restart   = 1'b1;
-                rec_valid_next = 1'b0;
-                applied_next   = 8'd0;
-                check_next     = CHECK_SEED ^ word;
-              end
-            end
-            STEP_REC0: begin
-              if (!rec0_ok) begin
-                reject = 1'b1;
-              end else begin
-                step_next  = STEP_REC1;
-                fetch      = 1'b1;
-                start_addr = array_addr + 1'b1;
-                rec0_next  = word;
-                key_next   = word_key;
-                check_next = check_reg ^ word;
-              end
-            end
-            // records of other tiles are read and checked, then dropped
-            STEP_REC1: begin
-              if (!rec1_ok) begin
-                reject = 1'b1;
-              end else begin
-                state_next     = ST_INST;
-                rec1_next      = word;
-                rec_valid_next = (rec_tile == own_tile);
-                index_next     = index_reg + 1'b1;
-                check_next     = check_reg ^ word;
-              end
-            end
-            default: begin
-              if (word == check_reg) begin
-                state_next   = ST_UPDATE;
-                records_next = applied_reg;
-              end else begin
-                reject = 1'b1;
-              end
-            end
-          endcase
-        end
-      end
-
-      // Every instance takes its record when the next record names it and
-      // zeros otherwise. A record behind the walk broke the ascending order.
-      ST_INST: begin
-        if (at_end) begin
-          if (rec_valid_reg || (!multi && (index_reg != count_reg))) begin
-            reject = 1'b1;
-          end else if (index_reg != count_reg) begin
-            state_next = ST_READ_WAIT;
-            step_next  = STEP_REC0;
-            fetch      = 1'b1;
-            start_addr = rec_addr;
-          end else begin
-            state_next = ST_READ_WAIT;
-            step_next  = STEP_CHECK;
-            fetch      = 1'b1;
-            start_addr = rec_addr;
-          end
-        end else if (!rec_valid_reg && (index_reg != count_reg)) begin
-          state_next = ST_READ_WAIT;
-          step_next  = STEP_REC0;
-          fetch      = 1'b1;
-          start_addr = rec_addr;
-        end else if (rec_valid_reg && (rec_inst < inst)) begin
+        end else if (walk_reject) begin
           reject = 1'b1;
-        end else begin
-          state_next = ST_SHIFT;
-          walk_begin = 1'b1;
-          walk_fill  = 1'b1;
-          if (rec_valid_reg && (rec_inst == inst)) begin
-            walk_apply     = 1'b1;
-            rec_valid_next = 1'b0;
-            applied_next   = applied_reg + 1'b1;
-          end
-        end
-      end
-
-      ST_SHIFT: begin
-        if (last_bit) begin
-          if (mode_reg == MODE_PROGRAM) begin
-            state_next = ST_P_REC;
-          end else begin
-            state_next   = ST_INST;
-            walk_advance = 1'b1;
-          end
+        end else if (blank) begin
+          state_next = ST_CLEAR;
+        end else if (loaded) begin
+          state_next   = ST_UPDATE;
+          records_next = applied;
         end
       end
 
@@ -526,62 +348,38 @@ module smb_fuse_ctrl #(
         if (mode_reg == MODE_APPLY) begin
           state_next = ST_UPDATE;
         end else begin
-          state_next   = ST_P_INST;
-          walk_restart = 1'b1;
-          index_next   = {COUNT_W{1'b0}};
-          check_next   = CHECK_SEED;
+          state_next = ST_WALK;
+          walk_start = 1'b1;
         end
       end
 
       // ----------------------------------------------------------------------
       // programming walk: count, program or send the records
       // ----------------------------------------------------------------------
-      ST_P_INST: begin
-        if (!at_end) begin
-          state_next = ST_SHIFT;
-          walk_begin = 1'b1;
-        end else if (counting_reg) begin
+      ST_WALK: begin
+        if (walk_end && counting_reg) begin
           counting_next = 1'b0;
-          if (secondary) begin
-            state_next = ST_LOCKED;
-            count_done = 1'b1;
-          end else begin
-            state_next = ST_RING;
-            ring_poll  = 1'b1;
-          end
-        end else if (secondary) begin
-          state_next   = ST_IDLE;
-          collect_done = 1'b1;
-        end else if (primary) begin
-          state_next   = ST_RING;
-          ring_collect = 1'b1;
-        end else begin
+          state_next    = secondary ? ST_LOCKED : ST_RING;
+          count_done    = secondary;
+          ring_poll     = primary;
+        end else if (walk_end && multi) begin
+          state_next   = secondary ? ST_IDLE : ST_RING;
+          collect_done = secondary;
+          ring_collect = primary;
+        end else if (walk_end) begin
           state_next = ST_WRITE;
           step_next  = STEP_CHECK;
           write      = 1'b1;
-          start_addr = rec_addr;
-          start_data = check_reg ^ header;
-        end
-      end
-
-      ST_P_REC: begin
-        if (!used) begin
-          state_next   = ST_P_INST;
-          walk_advance = 1'b1;
-        end else if (counting_reg) begin
-          state_next   = ST_P_INST;
-          walk_advance = 1'b1;
-          index_next   = index_reg + 1'b1;
-        end else if (secondary) begin
+          start_addr = {index, 1'b1};
+          start_data = check ^ header;
+        end else if (rec_ready && secondary) begin
           state_next = ST_SEND;
-        end else begin
+        end else if (rec_ready) begin
           state_next = ST_WRITE;
           step_next  = STEP_REC0;
           write      = 1'b1;
-          start_addr = rec_addr;
-          start_data = walk_word0;
-          rec1_next  = walk_word1;
-          check_next = check_reg ^ walk_word0 ^ walk_word1;
+          start_addr = {index, 1'b1};
+          start_data = rec_word0;
         end
       end
 
@@ -592,12 +390,11 @@ module smb_fuse_ctrl #(
               step_next  = STEP_REC1;
               write      = 1'b1;
               start_addr = array_addr + 1'b1;
-              start_data = rec1_reg;
+              start_data = rec_word1;
             end
             STEP_REC1: begin
-              state_next   = ST_P_INST;
-              index_next   = index_reg + 1'b1;
-              walk_advance = 1'b1;
+              state_next = ST_WALK;
+              rec_done   = 1'b1;
             end
             STEP_CHECK: begin
               step_next  = STEP_HEADER;
@@ -616,32 +413,30 @@ module smb_fuse_ctrl #(
         end
       end
 
+      ST_SEND: begin
+        if (send_ready) begin
+          state_next = ST_WALK;
+          rec_done   = 1'b1;
+        end
+      end
+
       // ----------------------------------------------------------------------
       // ring
       // ----------------------------------------------------------------------
       ST_RING: begin
         if (ring_own) begin
-          state_next   = ST_P_INST;
-          walk_restart = 1'b1;
-          index_next   = {COUNT_W{1'b0}};
-          check_next   = CHECK_SEED;
+          state_next = ST_WALK;
+          walk_start = 1'b1;
         end else if (ring_done) begin
           state_next     = ST_IDLE;
           prog_done_next = ring_success;
         end
       end
 
-      ST_SEND: begin
-        if (send_ready) begin
-          state_next   = ST_P_INST;
-          walk_advance = 1'b1;
-        end
-      end
-
       ST_LOCKED: begin
         if (collect_start) begin
-          state_next   = ST_P_INST;
-          walk_restart = 1'b1;
+          state_next = ST_WALK;
+          walk_start = 1'b1;
         end else if (!locked) begin
           state_next = ST_IDLE;
         end
@@ -653,7 +448,7 @@ module smb_fuse_ctrl #(
     endcase
 
     // A secondary that waits through the no-progress limit has failed too.
-    if (loading && timer_expired && !link_start && !link_frame) begin
+    if (loading && timer_expired && !word_valid) begin
       reject = 1'b1;
     end
 
@@ -662,11 +457,12 @@ module smb_fuse_ctrl #(
     if (reject) begin
       load_fail = secondary;
       if (secondary && !last_attempt) begin
-        state_next = ST_READ_WAIT;
-        step_next  = STEP_HEADER;
+        state_next = ST_LOAD;
+        load_start = 1'b1;
       end else begin
         state_next = ST_CLEAR;
         error_next = 1'b1;
+        load_abort = 1'b1;
       end
     end
 
@@ -684,7 +480,7 @@ module smb_fuse_ctrl #(
 
   // The timer counts the drain after reset and the no-progress limit of the
   // ring, and stops at the limit.
-  wire timer_restart = secondary ? (link_start | link_frame | load_fail) : ring_restart;
+  wire timer_restart = secondary ? (word_valid | load_fail) : ring_restart;
 
   always @(*) begin : link_timer
     timer_next = timer_reg;
@@ -702,14 +498,6 @@ module smb_fuse_ctrl #(
       step_reg       <= STEP_HEADER;
       timer_reg      <= {TIMER_W{1'b0}};
       counting_reg   <= 1'b0;
-      count_reg      <= {COUNT_W{1'b0}};
-      index_reg      <= {COUNT_W{1'b0}};
-      rec_valid_reg  <= 1'b0;
-      rec0_reg       <= {FD_W{1'b0}};
-      rec1_reg       <= {FD_W{1'b0}};
-      check_reg      <= {FD_W{1'b0}};
-      key_reg        <= {KEY_W{1'b0}};
-      applied_reg    <= 8'd0;
       ready_reg      <= 1'b0;
       error_reg      <= 1'b0;
       image_reg      <= 1'b0;
@@ -723,14 +511,6 @@ module smb_fuse_ctrl #(
       step_reg       <= step_next;
       timer_reg      <= timer_next;
       counting_reg   <= counting_next;
-      count_reg      <= count_next;
-      index_reg      <= index_next;
-      rec_valid_reg  <= rec_valid_next;
-      rec0_reg       <= rec0_next;
-      rec1_reg       <= rec1_next;
-      check_reg      <= check_next;
-      key_reg        <= key_next;
-      applied_reg    <= applied_next;
       ready_reg      <= ready_next;
       error_reg      <= error_next;
       image_reg      <= image_next;
@@ -751,7 +531,7 @@ module smb_fuse_ctrl #(
       .rst_n        (rst_n),
       .cfg_pulse    (cfg_pulse),
       .cfg_retry    (cfg_retry),
-      .read_start   ((fetch & ~secondary) | ring_read),
+      .read_start   (read | ring_read),
       .write_start  (write | ring_write),
       .start_addr   (in_ring ? ring_addr : start_addr),
       .start_data   (in_ring ? ring_data : start_data),
@@ -770,7 +550,7 @@ module smb_fuse_ctrl #(
   );
 
   // ==========================================================================
-  // Chain walk
+  // Image and chain walk
   // ==========================================================================
   // A programming walk feeds the chain back into itself so the captured
   // results survive it.
@@ -778,26 +558,37 @@ module smb_fuse_ctrl #(
       .NUM_A(NUM_A),
       .NUM_B(NUM_B)
   ) u_walk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .restart    (walk_restart),
-      .advance    (walk_advance),
-      .begin_shift(walk_begin),
-      .fill       (walk_fill),
-      .apply      (walk_apply),
-      .shift      (chain_shift),
-      .feedback   (mode_reg == MODE_PROGRAM),
-      .rec0       (rec0_reg),
-      .rec1       (rec1_reg),
-      .tile       (own_tile),
-      .chain_in   (chain_in),
-      .chain_out  (chain_out),
-      .inst       (inst),
-      .at_end     (at_end),
-      .last_bit   (last_bit),
-      .used       (used),
-      .out_word0  (walk_word0),
-      .out_word1  (walk_word1)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .multi       (multi),
+      .own_tile    (own_tile),
+      .load_start  (load_start),
+      .abort       (load_abort),
+      .restart     (link_restart),
+      .word        (word),
+      .word_valid  (word_valid),
+      .fetch       (fetch),
+      .fetch_addr  (fetch_addr),
+      .want_word   (want_word),
+      .at_header   (at_header),
+      .header_taken(header_taken),
+      .reject      (walk_reject),
+      .blank       (blank),
+      .loaded      (loaded),
+      .applied     (applied),
+      .walk_start  (walk_start),
+      .counting    (counting_reg),
+      .feedback    (mode_reg == MODE_PROGRAM),
+      .rec_done    (rec_done),
+      .walk_end    (walk_end),
+      .rec_ready   (rec_ready),
+      .rec_word0   (rec_word0),
+      .rec_word1   (rec_word1),
+      .index       (index),
+      .check       (check),
+      .chain_shift (chain_shift),
+      .chain_in    (chain_in),
+      .chain_out   (chain_out)
   );
 
   // ==========================================================================
@@ -815,8 +606,8 @@ module smb_fuse_ctrl #(
       .cmd_collect  (ring_collect),
       .cmd_release  (ring_release),
       .boot_invalid (error_reg),
-      .own_index    (index_reg),
-      .own_check    (check_reg),
+      .own_index    (index),
+      .own_check    (check),
       .read_start   (ring_read),
       .write_start  (ring_write),
       .start_addr   (ring_addr),
@@ -852,17 +643,15 @@ module smb_fuse_ctrl #(
       .rst_n        (rst_n),
       .enable       (secondary),
       .tile_id      (tile_id),
-      .want_start   (secondary & (state_reg == ST_READ_WAIT) & (mode_reg == MODE_BOOT) &
-                     (step_reg == STEP_HEADER)),
-      .want_frame   (secondary & (state_reg == ST_READ_WAIT) & (mode_reg == MODE_BOOT) &
-                     (step_reg != STEP_HEADER)),
-      .hold_frame   (loading & (state_reg != ST_READ_WAIT)),
+      .want_start   (loading & want_word & at_header),
+      .want_frame   (loading & want_word & ~at_header),
+      .hold_frame   (loading & ~want_word),
       .can_lock     (can_lock),
       .count_done   (count_done),
-      .count        (index_reg),
+      .count        (index),
       .send_valid   (state_reg == ST_SEND),
-      .send_word0   (walk_word0),
-      .send_word1   (walk_word1),
+      .send_word0   (rec_word0),
+      .send_word1   (rec_word1),
       .collect_done (collect_done),
       .load_fail    (load_fail),
       .link_start   (link_start),
@@ -887,7 +676,6 @@ module smb_fuse_ctrl #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign chain_shift   = (state_reg == ST_SHIFT);
   assign chain_capture = (state_reg == ST_CAPTURE);
   assign chain_update  = (state_reg == ST_UPDATE);
   assign ra_clear      = (state_reg == ST_CLEAR) | cmd_clear;
