@@ -616,9 +616,11 @@ the last programming and are cleared when a PROGRAM is accepted. Section
 =======  ==============  ====================================================
 Bits     Field           Meaning
 =======  ==============  ====================================================
-0        BUSY            boot load or programming in progress
-1        IMAGE           word 0 was non-blank at boot (a secondary: the applied
-                         frame was not blank), or a programming was accepted
+0        BUSY            boot load or programming in progress, and on a
+                         ring tile the work of section 24.7
+1        IMAGE           word 0 was non-blank at boot (a secondary: the
+                         last frame start taken while waiting was not a
+                         START word of zero), or a programming was accepted
                          (standalone) or wrote a fuse word (primary)
 2        BOOT_ERR        the boot image was invalid (``repair_error``)
 3        LINK_ERR        the last broadcast or programming failed on the link
@@ -2382,7 +2384,9 @@ image by the multi-tile rules: the magic, bits 15:9 of the header zero, each
 record's fields as in section 21.2 for its own instance number, the records
 strictly ascending by tile and then instance, and the check word. A record
 applies only to the tile whose number it carries. A one-tile image of tile 0
-is therefore a valid release image.
+is therefore a valid release image. Every tile of a ring must be built with
+the same NUM_A, NUM_B and shape geometry, because a tile checks the records
+of the other tiles against its own configuration.
 
 The primary's boot load is the load of section 21.3 from its own array,
 which runs whatever the state of the ring. After every boot load the primary
@@ -2392,6 +2396,12 @@ broadcasts once. It reads the array again from word 0 and sends:
 * one START word of zero when word 0 reads blank;
 * otherwise the START word and the 2n + 1 words that follow it.
 
+In the last case n is taken from bits 8:0 of word 0 as the broadcast reads
+it, so a broadcast that follows a programming sends the new image. Each word
+is read after the previous one has left the output register. A broadcast
+read that returns no ``m_fuse_rvalid`` within 64 cycles ends the broadcast
+at that word with FUSE_STATUS.LINK_ERR.
+
 A REQUEST word that reaches the primary sets a pending request, and the
 first word of every broadcast clears it. When a broadcast ends with a
 request pending, the primary broadcasts again, so every request that reaches
@@ -2399,11 +2409,15 @@ the primary before a broadcast's first word is sent is served by that
 broadcast. Requests that arrive during a programming are served after it.
 
 The primary takes its own frame back and counts its words and their exclusive
-OR. The broadcast ends when the frame has returned with the count and the
-exclusive OR that were sent, or with FUSE_STATUS.LINK_ERR when the returned
-frame differs or when no word of it returns within the no-progress limit
-(section 24.8) of the last one. A word of a broadcast that has ended is
-dropped. FUSE_LINK.FRAMES counts the broadcasts.
+OR over all 34 bits. The returned frame begins at the first frame start that
+the primary takes after the broadcast's first word has left. The broadcast
+ends when the frame has returned with the count and the exclusive OR that
+were sent, or with FUSE_STATUS.LINK_ERR when the returned frame differs,
+when a second frame start returns before it is complete, or when no word
+returns within the no-progress limit (section 24.8). During a broadcast the
+timer restarts at every word sent and at every word of the returned frame. A
+word of a broadcast that has ended is dropped. FUSE_LINK.FRAMES counts the
+broadcasts.
 
 A secondary sends a REQUEST word after every reset and then waits for a
 frame. It starts a timer when the request is due and again at every word of
@@ -2451,23 +2465,27 @@ on the primary runs in the following steps.
    and the counts of the status words add up to at most 511 records. A
    failed check ends the programming before any fuse word is written.
 3. Own records. The primary programs its own records from word 1 on as
-   section 21.4 states, and then sends a COLLECT word.
+   section 21.4 states, with its own number in the tile field, and then sends
+   a COLLECT word.
 4. Collection. A locked secondary that receives the collect word walks its
    chain again, inserts each record as two RECORD words (word 0 with its
    own number in the tile field, then word 1), unlocks and forwards the
    collect word. An unlocked secondary inserts an ABORT word and forwards
    the collect word. The primary programs each record word as it arrives at
    the next address, and it acknowledges a word only once it is programmed,
-   so its programming pace holds the ring.
+   so its programming pace holds the ring. It takes the RECORD words as word
+   0 and word 1 in turn from the COLLECT word on.
 5. Close. When the collect word returns and the records counted per tile
    equal the status words, the primary programs the check word and then the
    header with the total count.
 
 Every programming that does not end in success sends a RELEASE word as its
 last step, which unlocks every locked secondary. A locked secondary also
-unlocks at every frame start. The end of a programming is reported in
-FUSE_STATUS, with the codes of PROG_ERR in the following table. When several
-checks of step 2 fail, the lowest code is reported.
+unlocks at every frame start. When the output register does not take the
+RELEASE word within the no-progress limit, the programming ends without it.
+The end of a programming is reported in FUSE_STATUS, with the codes of
+PROG_ERR in the following table. When several checks of step 2 fail, the
+lowest code is reported.
 
 ====  ==========  ==========================================================
 Code  Name        Cause
@@ -2482,17 +2500,24 @@ Code  Name        Cause
 6     TIMEOUT     no word returned within the no-progress limit
 ====  ==========  ==========================================================
 
-Codes 4 to 6 also set FUSE_STATUS.LINK_ERR. After any unsuccessful end the
-header is unwritten, so the array reads blank and, when no fuse word was
-written, a new PROGRAM is accepted at once. While the primary waits for the
-poll or the collect word to return and holds no word, its timer runs, and it
-restarts at every word taken.
+Codes 4 to 6 also set FUSE_STATUS.LINK_ERR, which a broadcast that starts
+afterwards clears again, while PROG_ERR keeps the code until the next
+PROGRAM. An ABORT word, a verify error and a RECORD word 0 of a tile whose
+status count is used up each end the programming at once, the last with code
+5 and before the word is programmed, so no word is written beyond the count
+of the status words. After any unsuccessful end the header is unwritten, so
+the array reads blank and, when no fuse word was written, a new PROGRAM is
+accepted at once. While the primary waits for the poll or the collect word
+to return and holds no word, its timer runs, and it restarts when the poll
+or collect word is sent and at every word taken. Words that reach the
+primary before its poll or collect word has left are dropped.
 
 24.7 Registers
 --------------
 
 The repair block (section 7.7) gains the registers in the following table.
-On a standalone tile both are refused, as an unmapped offset is.
+On a standalone tile both are refused, as an unmapped offset is. On a
+secondary FUSE_TILES can be written and read back but has no effect.
 
 ======  ==========  ====  ======  =====  =====================================
 Offset  Name        Type  Locked  Reset  Fields
@@ -2518,14 +2543,29 @@ Bits     Field       Meaning
 18       PENDING     primary: a request is pending
 =======  ==========  =======================================================
 
+FRAMES and ATTEMPTS keep their values when the wait ends, until the next
+reset. The fuse controller of a ring tile works, as FUSE_STATUS.BUSY shows,
+in the cases of the following table, and the commands and writes that section
+7.7 refuses while it works are refused then.
+
+=========  ================================================================
+Role       Work besides boot load and programming
+=========  ================================================================
+primary    a broadcast from its first word to its end, and a pending
+           request while no broadcast runs
+secondary  the wait for a frame, the lock, and a POLL word held in its
+           link before it is answered
+=========  ================================================================
+
 24.8 No-progress limit
 ----------------------
 
-The no-progress limit is 2^LINK_LIMIT_W cycles of the tile's own clock.
+The no-progress limit is 2^LINK_LIMIT_W cycles of the tile's own clock. A
+timer that restarts in cycle c reaches the limit in cycle c + 2^LINK_LIMIT_W.
 LINK_LIMIT_W is a parameter of ``smb_top``, 20 in the full tile and the
-layout build and 17 in the reduced build. The clock periods of any two tiles
-on the ring must be within a ratio of R = 4, and a ring holds at most 16
-tiles. The limit is sized above the longest gap that a working ring can
+layout build and 17 in the reduced build, and it can be 5 to 24. The clock
+periods of any two tiles on the ring must be within a ratio of R = 4, and a
+ring holds at most 16 tiles. The limit is sized above the longest gap that a working ring can
 show, in cycles of the slowest clock (P is the primary, N the tiles):
 
 * a word crossing one tile without being used: at most 16 cycles (section
@@ -2533,16 +2573,19 @@ show, in cycles of the slowest clock (P is the primary, N the tiles):
 * the primary's boot load of a 1,024-word image (section 21.3 with L = 16
   and S = 1,520): at most 32 + 1,024 x 20 + 1,520 + 40 + 16 = 22,088 cycles,
   which a secondary can wait through before the frame start, after a
-  broadcast already under way of up to 1,024 x 16 + 256 = 16,640 cycles;
+  broadcast already under way of up to 1,024 x 20 + 256 = 20,736 cycles,
+  because the primary reads each word in L + 4 cycles once the previous
+  one has left;
 * a secondary's chain walk at the poll or collection: S + 4 (NUM_A + NUM_B)
   = 1,680 cycles, for each of up to 15 secondaries, 25,200 cycles;
 * the primary's pace in a collection does not count, because its timer runs
   only while it holds no word.
 
-The largest sum is 22,088 + 16,640 + 256 = 38,984 slow cycles, or 155,936
-cycles of a tile four times faster, below 2^20 = 1,048,576. The reduced
-build's images hold at most 14 words and its chains 284 bits, which keeps
-the same sum below 2^17. A secondary that requests while the primary
+The largest sum is 22,088 + 20,736 + 256 = 43,080 slow cycles, or 172,320
+cycles of a tile four times faster, below 2^20 = 1,048,576. A ring of
+reduced tiles holds at most 16 x 6 records, so its images hold at most 194
+words, and its chains hold 208 bits. The same sum is then 8,534 slow cycles,
+or 34,136 fast ones, below 2^17. A secondary that requests while the primary
 programs waits for the end of the programming, and can give up when the
 programming lasts more than four limits.
 

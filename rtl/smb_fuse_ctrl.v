@@ -226,8 +226,8 @@ module smb_fuse_ctrl #(
   // array.
   wire [FD_W-1:0] word       = secondary ? rx_word[FD_W-1:0] : read_data;
   wire            word_valid = secondary ? (link_start | link_frame) : read_done;
-  wire            invalid    = link_start & (rx_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO] ==
-                                             `SMB_LINK_CTRL);
+  wire [     1:0] kind       = rx_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO];
+  wire            invalid    = link_start & (kind == `SMB_LINK_CTRL);
 
   wire [FD_W-1:0] header = {`SMB_FUSE_MAGIC, 7'd0, index};
 

@@ -158,20 +158,21 @@ module smb_fuse_ring (
   // ==========================================================================
   // Decode
   // ==========================================================================
-  wire [        1:0] rx_kind = rx_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO];
-  wire [        3:0] rx_op = rx_word[`SMB_LCTL_OP_HI:`SMB_LCTL_OP_LO];
-  wire               rx_ctrl = (rx_kind == `SMB_LINK_CTRL);
-  wire               rx_start = (rx_kind == `SMB_LINK_START) | (rx_ctrl & (rx_op == `SMB_LOP_INVALID));
-  wire               rx_frame = (rx_kind == `SMB_LINK_FRAME);
-  wire               rx_record = (rx_kind == `SMB_LINK_RECORD);
+  wire [        1:0] rx_kind    = rx_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO];
+  wire [        3:0] rx_op      = rx_word[`SMB_LCTL_OP_HI:`SMB_LCTL_OP_LO];
+  wire               rx_ctrl    = (rx_kind == `SMB_LINK_CTRL);
+  wire               rx_invalid = rx_ctrl & (rx_op == `SMB_LOP_INVALID);
+  wire               rx_start   = (rx_kind == `SMB_LINK_START) | rx_invalid;
+  wire               rx_frame   = (rx_kind == `SMB_LINK_FRAME);
+  wire               rx_record  = (rx_kind == `SMB_LINK_RECORD);
   wire               rx_request = rx_ctrl & (rx_op == `SMB_LOP_REQUEST);
-  wire               rx_status = rx_ctrl & (rx_op == `SMB_LOP_STATUS);
-  wire               rx_poll = rx_ctrl & (rx_op == `SMB_LOP_POLL);
+  wire               rx_status  = rx_ctrl & (rx_op == `SMB_LOP_STATUS);
+  wire               rx_poll    = rx_ctrl & (rx_op == `SMB_LOP_POLL);
   wire               rx_collect = rx_ctrl & (rx_op == `SMB_LOP_COLLECT);
-  wire               rx_abort = rx_ctrl & (rx_op == `SMB_LOP_ABORT);
-  wire [ TILE_W-1:0] rx_tile = rx_word[`SMB_LCTL_TILE_HI:`SMB_LCTL_TILE_LO];
-  wire [ TILE_W-1:0] rec_tile = rx_word[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO];
-  wire [COUNT_W-1:0] rx_count = rx_word[`SMB_LCTL_COUNT_HI:`SMB_LCTL_COUNT_LO];
+  wire               rx_abort   = rx_ctrl & (rx_op == `SMB_LOP_ABORT);
+  wire [ TILE_W-1:0] rx_tile    = rx_word[`SMB_LCTL_TILE_HI:`SMB_LCTL_TILE_LO];
+  wire [ TILE_W-1:0] rec_tile   = rx_word[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO];
+  wire [COUNT_W-1:0] rx_count   = rx_word[`SMB_LCTL_COUNT_HI:`SMB_LCTL_COUNT_LO];
 
   wire               tx_fire = enable & send_valid_reg & tx_ready;
   wire               rx_here = enable & rx_valid & ~tx_fire;
@@ -179,19 +180,20 @@ module smb_fuse_ring (
   // The poll and collect words must be out before their answers count.
   wire               sent_out = ~send_valid_reg;
 
-  wire [  TILES-1:0] expected = cfg_tiles & ~({{(TILES - 1) {1'b0}}, 1'b1} << tile_id);
-  wire [  COUNT_W:0] sum_add = {1'b0, sum_reg} + {1'b0, rx_count};
+  wire [  TILES-1:0] expected  = cfg_tiles & ~({{(TILES - 1) {1'b0}}, 1'b1} << tile_id);
+  wire [  COUNT_W:0] sum_add   = {1'b0, sum_reg} + {1'b0, rx_count};
   wire [COUNT_W-1:0] tile_left = left_reg[rec_tile*COUNT_W+:COUNT_W];
-  wire [   FD_W-1:0] header = {`SMB_FUSE_MAGIC, 7'd0, sum_reg};
+  wire [   FD_W-1:0] header    = {`SMB_FUSE_MAGIC, 7'd0, sum_reg};
 
   // control words of this tile
   wire [ LINK_W-1:0] invalid_word = control_word(`SMB_LOP_INVALID, tile_id);
-  wire [ LINK_W-1:0] poll_word = control_word(`SMB_LOP_POLL, tile_id);
+  wire [ LINK_W-1:0] poll_word    = control_word(`SMB_LOP_POLL, tile_id);
   wire [ LINK_W-1:0] collect_word = control_word(`SMB_LOP_COLLECT, tile_id);
   wire [ LINK_W-1:0] release_word = control_word(`SMB_LOP_RELEASE, tile_id);
 
   wire               back_full = back_reg & known_reg & (back_count_reg == total_reg);
-  wire               bcast_ok = back_full & (sent_reg == total_reg) & (back_xor_reg == sent_xor_reg);
+  wire               back_same = (sent_reg == total_reg) & (back_xor_reg == sent_xor_reg);
+  wire               bcast_ok  = back_full & back_same;
 
   wire [ PERR_W-1:0] poll_code = (order_bad_reg || (seen_reg != expected)) ? `SMB_PERR_TILES :
                                  not_ready_reg ? `SMB_PERR_NOT_READY :

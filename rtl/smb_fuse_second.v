@@ -108,20 +108,20 @@ module smb_fuse_second (
   // ==========================================================================
   // Decode
   // ==========================================================================
-  wire [1:0] rx_kind = rx_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO];
-  wire [3:0] rx_op = rx_word[`SMB_LCTL_OP_HI:`SMB_LCTL_OP_LO];
-  wire       rx_ctrl = (rx_kind == `SMB_LINK_CTRL);
-  wire       rx_start = (rx_kind == `SMB_LINK_START) | (rx_ctrl & (rx_op == `SMB_LOP_INVALID));
-  wire       rx_frame = (rx_kind == `SMB_LINK_FRAME);
-  wire       rx_poll = rx_ctrl & (rx_op == `SMB_LOP_POLL);
+  wire [1:0] rx_kind    = rx_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO];
+  wire [3:0] rx_op      = rx_word[`SMB_LCTL_OP_HI:`SMB_LCTL_OP_LO];
+  wire       rx_ctrl    = (rx_kind == `SMB_LINK_CTRL);
+  wire       rx_start   = (rx_kind == `SMB_LINK_START) | (rx_ctrl & (rx_op == `SMB_LOP_INVALID));
+  wire       rx_frame   = (rx_kind == `SMB_LINK_FRAME);
+  wire       rx_poll    = rx_ctrl & (rx_op == `SMB_LOP_POLL);
   wire       rx_collect = rx_ctrl & (rx_op == `SMB_LOP_COLLECT);
   wire       rx_release = rx_ctrl & (rx_op == `SMB_LOP_RELEASE);
 
   // Inserted words go first, so a status or the records precede the word
   // that asked for them.
   wire       insert_due = q0_valid_reg | request_reg;
-  wire       tx_fire = enable & tx_ready & insert_due;
-  wire       free = enable & tx_ready & ~insert_due & rx_valid;
+  wire       tx_fire    = enable & tx_ready & insert_due;
+  wire       free       = enable & tx_ready & ~insert_due & rx_valid;
 
   // A word of the frame being loaded waits while the chain shifts, and a
   // poll or collect word waits until it has been answered.
@@ -140,9 +140,9 @@ module smb_fuse_second (
 
   // words of this tile
   wire [LINK_W-1:0] request_word = control_word(`SMB_LOP_REQUEST, tile_id);
-  wire [LINK_W-1:0] abort_word = control_word(`SMB_LOP_ABORT, tile_id);
-  wire [LINK_W-1:0] busy_word = status_word(tile_id, 1'b0, {COUNT_W{1'b0}});
-  wire [LINK_W-1:0] ready_word = status_word(tile_id, 1'b1, count);
+  wire [LINK_W-1:0] abort_word   = control_word(`SMB_LOP_ABORT, tile_id);
+  wire [LINK_W-1:0] busy_word    = status_word(tile_id, 1'b0, {COUNT_W{1'b0}});
+  wire [LINK_W-1:0] ready_word   = status_word(tile_id, 1'b1, count);
 
   wire forward = free & pass;
   wire head    = enable & rx_valid & ~handled_reg & ~walking_reg & ~q0_valid_reg;
@@ -266,8 +266,7 @@ module smb_fuse_second (
 
   assign rx_take       = forward;
   assign tx_valid      = tx_fire;
-  assign tx_word       = ~tx_fire ? {LINK_W{1'b0}} :
-                         q0_valid_reg ? q0_word_reg : request_word;
+  assign tx_word       = ~tx_fire ? {LINK_W{1'b0}} : q0_valid_reg ? q0_word_reg : request_word;
 
   assign locked        = lock_reg;
   assign attempts      = attempts_reg;

@@ -241,18 +241,19 @@ module smb_fuse_walk #(
   // Decode
   // ==========================================================================
   wire                 inst_is_a = (inst_reg <= LAST_A);
-  wire [SEG_CNT_W-1:0] seg_last = inst_is_a ? SEG_A_LAST : SEG_B_LAST;
-  wire [    SEG_W-1:0] rec_seg = record_to_seg(inst_is_a, rec0_reg, rec1_reg);
+  wire [SEG_CNT_W-1:0] seg_last  = inst_is_a ? SEG_A_LAST : SEG_B_LAST;
+  wire [    SEG_W-1:0] rec_seg   = record_to_seg(inst_is_a, rec0_reg, rec1_reg);
   wire [     2*FD_W:0] collected = seg_to_record(inst_is_a, inst_reg, own_tile, seg_reg);
-  wire                 used = collected[2*FD_W];
+  wire                 used      = collected[2*FD_W];
 
-  wire [INST_W-1:0] rec_inst = rec0_reg[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
-  wire [TILE_W-1:0] rec_tile = rec0_reg[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO];
-  wire              rec_is_a = (rec_inst <= LAST_A);
+  wire [INST_W-1:0] rec_inst  = rec0_reg[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
+  wire [TILE_W-1:0] rec_tile  = rec0_reg[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO];
+  wire              rec_is_a  = (rec_inst <= LAST_A);
   wire [INST_W-1:0] word_inst = word[`SMB_FREC_INST_HI:`SMB_FREC_INST_LO];
-  wire [ KEY_W-1:0] word_key = {word[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO], word_inst};
+  wire [ KEY_W-1:0] word_key  = {word[`SMB_FREC_TILE_HI:`SMB_FREC_TILE_LO], word_inst};
   wire              word_is_a = (word_inst <= LAST_A);
-  wire [  FD_W-1:0] used0 = (word_is_a ? USED0_A : USED0_B) | (multi ? TILE_MASK : {FD_W{1'b0}});
+  wire [  FD_W-1:0] tile_bits = multi ? TILE_MASK : {FD_W{1'b0}};
+  wire [  FD_W-1:0] used0     = (word_is_a ? USED0_A : USED0_B) | tile_bits;
 
   // A ring image may hold up to 511 records, a standalone one NUM_A + NUM_B.
   // Records of a ring image ascend by tile and instance, and those of other
