@@ -429,7 +429,7 @@ module smb_fuse_ctrl #(
           walk_start = 1'b1;
         end else if (ring_done) begin
           state_next     = ST_IDLE;
-          prog_done_next = ring_success;
+          prog_done_next = prog_done_reg | ring_success;
         end
       end
 
