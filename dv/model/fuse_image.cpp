@@ -52,11 +52,11 @@ RepairFields fields_from_registers(uint32_t result, uint32_t rows, uint32_t cols
 // ============================================================================
 // Encoder
 // ============================================================================
-uint32_t fuse_header(int records) { return kFuseMagic << 16 | uint32_t(records & 0xFF); }
+uint32_t fuse_header(int records) { return kFuseMagic << 16 | uint32_t(records & 0x1FF); }
 
-uint32_t fuse_record_word0(int inst, const RepairFields& f) {
+uint32_t fuse_record_word0(int inst, const RepairFields& f, int tile) {
     return uint32_t(inst & 0x3F) | f.row_en_bits() << 6 | f.col_en_bits() << 8 | uint32_t(f.col[0] & 0xFF) << 10 |
-           uint32_t(f.col[1] & 0xFF) << 18;
+           uint32_t(f.col[1] & 0xFF) << 18 | uint32_t(tile & 0xF) << 26;
 }
 
 uint32_t fuse_record_word1(const RepairFields& f) { return ra_rows_value(f); }
@@ -120,31 +120,91 @@ int fuse_boot_words(const FuseLayout& layout, uint32_t header) {
 }
 
 FuseDecoded fuse_decode(const FuseLayout& layout, const std::vector<uint32_t>& words) {
+    const FuseParsed parsed = fuse_parse(layout, words, FuseRules::Standalone);
     FuseDecoded out;
-    out.fields.assign(size_t(layout.repairable()), RepairFields());
-    const uint32_t header = words.at(0);
+    out.check = parsed.check;
+    out.records = parsed.count;
+    out.fields = parsed.fields_of(layout, 0);
+    return out;
+}
+
+// ============================================================================
+// Multi-tile image
+// ============================================================================
+std::vector<TileRecord> fuse_tile_records(const FuseLayout& layout,
+                                          const std::map<int, std::vector<RepairFields>>& per_tile) {
+    std::vector<TileRecord> out;
+    for (const auto& entry : per_tile)
+        for (const FuseRecord& r : fuse_records(layout, entry.second)) out.push_back(TileRecord{entry.first, r.inst, r.fields});
+    return out;
+}
+
+std::vector<uint32_t> fuse_encode_tiles(const std::vector<TileRecord>& records) {
+    const int n = int(records.size());
+    std::vector<uint32_t> words;
+    words.push_back(fuse_header(n));
+    for (const TileRecord& r : records) {
+        words.push_back(fuse_record_word0(r.inst, r.fields, r.tile));
+        words.push_back(fuse_record_word1(r.fields));
+    }
+    words.push_back(fuse_check_word(words, n));
+    return words;
+}
+
+std::vector<uint32_t> fuse_encode_tiles(const FuseLayout& layout,
+                                        const std::map<int, std::vector<RepairFields>>& per_tile) {
+    return fuse_encode_tiles(fuse_tile_records(layout, per_tile));
+}
+
+int fuse_image_words(uint32_t header) { return header == 0 ? 1 : 2 * int(header & 0x1FFu) + 2; }
+
+int FuseParsed::records_of(int tile) const {
+    int count = 0;
+    for (const TileRecord& r : records)
+        if (r.tile == tile) ++count;
+    return count;
+}
+
+std::vector<RepairFields> FuseParsed::fields_of(const FuseLayout& layout, int tile) const {
+    std::vector<RepairFields> out(size_t(layout.repairable()));
+    for (const TileRecord& r : records)
+        if (r.tile == tile && r.inst < layout.repairable()) out[size_t(r.inst)] = r.fields;
+    return out;
+}
+
+FuseParsed fuse_parse(const FuseLayout& layout, const std::vector<uint32_t>& words, FuseRules rules) {
+    const bool multi = rules == FuseRules::MultiTile;
+    auto word = [&](int k) { return size_t(k) < words.size() ? words[size_t(k)] : 0u; };
+    FuseParsed out;
+    const uint32_t header = word(0);
     if (header == 0) return out;
 
-    const int n = int(header & 0xFF);
     auto reject = [&](FuseCheck why) {
         out.check = why;
-        out.records = 0;
-        out.fields.assign(size_t(layout.repairable()), RepairFields());
+        out.count = 0;
+        out.records.clear();
         return out;
     };
     if ((header >> 16) != kFuseMagic) return reject(FuseCheck::BadMagic);
-    if ((header >> 8) & 0xFF) return reject(FuseCheck::BadReserved);
-    if (n > layout.repairable()) return reject(FuseCheck::BadCount);
+    const uint32_t reserved = multi ? (header >> 9) & 0x7Fu : (header >> 8) & 0xFFu;
+    if (reserved) return reject(FuseCheck::BadReserved);
+    const int n = int(header & 0x1FFu);
+    if (!multi && n > layout.repairable()) return reject(FuseCheck::BadCount);
 
+    // order key: tile then instance, so a standalone image orders by instance alone
     int last = -1;
     for (int j = 0; j < n; ++j) {
-        const uint32_t w0 = words.at(size_t(1 + 2 * j));
-        const uint32_t w1 = words.at(size_t(2 + 2 * j));
+        const uint32_t w0 = word(1 + 2 * j);
+        const uint32_t w1 = word(2 + 2 * j);
         const int inst = int(w0 & 0x3F);
-        if (inst <= last || inst >= layout.repairable()) return reject(FuseCheck::BadOrder);
-        if ((w0 >> 26) || (w1 & 0xFC00FC00u)) return reject(FuseCheck::BadReserved);
+        const int tile = int((w0 >> 26) & 0xF);
+        const int key = multi ? tile * 64 + inst : inst;
+        if (key <= last || inst >= layout.repairable()) return reject(FuseCheck::BadOrder);
+        const uint32_t high = multi ? w0 >> 30 : w0 >> 26;
+        if (high || (w1 & 0xFC00FC00u)) return reject(FuseCheck::BadReserved);
 
-        RepairFields f;
+        TileRecord r{multi ? tile : 0, inst, RepairFields()};
+        RepairFields& f = r.fields;
         f.row_en[0] = (w0 >> 6) & 1u;
         f.row_en[1] = (w0 >> 7) & 1u;
         f.col_en[0] = (w0 >> 8) & 1u;
@@ -155,12 +215,14 @@ FuseDecoded fuse_decode(const FuseLayout& layout, const std::vector<uint32_t>& w
         f.row[1] = int((w1 >> 16) & 0x3FF);
         if (layout.shape_b(inst) && (f.row_en[1] || f.row[1])) return reject(FuseCheck::BadUnused);
 
-        out.fields[size_t(inst)] = f;
-        last = inst;
+        out.records.push_back(r);
+        last = key;
     }
-    if (words.at(size_t(1 + 2 * n)) != fuse_check_word(words, n)) return reject(FuseCheck::BadCheckWord);
+    uint32_t check = kFuseCheckSeed;
+    for (int k = 0; k <= 2 * n; ++k) check ^= word(k);
+    if (word(1 + 2 * n) != check) return reject(FuseCheck::BadCheckWord);
 
     out.check = FuseCheck::Valid;
-    out.records = n;
+    out.count = n;
     return out;
 }

@@ -5,6 +5,7 @@
 #define FUSE_IMAGE_H
 
 #include <cstdint>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -55,7 +56,7 @@ struct FuseRecord {
 };
 
 uint32_t fuse_header(int records);
-uint32_t fuse_record_word0(int inst, const RepairFields& f);
+uint32_t fuse_record_word0(int inst, const RepairFields& f, int tile = 0);
 uint32_t fuse_record_word1(const RepairFields& f);
 uint32_t fuse_check_word(const std::vector<uint32_t>& words, int records);
 
@@ -69,7 +70,7 @@ enum class FuseCheck {
     Blank,              // word 0 is zero
     Valid,
     BadMagic,
-    BadReserved,        // header bits 15:8 or a zero field of a record
+    BadReserved,        // header bits 15:8 (15:9 multi-tile) or a zero field of a record
     BadCount,
     BadOrder,           // instances not ascending or not of shape A or B
     BadUnused,          // shape B row 1 or its enable set
@@ -90,5 +91,46 @@ FuseDecoded fuse_decode(const FuseLayout& layout, const std::vector<uint32_t>& w
 
 // words the boot load reads: 1 for a blank array, 2n+2 for a well-formed count
 int fuse_boot_words(const FuseLayout& layout, uint32_t header);
+
+// ----------------------------------------------------------------------------
+// Multi-tile image
+// ----------------------------------------------------------------------------
+constexpr int kFuseMaxRecords = 511;
+
+struct TileRecord {
+    int tile;
+    int inst;
+    RepairFields fields;
+};
+
+// Records of every tile in the map, ascending by tile and then instance.
+// Each entry holds one RepairFields per repairable instance of that tile.
+std::vector<TileRecord> fuse_tile_records(const FuseLayout& layout,
+                                          const std::map<int, std::vector<RepairFields>>& per_tile);
+// header with the 9-bit count, the records in the order given, check word
+std::vector<uint32_t> fuse_encode_tiles(const std::vector<TileRecord>& records);
+std::vector<uint32_t> fuse_encode_tiles(const FuseLayout& layout,
+                                        const std::map<int, std::vector<RepairFields>>& per_tile);
+
+enum class FuseRules {
+    Standalone,         // section 21.2: tile fields zero, count at most NUM_A + NUM_B
+    MultiTile           // primary and secondary: ascending by tile, then instance
+};
+
+struct FuseParsed {
+    FuseCheck check = FuseCheck::Blank;
+    int count = 0;                       // header count of a valid image
+    std::vector<TileRecord> records;     // valid image only
+
+    int records_of(int tile) const;
+    // repair register of every repairable instance of the tile
+    std::vector<RepairFields> fields_of(const FuseLayout& layout, int tile) const;
+};
+
+// Words past the end of the vector read as zero, as a blank array does.
+FuseParsed fuse_parse(const FuseLayout& layout, const std::vector<uint32_t>& words, FuseRules rules);
+
+// words of an image with this header: 1 when blank, else 2n+2 with the 9-bit count
+int fuse_image_words(uint32_t header);
 
 #endif

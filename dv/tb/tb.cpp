@@ -536,29 +536,36 @@ void Tb::drive_inputs() {
 
 void Tb::tick(int n) {
     for (int k = 0; k < n; ++k) {
-        if (cycle_ >= options_.watchdog_cycles)
-            throw std::runtime_error("harness watchdog: " + std::to_string(cycle_) + " cycles");
-
-        drive_inputs();
-        for (auto& agent : agents_) agent->drive(*top_, cycle_);
-        top_->clk = 0;
-        top_->eval();
-        dump(cycle_ * 10 + 5);
-
-        sample_outputs();
-        for (auto& agent : agents_) agent->sample(*top_, cycle_);
-        for (auto& agent : agents_) agent->between_edges(*top_, cycle_);
-
-        context_->timeInc(5);
-        top_->clk = 1;
-        top_->eval();
-        context_->timeInc(5);
-        ++cycle_;
-        apply_macro_ops();
-        dump(cycle_ * 10);
-
-        if (context_->gotFinish()) throw std::runtime_error("simulation stopped ($stop or $finish)");
+        if (clock_owner_)
+            clock_owner_();
+        else
+            edge();
     }
+}
+
+void Tb::edge() {
+    if (cycle_ >= options_.watchdog_cycles)
+        throw std::runtime_error("harness watchdog: " + std::to_string(cycle_) + " cycles");
+
+    drive_inputs();
+    for (auto& agent : agents_) agent->drive(*top_, cycle_);
+    top_->clk = 0;
+    top_->eval();
+    dump(cycle_ * 10 + 5);
+
+    sample_outputs();
+    for (auto& agent : agents_) agent->sample(*top_, cycle_);
+    for (auto& agent : agents_) agent->between_edges(*top_, cycle_);
+
+    context_->timeInc(5);
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(5);
+    ++cycle_;
+    apply_macro_ops();
+    dump(cycle_ * 10);
+
+    if (context_->gotFinish()) throw std::runtime_error("simulation stopped ($stop or $finish)");
 }
 
 void Tb::dump(uint64_t time) {

@@ -5,6 +5,7 @@
 #define SMB_TB_H
 
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <random>
 #include <string>
@@ -186,6 +187,11 @@ class Tb {
     // time
     uint64_t cycle() const { return cycle_; }
     void tick(int n = 1);
+    // one clk cycle of this harness alone
+    void edge();
+    // With an owner, tick() hands each cycle to it, and the owner calls
+    // edge() once while it advances the other tiles of a ring.
+    void set_clock_owner(std::function<void()> advance) { clock_owner_ = std::move(advance); }
     void reset(int cycles = 4);
     void set_rst_n(bool v);
     bool rst_n() const { return rst_n_pin_; }
@@ -352,6 +358,7 @@ class Tb {
     std::unique_ptr<VerilatedFstC> trace_;
 #endif
     std::mt19937_64 rng_;
+    std::function<void()> clock_owner_;
 
     uint64_t cycle_ = 0;
     bool rst_n_pin_ = false;
