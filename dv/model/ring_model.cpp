@@ -199,12 +199,9 @@ void RingModel::boot() {
     if (pos >= 0 && !held_[size_t(pos)]) {
         TileExpect& p = tiles_[size_t(pos)];
         const int extra = broadcasts_for_retries();
-        if (extra == 0)
-            p.frames = 1;
-        else {
-            p.frames.reset();
-            p.frames_at_least = saturate(1 + extra);
-        }
+        p.frames.reset();
+        p.frames_at_least = saturate(1 + extra);
+        if (extra == 0 && requests_first_) p.frames = 1;
     }
 }
 

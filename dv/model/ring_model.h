@@ -135,6 +135,10 @@ class RingModel {
 
     // every tile not held leaves reset together
     void boot();
+    // Whether the chip boot takes one broadcast depends on the requests of
+    // the secondaries reaching the primary before its first frame word. A
+    // test that makes sure of it sets this, and the primary's FRAMES is then 1.
+    void assume_requests_first(bool on) { requests_first_ = on; }
     // a held tile stays in reset and is bypassed when it is a secondary
     void hold(int pos);
     // one tile is reset alone, or released from a hold, and reloads
@@ -187,6 +191,7 @@ class RingModel {
     std::vector<TileExpect> tiles_;
     std::vector<bool> holds_image_;          // PROGRAM refused, section 24.6
     FuseParsed primary_image_;
+    bool requests_first_ = false;
 };
 
 }  // namespace ring

@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <stdexcept>
 
 #include "Vsmb_top.h"
@@ -67,9 +68,12 @@ Ring::Ring(const RingOptions& options) {
         tb_options.seed = mix_seed(options.seed, pos);
         tb_options.initial_reset = false;
         tb_options.apb_idle_max = options.apb_idle_max;
-        if (!options.trace_stem.empty()) {
+        // SMB_RING_TRACE names the traces of a test's own ring from the shell
+        const char* env_stem = std::getenv("SMB_RING_TRACE");
+        const std::string stem = !options.trace_stem.empty() ? options.trace_stem : env_stem ? env_stem : "";
+        if (!stem.empty()) {
             tb_options.trace = true;
-            tb_options.trace_file = options.trace_stem + "_" + std::to_string(pos) + ".fst";
+            tb_options.trace_file = stem + "_" + std::to_string(pos) + ".fst";
         }
         tile->tb = std::make_unique<Tb>(tb_options);
         tile->next_edge_ps = tile->options.phase_ps;

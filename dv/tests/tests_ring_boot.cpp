@@ -375,6 +375,7 @@ SMB_TEST(ring_boot_one_broadcast, CFG_REDUCED) {
     const std::vector<uint32_t> image = three_tile_image(bench.layout());
     preload(bench, image);
     ring::RingModel model = model_of(bench, image);
+    model.assume_requests_first(true);
     model.boot();
     boot(bench, ctx);
 
@@ -401,13 +402,15 @@ SMB_TEST(ring_boot_one_broadcast, CFG_REDUCED) {
 }
 
 // Data of every link arrives one sender period less 100 ps after the
-// request. The ring has a 4:1 ratio in both directions: primary to the slow
-// secondary, and the slow secondary to a fast one.
+// request, the largest lag the routing may add. A sender loads the data one
+// of its cycles ahead of the request, so the data is delayed by two periods
+// less 100 ps. The ring has a 4:1 ratio in both directions: primary to the
+// slow secondary, and the slow secondary to a fast one.
 SMB_TEST(ring_boot_data_skew, CFG_REDUCED) {
     RingOptions options = ring_standard(ctx.seed);
     options.tiles[2].period_ps = 1901;
     Ring bench(options);
-    for (int link = 0; link < bench.size(); ++link) bench.set_data_skew(link, bench.period_ps(link) - 100);
+    for (int link = 0; link < bench.size(); ++link) bench.set_data_skew(link, 2 * bench.period_ps(link) - 100);
     const std::vector<uint32_t> image = three_tile_image(bench.layout());
     preload(bench, image);
     ring::RingModel model = model_of(bench, image);
