@@ -167,8 +167,7 @@ bool Ring::run_until(const std::function<bool()>& done, uint64_t max_ps) {
 // ============================================================================
 void Ring::set_rst_n(int pos, bool value) {
     Tile& t = *tiles_.at(size_t(pos));
-    if (t.rst_n == value) return;
-    t.rst_n = value;
+    if (t.tb->rst_n() == value) return;
     t.tb->set_rst_n(value);
     t.tb->dut().rst_n = value;
     drive_links(pos);
@@ -193,7 +192,7 @@ void Ring::pulse_reset(int pos, int cycles) {
 
 bool Ring::ready(int pos) const {
     const Tile& t = *tiles_.at(size_t(pos));
-    return t.rst_n && !t.tb->in_reset(t.tb->cycle()) && t.tb->dut().repair_ready;
+    return t.tb->rst_n() && !t.tb->in_reset(t.tb->cycle()) && t.tb->dut().repair_ready;
 }
 
 bool Ring::all_ready() const {
@@ -204,7 +203,7 @@ bool Ring::all_ready() const {
 
 bool Ring::bypassed(int pos) const {
     const Tile& t = *tiles_[size_t(pos)];
-    return !t.rst_n && ring::role_of(t.options.role) == ring::Role::Secondary;
+    return !t.tb->rst_n() && ring::role_of(t.options.role) == ring::Role::Secondary;
 }
 
 // A tile whose domain has been out of reset for a few cycles and whose pin
@@ -212,7 +211,7 @@ bool Ring::bypassed(int pos) const {
 bool Ring::sender_active(int pos) const {
     const Tile& t = *tiles_[size_t(pos)];
     const Tb& tb = *t.tb;
-    return t.armed && t.rst_n && tb.cycle() >= 2 && !tb.in_reset(tb.cycle()) && !tb.in_reset(tb.cycle() - 1) &&
+    return t.armed && tb.rst_n() && tb.cycle() >= 2 && !tb.in_reset(tb.cycle()) && !tb.in_reset(tb.cycle() - 1) &&
            tb.cycle() >= tb.reset_exit_cycle() + 1;
 }
 

@@ -74,7 +74,7 @@ class Ring {
     // ------------------------------------------------------------------------
     // The pin acts at once, so a secondary's bypass follows it between edges.
     void set_rst_n(int pos, bool value);
-    bool rst_n(int pos) const { return tiles_.at(size_t(pos))->rst_n; }
+    bool rst_n(int pos) const { return tiles_.at(size_t(pos))->tb->rst_n(); }
     // every tile low for `cycles` of the slowest clock, then released except
     // those held
     void reset_all(int cycles = 4);
@@ -130,7 +130,6 @@ class Ring {
         std::unique_ptr<Tb> tb;
         std::shared_ptr<LinkAgent> agent;
         uint64_t next_edge_ps = 0;
-        bool rst_n = false;
         bool held = false;
         bool armed = false;                  // the first reset was seen
         // outputs as published on the wires
