@@ -155,6 +155,7 @@ void check_tile(Ring& bench, TestCtx& ctx, const ring::RingModel& model, int pos
     bool refused = false;
     const uint32_t link = tb.apb_read(SMB_FUSE_LINK, &refused);
     ctx.check(refused != want.link_regs, "%s: FUSE_LINK read %s", w, refused ? "refused" : "accepted");
+    ctx.note("%s: FUSE_STATUS 0x%08x FUSE_LINK 0x%08x%s", w, fuse, link, refused ? " (refused)" : "");
     if (refused) return;
     expect_field(ctx, want.frames, int(SMB_FLK_FRAMES(link)), w, pos, "FUSE_LINK.FRAMES");
     ctx.check(int(SMB_FLK_FRAMES(link)) >= want.frames_at_least, "%s: FUSE_LINK.FRAMES %u, model at least %d", w,
