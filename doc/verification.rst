@@ -45,7 +45,12 @@ records, the overflow count, the stops and the stream beats, and holds the
 ROM MISR. The repair model holds the slice's spare bookkeeping, the
 allocation rule of section 20 and an exhaustive solver that judges
 repairability on its own, and the fuse image model encodes and checks the
-image of section 21. No model reads the RTL.
+image of section 21 and the multi-tile image of section 24.5. The ring model
+takes a ring of roles and tile numbers through boot, reset, hold, soft
+repair and programming events and gives every tile's repair registers,
+``repair_ready`` and ``repair_error``, the FUSE_STATUS and FUSE_LINK fields
+that the specification fixes, and the image a programming writes. No model
+reads the RTL.
 
 Pin agents model the far side of three port groups in every test: a fuse
 array with a read latency, one-time programmable bits that blow only under a
@@ -54,6 +59,17 @@ programmable backpressure that checks the stream rules; and, where a test
 attaches it, a JTAG host whose TCK runs asynchronously to ``clk`` at a given
 period, with its edges placed between ``clk`` edges. A remote_bitbang server
 on the loopback address lets OpenOCD drive the same pins.
+
+The ring bench places several reduced tiles, each in a harness of its own,
+on one fuse link ring in a single process. Every tile runs on its own clock
+period, three tiles by default with a 4:1 ratio between the primary and the
+next secondary, and time advances to the next rising edge of any tile. A
+tile's blocking register and run helpers advance the whole ring, so the
+helpers of the single-tile tests work on every tile. Roles, tile numbers
+and the order on the ring are set per test. The bench can delay the data of
+a link against its request and hold one bit of a link stuck, holds or
+pulses the reset of each tile, and checks the four-phase handshake of every
+link while it records each word handed over.
 
 The hardest units also have their own benches, each with a model written
 from the specification: the controller (every lane bus operation, tag and
@@ -146,6 +162,17 @@ Tests                                             Cases
                                                   not repairable, with reserved bits set, out
                                                   of order or in a second word, and a header
                                                   time-out
+``ring_boot_*``, ``ring_model_*``                 boot of a three-tile ring from multi-tile,
+                                                  blank, invalid (check word, tile order),
+                                                  release and largest images, standalone roles
+                                                  on the ring, one broadcast per chip boot,
+                                                  link data late by the routing margin, a
+                                                  stuck link data bit, a secondary held in
+                                                  reset and bypassed, a secondary reset alone
+                                                  beside the soft repairs and RA state of the
+                                                  others, repair_ready against the applied
+                                                  frame, and self-checks of the multi-tile
+                                                  image rules
 ``ra_abort_reads_incomplete``                     RA result of a slice whose group was aborted
 ``two_port_*``                                    every port-interaction fault (word and bit
                                                   line, aggressor above and below, both
