@@ -158,18 +158,19 @@ std::vector<uint64_t> RingModel::broadcast() const {
     return frame;
 }
 
-// The primary compares the count and the exclusive OR of the returned frame
-// with those it sent, so a stuck bit that flips an even number of words is
-// not seen. A changed kind is left open, as the primary drops other kinds.
+// The primary compares the count and the 34-bit exclusive OR of the
+// returned frame with those it sent, so a stuck bit that flips an even
+// number of words is not seen. A changed kind is left open, because the
+// count then depends on which words the primary takes as its frame.
 std::optional<bool> RingModel::returned_frame_error(const std::vector<uint64_t>& frame) const {
     const int pos = primary();
     const std::vector<uint64_t> back = carry(pos, pos, frame);
     if (back.empty()) return true;
-    uint32_t sent = 0, seen = 0;
+    uint64_t sent = 0, seen = 0;
     for (size_t k = 0; k < frame.size(); ++k) {
         if (word_kind(back[k]) != word_kind(frame[k])) return std::nullopt;
-        sent ^= word_data(frame[k]);
-        seen ^= word_data(back[k]);
+        sent ^= frame[k];
+        seen ^= back[k];
     }
     return sent != seen;
 }
@@ -262,6 +263,8 @@ RingModel::Load RingModel::secondary_load(int pos) const {
     };
     if (frame.empty() || !frame_start(frame[0])) return give_up(false);
 
+    // IMAGE follows the last frame start taken: set unless a START of zero
+    load.image = frame[0] != link_word(kStart, 0);
     if (word_kind(frame[0]) == kCtrl) {
         if (frame[0] != ctrl_word(kInvalid, spec(source).tile_id)) load.known = false;
         load.error = true;
@@ -283,7 +286,6 @@ RingModel::Load RingModel::secondary_load(int pos) const {
     }
     const FuseParsed parsed = fuse_parse(layout_, data, FuseRules::MultiTile);
     if (parsed.check != FuseCheck::Valid) return give_up(true);
-    load.image = true;
     load.fields = parsed.fields_of(layout_, spec(pos).tile_id);
     load.records = parsed.records_of(spec(pos).tile_id);
     return load;
@@ -300,7 +302,7 @@ void RingModel::load_secondary(int pos) {
     t.busy = false;
     t.boot_err = load.error;
     t.link_err = false;
-    if (!load.error) t.image = load.image;
+    t.image = load.image;
     t.records = load.records;
     t.frames = load.frames;
     t.frames_at_least = load.frames;
