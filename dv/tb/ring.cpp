@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <stdexcept>
 
 #include "Vsmb_top.h"
@@ -67,9 +68,12 @@ Ring::Ring(const RingOptions& options) {
         tb_options.seed = mix_seed(options.seed, pos);
         tb_options.initial_reset = false;
         tb_options.apb_idle_max = options.apb_idle_max;
-        if (!options.trace_stem.empty()) {
+        // SMB_RING_TRACE names the traces of a test's own ring from the shell
+        const char* env_stem = std::getenv("SMB_RING_TRACE");
+        const std::string stem = !options.trace_stem.empty() ? options.trace_stem : env_stem ? env_stem : "";
+        if (!stem.empty()) {
             tb_options.trace = true;
-            tb_options.trace_file = options.trace_stem + "_" + std::to_string(pos) + ".fst";
+            tb_options.trace_file = stem + "_" + std::to_string(pos) + ".fst";
         }
         tile->tb = std::make_unique<Tb>(tb_options);
         tile->next_edge_ps = tile->options.phase_ps;
@@ -163,8 +167,7 @@ bool Ring::run_until(const std::function<bool()>& done, uint64_t max_ps) {
 // ============================================================================
 void Ring::set_rst_n(int pos, bool value) {
     Tile& t = *tiles_.at(size_t(pos));
-    if (t.rst_n == value) return;
-    t.rst_n = value;
+    if (t.tb->rst_n() == value) return;
     t.tb->set_rst_n(value);
     t.tb->dut().rst_n = value;
     drive_links(pos);
@@ -189,7 +192,7 @@ void Ring::pulse_reset(int pos, int cycles) {
 
 bool Ring::ready(int pos) const {
     const Tile& t = *tiles_.at(size_t(pos));
-    return t.rst_n && !t.tb->in_reset(t.tb->cycle()) && t.tb->dut().repair_ready;
+    return t.tb->rst_n() && !t.tb->in_reset(t.tb->cycle()) && t.tb->dut().repair_ready;
 }
 
 bool Ring::all_ready() const {
@@ -200,7 +203,7 @@ bool Ring::all_ready() const {
 
 bool Ring::bypassed(int pos) const {
     const Tile& t = *tiles_[size_t(pos)];
-    return !t.rst_n && ring::role_of(t.options.role) == ring::Role::Secondary;
+    return !t.tb->rst_n() && ring::role_of(t.options.role) == ring::Role::Secondary;
 }
 
 // A tile whose domain has been out of reset for a few cycles and whose pin
@@ -208,7 +211,7 @@ bool Ring::bypassed(int pos) const {
 bool Ring::sender_active(int pos) const {
     const Tile& t = *tiles_[size_t(pos)];
     const Tb& tb = *t.tb;
-    return t.armed && t.rst_n && tb.cycle() >= 2 && !tb.in_reset(tb.cycle()) && !tb.in_reset(tb.cycle() - 1) &&
+    return t.armed && tb.rst_n() && tb.cycle() >= 2 && !tb.in_reset(tb.cycle()) && !tb.in_reset(tb.cycle() - 1) &&
            tb.cycle() >= tb.reset_exit_cycle() + 1;
 }
 
