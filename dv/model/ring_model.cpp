@@ -151,7 +151,9 @@ std::vector<uint64_t> RingModel::broadcast() const {
     if (pos < 0) return {};
     const std::vector<uint32_t>& array = arrays_[size_t(pos)];
     if (array[0] == 0) return {link_word(kStart, 0)};
-    if (primary_image_.check != FuseCheck::Valid) return {ctrl_word(kInvalid, spec(pos).tile_id)};
+    // An image programmed after a blank boot load is read again and sent.
+    const bool invalid = primary_image_.check != FuseCheck::Valid && primary_image_.check != FuseCheck::Blank;
+    if (invalid) return {ctrl_word(kInvalid, spec(pos).tile_id)};
     std::vector<uint64_t> frame{link_word(kStart, array[0])};
     const int words = fuse_image_words(array[0]);
     for (int k = 1; k < words; ++k) frame.push_back(link_word(kFrame, array[size_t(k)]));

@@ -38,6 +38,10 @@ class Ring::LinkAgent : public PinAgent {
         (void)top, (void)cycle;
         ring_.drive_links(pos_);
     }
+    void on_reset_pin(bool low) override {
+        (void)low;
+        ring_.resync_links(pos_);
+    }
 
  private:
     Ring& ring_;
@@ -348,7 +352,46 @@ void Ring::watch_link(int link) {
 
     l.req = req;
     l.ack = ack;
-    l.checked = active && (l.checked || (!req && !ack));
+    if (!active)
+        l.checked = false;
+    else if (!l.checked)
+        arm_link(l, req, ack);
+}
+
+// both links of a tile whose reset pin changed, once the tile has been reset
+void Ring::resync_links(int pos) {
+    if (!tiles_[size_t(pos)]->armed) return;
+    for (int link : {pos, (pos + size() - 1) % size()}) {
+        links_[size_t(link)].resync = true;
+        links_[size_t(link)].checked = false;
+        links_[size_t(link)].phase = 0;
+    }
+}
+
+// A link is armed once seen idle. After a reset at either end it waits for
+// the first complete handshake instead, because the receiver can still raise
+// a late acknowledge for a word it took through the bypass or took again
+// when it left reset.
+void Ring::arm_link(Link& l, bool req, bool ack) {
+    if (!l.resync) {
+        l.checked = !req && !ack;
+        return;
+    }
+    const int levels = int(req) << 1 | int(ack);
+    static const int next[5][4] = {
+        // idle  ack  req  both
+        {1, 0, 0, 0},       // waiting for idle
+        {1, 0, 2, 0},       // idle
+        {1, 0, 2, 3},       // request
+        {1, 4, 0, 3},       // request and acknowledge
+        {5, 4, 0, 0},       // acknowledge
+    };
+    l.phase = next[l.phase][levels];
+    if (l.phase == 5) {
+        l.phase = 0;
+        l.resync = false;
+        l.checked = true;
+    }
 }
 
 // Reset, repair_ready and repair pins of one tile after its own edge, and

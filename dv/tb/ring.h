@@ -150,6 +150,8 @@ class Ring {
         bool req = false;
         bool ack = false;
         bool checked = false;               // both ends active and the link seen idle
+        bool resync = false;                // reset at either end since it was armed
+        int phase = 0;                      // handshake steps seen while resyncing
         uint64_t data = 0;
         uint64_t data_change_ps = 0;
         uint64_t req_rise_ps = 0;
@@ -162,6 +164,8 @@ class Ring {
     void publish(int pos);
     void settle();
     void watch_link(int link);
+    void resync_links(int pos);
+    void arm_link(Link& l, bool req, bool ack);
     void watch_tile(int pos);
     uint64_t seen_data(int link) const;
     bool bypassed(int pos) const;
