@@ -69,7 +69,9 @@ helpers of the single-tile tests work on every tile. Roles, tile numbers
 and the order on the ring are set per test. The bench can delay the data of
 a link against its request and hold one bit of a link stuck, holds or
 pulses the reset of each tile, and checks the four-phase handshake of every
-link while it records each word handed over.
+link while it records each word handed over. After a reset at either end of
+a link the checks resume with the first complete handshake, because a word
+taken through a bypass can still be acknowledged after the switch.
 
 The hardest units also have their own benches, each with a model written
 from the specification: the controller (every lane bus operation, tag and
@@ -173,6 +175,17 @@ Tests                                             Cases
                                                   others, repair_ready against the applied
                                                   frame, and self-checks of the multi-tile
                                                   image rules
+``ring_reset_*``                                  resets of 1 to 40 cycles of a secondary and
+                                                  of the primary at random points of the boot
+                                                  frame, a reload request and frame, the poll
+                                                  and the collection on a 4:1 ring, a register
+                                                  read in the first cycle after each reset,
+                                                  delivery of the first word sent after it,
+                                                  PROG_ERR and an unwritten header against the
+                                                  tile's place in the programming, released
+                                                  locks and a successful programming after
+                                                  each, and a secondary held in reset through
+                                                  a programming
 ``ra_abort_reads_incomplete``                     RA result of a slice whose group was aborted
 ``two_port_*``                                    every port-interaction fault (word and bit
                                                   line, aggressor above and below, both
