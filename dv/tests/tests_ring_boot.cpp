@@ -411,7 +411,10 @@ SMB_TEST(ring_boot_data_skew, CFG_REDUCED) {
     RingOptions options = ring_standard(ctx.seed);
     options.tiles[2].period_ps = 1901;
     Ring bench(options);
-    for (int link = 0; link < bench.size(); ++link) bench.set_data_skew(link, 2 * bench.period_ps(link) - 100);
+    // the largest data delay of section 24.2: one period of the sender and two
+    // of the receiver, less 100 ps
+    for (int link = 0; link < bench.size(); ++link)
+        bench.set_data_skew(link, bench.period_ps(link) + 2 * bench.period_ps((link + 1) % bench.size()) - 100);
     const std::vector<uint32_t> image = three_tile_image(bench.layout());
     preload(bench, image);
     ring::RingModel model = model_of(bench, image);
