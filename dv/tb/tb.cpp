@@ -157,6 +157,13 @@ Tb::Tb(const TbOptions& options) : options_(options), rng_(mix_seed(options.seed
     fuse_ = std::make_shared<FuseModel>(*this);
     add_agent(fuse_);
 
+    // every test runs a standalone tile, so the link inputs are idle
+    top_->fuse_role = 0;
+    top_->tile_id = 0;
+    top_->s_link_req = 0;
+    top_->s_link_data = 0;
+    top_->m_link_ack = 0;
+
     rst_n_pin_ = false;
     top_->clk = 0;
     drive_inputs();
@@ -529,29 +536,36 @@ void Tb::drive_inputs() {
 
 void Tb::tick(int n) {
     for (int k = 0; k < n; ++k) {
-        if (cycle_ >= options_.watchdog_cycles)
-            throw std::runtime_error("harness watchdog: " + std::to_string(cycle_) + " cycles");
-
-        drive_inputs();
-        for (auto& agent : agents_) agent->drive(*top_, cycle_);
-        top_->clk = 0;
-        top_->eval();
-        dump(cycle_ * 10 + 5);
-
-        sample_outputs();
-        for (auto& agent : agents_) agent->sample(*top_, cycle_);
-        for (auto& agent : agents_) agent->between_edges(*top_, cycle_);
-
-        context_->timeInc(5);
-        top_->clk = 1;
-        top_->eval();
-        context_->timeInc(5);
-        ++cycle_;
-        apply_macro_ops();
-        dump(cycle_ * 10);
-
-        if (context_->gotFinish()) throw std::runtime_error("simulation stopped ($stop or $finish)");
+        if (clock_owner_)
+            clock_owner_();
+        else
+            edge();
     }
+}
+
+void Tb::edge() {
+    if (cycle_ >= options_.watchdog_cycles)
+        throw std::runtime_error("harness watchdog: " + std::to_string(cycle_) + " cycles");
+
+    drive_inputs();
+    for (auto& agent : agents_) agent->drive(*top_, cycle_);
+    top_->clk = 0;
+    top_->eval();
+    dump(cycle_ * 10 + 5);
+
+    sample_outputs();
+    for (auto& agent : agents_) agent->sample(*top_, cycle_);
+    for (auto& agent : agents_) agent->between_edges(*top_, cycle_);
+
+    context_->timeInc(5);
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(5);
+    ++cycle_;
+    apply_macro_ops();
+    dump(cycle_ * 10);
+
+    if (context_->gotFinish()) throw std::runtime_error("simulation stopped ($stop or $finish)");
 }
 
 void Tb::dump(uint64_t time) {
