@@ -524,7 +524,9 @@ module smb_fuse_ctrl #(
   // ==========================================================================
   // Array
   // ==========================================================================
-  wire in_ring = (state_reg == ST_RING);
+  // The controller and the ring unit never start an array word in the same
+  // cycle.
+  wire ring_array = ring_read | ring_write;
 
   smb_fuse_array u_array (
       .clk          (clk),
@@ -533,8 +535,8 @@ module smb_fuse_ctrl #(
       .cfg_retry    (cfg_retry),
       .read_start   (read | ring_read),
       .write_start  (write | ring_write),
-      .start_addr   (in_ring ? ring_addr : start_addr),
-      .start_data   (in_ring ? ring_data : start_data),
+      .start_addr   (ring_array ? ring_addr : start_addr),
+      .start_data   (ring_array ? ring_data : start_data),
       .read_done    (read_done),
       .read_expired (read_expired),
       .read_data    (read_data),
