@@ -181,10 +181,10 @@ module smb_fuse_second (
       frames_next = (frames_reg == FRAMES_MAX) ? FRAMES_MAX : frames_reg + 1'b1;
     end
 
-    // forwarded words; a frame start or a release ends a lock
+    // forwarded words; a frame start, a release or a collect ends a lock
     if (forward) begin
       handled_next = 1'b0;
-      if (rx_start || rx_release) begin
+      if (rx_start || rx_release || rx_collect) begin
         lock_next = 1'b0;
       end
     end
@@ -219,8 +219,8 @@ module smb_fuse_second (
       q1_valid_next = 1'b1;
       q1_word_next  = {`SMB_LINK_RECORD, send_word1};
     end
+    // the lock ends as the collect word leaves, behind the last record word
     if (collect_done) begin
-      lock_next    = 1'b0;
       walking_next = 1'b0;
       handled_next = 1'b1;
     end
