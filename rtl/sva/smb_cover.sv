@@ -37,6 +37,20 @@ module smb_cover #(
     input wire                         fuse_read_expired,
     input wire [`SMB_FUSE_RETRY_W-1:0] fuse_retry,
     input wire [`SMB_FUSE_RETRY_W-1:0] fuse_retry_next,
+    // fuse link
+    input wire                         rst_n_pin,
+    input wire [      `SMB_ROLE_W-1:0] fuse_role,
+    input wire                         s_link_req,
+    input wire                         m_link_ack,
+    input wire                         link_rx_take,
+    input wire [                  5:0] link_rx_code,
+    input wire                         link_tx_valid,
+    input wire                         link_tx_ready,
+    input wire [                  5:0] link_tx_code,
+    input wire [      `SMB_PERR_W-1:0] fuse_prog_err,
+    input wire [                  2:0] link_attempts,
+    input wire                         link_pending,
+    input wire [                  7:0] link_frames,
     // TAP crossing, TCK side
     input wire                         tap_refused,
     // ECC-aware test, lanes A and B
@@ -349,6 +363,82 @@ module smb_cover #(
   cover property (@(posedge clk) rst_n && fuse_mode == FUSE_MODE_BOOT && fuse_read_expired);
 
   // ==========================================================================
+  // Fuse link
+  // ==========================================================================
+  // kind and opcode of the words taken and sent
+  wire [1:0] taken_kind = link_rx_code[5:4];
+  wire [3:0] taken_op = link_rx_code[3:0];
+  wire       taken_ctrl = link_rx_take && taken_kind == `SMB_LINK_CTRL;
+
+  wire [1:0] sent_kind = link_tx_code[5:4];
+  wire [3:0] sent_op = link_tx_code[3:0];
+  wire       sent_start = link_tx_valid && link_tx_ready &&
+      (sent_kind == `SMB_LINK_START || (sent_kind == `SMB_LINK_CTRL && sent_op == `SMB_LOP_INVALID));
+
+  c_link_take_frame :
+  cover property (@(posedge clk) rst_n && link_rx_take && taken_kind == `SMB_LINK_FRAME);
+
+  c_link_take_start :
+  cover property (@(posedge clk) rst_n && link_rx_take && taken_kind == `SMB_LINK_START);
+
+  c_link_take_ctrl :
+  cover property (@(posedge clk) rst_n && taken_ctrl);
+
+  c_link_take_record :
+  cover property (@(posedge clk) rst_n && link_rx_take && taken_kind == `SMB_LINK_RECORD);
+
+  c_link_take_request :
+  cover property (@(posedge clk) rst_n && taken_ctrl && taken_op == `SMB_LOP_REQUEST);
+
+  c_link_take_invalid :
+  cover property (@(posedge clk) rst_n && taken_ctrl && taken_op == `SMB_LOP_INVALID);
+
+  c_link_take_poll :
+  cover property (@(posedge clk) rst_n && taken_ctrl && taken_op == `SMB_LOP_POLL);
+
+  c_link_take_status :
+  cover property (@(posedge clk) rst_n && taken_ctrl && taken_op == `SMB_LOP_STATUS);
+
+  c_link_take_collect :
+  cover property (@(posedge clk) rst_n && taken_ctrl && taken_op == `SMB_LOP_COLLECT);
+
+  c_link_take_abort :
+  cover property (@(posedge clk) rst_n && taken_ctrl && taken_op == `SMB_LOP_ABORT);
+
+  c_link_take_release :
+  cover property (@(posedge clk) rst_n && taken_ctrl && taken_op == `SMB_LOP_RELEASE);
+
+  c_prog_err_tiles :
+  cover property (@(posedge clk) rst_n && fuse_prog_err == `SMB_PERR_TILES);
+
+  c_prog_err_not_ready :
+  cover property (@(posedge clk) rst_n && fuse_prog_err == `SMB_PERR_NOT_READY);
+
+  c_prog_err_too_large :
+  cover property (@(posedge clk) rst_n && fuse_prog_err == `SMB_PERR_TOO_LARGE);
+
+  c_prog_err_abort :
+  cover property (@(posedge clk) rst_n && fuse_prog_err == `SMB_PERR_ABORT);
+
+  c_prog_err_count :
+  cover property (@(posedge clk) rst_n && fuse_prog_err == `SMB_PERR_COUNT);
+
+  c_prog_err_timeout :
+  cover property (@(posedge clk) rst_n && fuse_prog_err == `SMB_PERR_TIMEOUT);
+
+  // the acknowledge of the next tile answers the previous one's request
+  c_link_bypass :
+  cover property (@(posedge clk)
+      fuse_role == `SMB_ROLE_SECONDARY && !rst_n_pin && s_link_req && m_link_ack);
+
+  c_link_give_up :
+  cover property (@(posedge clk) rst_n && link_attempts == `SMB_LINK_ATTEMPTS);
+
+  c_link_request_served :
+  cover property (@(posedge clk) rst_n && fuse_role == `SMB_ROLE_PRIMARY && link_pending &&
+                  sent_start && link_frames != 8'd0);
+
+  // ==========================================================================
   // TAP, scan and APB
   // ==========================================================================
   c_tap_refused :
@@ -401,6 +491,19 @@ bind smb_top smb_cover #(
     .fuse_read_expired(u_fuse_ctrl.read_expired),
     .fuse_retry       (u_fuse_ctrl.retry_reg),
     .fuse_retry_next  (u_fuse_ctrl.retry_next),
+    .rst_n_pin        (rst_n),
+    .fuse_role        (fuse_role),
+    .s_link_req       (s_link_req),
+    .m_link_ack       (m_link_ack),
+    .link_rx_take     (u_fuse_ctrl.rx_take),
+    .link_rx_code     (u_fuse_ctrl.rx_word[`SMB_LINK_KIND_HI:`SMB_LCTL_OP_LO]),
+    .link_tx_valid    (u_fuse_ctrl.tx_valid),
+    .link_tx_ready    (u_fuse_ctrl.tx_ready),
+    .link_tx_code     (u_fuse_ctrl.tx_word[`SMB_LINK_KIND_HI:`SMB_LCTL_OP_LO]),
+    .fuse_prog_err    (u_fuse_ctrl.prog_err),
+    .link_attempts    (u_fuse_ctrl.attempts),
+    .link_pending     (u_fuse_ctrl.pending),
+    .link_frames      (u_fuse_ctrl.frames),
     .tap_refused      (u_tap_cdc.refused_reg),
     .lane_a_ecc       (lane_a_ecc),
     .lane_a_ecc_corr  (lane_a_ecc_corr),

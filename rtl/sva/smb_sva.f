@@ -12,3 +12,5 @@ rtl/sva/smb_top_checker.sv
 rtl/sva/smb_cover.sv
 rtl/sva/smb_two_port_checker.sv
 rtl/sva/smb_lane_ecc_checker.sv
+rtl/sva/smb_link_checker.sv
+rtl/sva/smb_lock_checker.sv
