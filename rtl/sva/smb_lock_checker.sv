@@ -172,8 +172,10 @@ module smb_lock_checker (
   a_status_in_poll :
   assert property (tx_status |-> secondary && rx_poll && !status_sent);
 
+  // the lock can rise with the status word
   a_status_ready_is_lock :
-  assert property (tx_status |-> tx_ready_flag == locked_in_poll && (locked || !tx_ready_flag));
+  assert property (tx_status |-> tx_ready_flag == (locked_in_poll || (locked && !locked_reg)) &&
+      (locked || !tx_ready_flag));
 
   a_poll_answered :
   assert property (rx_take && rx_poll && secondary |-> status_sent);
