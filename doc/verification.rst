@@ -147,6 +147,20 @@ Tests                                             Cases
                                                   of order or in a second word, and a header
                                                   time-out
 ``ra_abort_reads_incomplete``                     RA result of a slice whose group was aborted
+``ring_program_*``                                programming of a ring of three tiles after
+                                                  faulty March runs on every tile, with the
+                                                  array, FUSE_STATUS and every repair register
+                                                  after a reset against the ring model; every
+                                                  instance of every tile repaired (38 words);
+                                                  tile numbers out of order, repeated and
+                                                  missing, a tile held in reset, a busy and an
+                                                  allocating secondary and a retry, too many
+                                                  records, abort, count mismatch and time-out
+                                                  from a reset and link faults; PROGRAM refused
+                                                  on a secondary, the link registers refused
+                                                  on a standalone tile, every secondary
+                                                  unlocked after each failure; 322 words on a
+                                                  ring of four full tiles
 ``two_port_*``                                    every port-interaction fault (word and bit
                                                   line, aggressor above and below, both
                                                   values) at word 0, the last word and mid-
@@ -225,7 +239,17 @@ equals the encoding of its data code, that every write of a standard ECC
 group is a code word at the macro pins, that a tolerated bit never reaches
 the fail vector or the RA input, that no cell is tolerated in the spare
 pass, that the ECC counts only grow between invokes, and that a refused
-GROUP_CFG write changes nothing.
+GROUP_CFG write changes nothing. On the fuse link they check at every tile's
+own pins, through models of its synchronizers, the four-phase order on both
+sides, data stable under the request, the three-cycle rule after reset, one
+word in the receive register and one in the output register, the word sent
+against the word loaded, and the interface rules of section 24.9. A
+secondary's pins are not judged from the first cycle its raw reset is low
+until its link logic has been reset, because the bypass and the late
+synchronized reset leave them to its neighbours. The lock checker requires
+that a secondary locks only on a poll while ready, answers every poll and
+collect word once, never takes RA_CMD while locked, and unlocks at every
+release word, frame start and collect word.
 
 3 Mutants
 =========
@@ -492,6 +516,29 @@ Cover point                    Checker              Hit when
 ``c_fuse_program_retry``       ``smb_cover``        a fuse word that read back wrong is
                                                     programmed again
 ``c_fuse_boot_timeout``        ``smb_cover``        a fuse read of the boot load times out
+``c_link_take_frame``          ``smb_cover``        a tile takes a FRAME word
+``c_link_take_start``          ``smb_cover``        a tile takes a START word
+``c_link_take_ctrl``           ``smb_cover``        a tile takes a control word
+``c_link_take_record``         ``smb_cover``        a tile takes a RECORD word
+``c_link_take_request``        ``smb_cover``        a tile takes a REQUEST word
+``c_link_take_invalid``        ``smb_cover``        a tile takes an INVALID word
+``c_link_take_poll``           ``smb_cover``        a tile takes a POLL word
+``c_link_take_status``         ``smb_cover``        a tile takes a STATUS word
+``c_link_take_collect``        ``smb_cover``        a tile takes a COLLECT word
+``c_link_take_abort``          ``smb_cover``        a tile takes an ABORT word
+``c_link_take_release``        ``smb_cover``        a tile takes a RELEASE word
+``c_prog_err_tiles``           ``smb_cover``        a programming ends with PROG_ERR TILES
+``c_prog_err_not_ready``       ``smb_cover``        a programming ends with PROG_ERR NOT_READY
+``c_prog_err_too_large``       ``smb_cover``        a programming ends with PROG_ERR TOO_LARGE
+``c_prog_err_abort``           ``smb_cover``        a programming ends with PROG_ERR ABORT
+``c_prog_err_count``           ``smb_cover``        a programming ends with PROG_ERR COUNT
+``c_prog_err_timeout``         ``smb_cover``        a programming ends with PROG_ERR TIMEOUT
+``c_link_bypass``              ``smb_cover``        a secondary held in reset passes a request
+                                                    and its acknowledge
+``c_link_give_up``             ``smb_cover``        a secondary gives up after four failed
+                                                    attempts
+``c_link_request_served``      ``smb_cover``        a broadcast after the first serves a
+                                                    pending request
 ``c_tap_refused``              ``smb_cover``        the TAP crossing holds a refused access
 ``c_scan_black_box``           ``smb_cover``        scan mode with isolation black box
 ``c_scan_transparent``         ``smb_cover``        scan mode with isolation transparency
