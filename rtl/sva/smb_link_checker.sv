@@ -153,9 +153,17 @@ module smb_link_checker #(
   // ==========================================================================
   // Receiver model
   // ==========================================================================
+  // A word taken after its request was withdrawn is not acknowledged, so the
+  // sender's next request can be seen while that word is still held. Only
+  // a new word counts as captured.
   reg captured;
   reg word_done;
   reg req_low_seen;
+  reg rx_valid_reg;
+
+  always @(posedge clk) begin
+    rx_valid_reg <= rx_valid;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -165,7 +173,7 @@ module smb_link_checker #(
     end else begin
       if (!req_seen) begin
         captured <= 1'b0;
-      end else if (rx_valid) begin
+      end else if (rx_valid && !rx_valid_reg) begin
         captured <= 1'b1;
       end
 
