@@ -153,20 +153,51 @@ module smb_link_checker #(
   // ==========================================================================
   // Receiver model
   // ==========================================================================
-  reg captured;
-  reg word_done;
-  reg req_low_seen;
+  // Every high period of the synchronized request gets a number. A glitch
+  // of a neighbour's bypass switch can end a period before its word is
+  // captured, so a capture is given to the oldest period of the last two
+  // cycles that has none yet.
+  localparam PERIOD_W = 4;
+
+  reg  [PERIOD_W-1:0] req_period;
+  reg  [PERIOD_W-1:0] period_d1;
+  reg  [PERIOD_W-1:0] period_d2;
+  reg                 req_seen_d1;
+  reg                 req_seen_d2;
+  reg                 rx_valid_d1;
+  reg  [PERIOD_W-1:0] captured_period;
+  reg                 capture_seen;
+  reg                 word_done;
+  reg                 req_low_seen;
+
+  wire [PERIOD_W-1:0] period_now = req_period + {{(PERIOD_W - 1) {1'b0}}, req_seen & ~req_seen_d1};
+  wire                capture = rx_valid & ~rx_valid_d1;
+  wire                open_d2 = req_seen_d2 & (~capture_seen | period_d2 != captured_period);
+  wire                open_d1 = req_seen_d1 & (~capture_seen | period_d1 != captured_period);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      captured     <= 1'b0;
-      word_done    <= 1'b0;
-      req_low_seen <= 1'b0;
+      req_period      <= {PERIOD_W{1'b0}};
+      period_d1       <= {PERIOD_W{1'b0}};
+      period_d2       <= {PERIOD_W{1'b0}};
+      req_seen_d1     <= 1'b0;
+      req_seen_d2     <= 1'b0;
+      rx_valid_d1     <= 1'b0;
+      captured_period <= {PERIOD_W{1'b0}};
+      capture_seen    <= 1'b0;
+      word_done       <= 1'b0;
+      req_low_seen    <= 1'b0;
     end else begin
-      if (!req_seen) begin
-        captured <= 1'b0;
-      end else if (rx_valid) begin
-        captured <= 1'b1;
+      req_period  <= period_now;
+      period_d1   <= period_now;
+      period_d2   <= period_d1;
+      req_seen_d1 <= req_seen;
+      req_seen_d2 <= req_seen_d1;
+      rx_valid_d1 <= rx_valid;
+
+      if (capture) begin
+        captured_period <= open_d2 ? period_d2 : period_d1;
+        capture_seen    <= 1'b1;
       end
 
       if (rx_take) begin
@@ -221,7 +252,9 @@ module smb_link_checker #(
 
   // the request was not dropped and raised again since its word was taken
   a_ack_for_captured :
-  assert property (disable iff (!judge) $rose(s_link_ack) |-> captured);
+  assert property (disable iff (!judge) $rose(
+      s_link_ack
+  ) |-> capture_seen && captured_period == period_d1);
 
   a_ack_after_take :
   assert property (disable iff (!judge) $rose(s_link_ack) |-> word_done);
@@ -231,13 +264,7 @@ module smb_link_checker #(
 
   // the word is captured in the cycle after the request is first seen
   a_capture_on_req :
-  assert property (disable iff (!(reset_seen && rst_n_reg)) $rose(
-      rx_valid
-  ) |-> ($past(
-      req_seen
-  ) || $past(
-      req_seen, 2
-  )) && !captured);
+  assert property (disable iff (!(reset_seen && rst_n_reg)) capture |-> open_d2 || open_d1);
 
   a_capture_data :
   assert property (disable iff (!(reset_seen && rst_n_reg)) $rose(

@@ -12,6 +12,7 @@ module smb_lock_checker (
     input wire                   cmd_apply,
     input wire                   run_active,
     input wire                   ra_allocating,
+    input wire                   busy,
     input wire                   waiting,
     input wire                   locked,
     input wire                   rx_valid,
@@ -148,6 +149,10 @@ module smb_lock_checker (
   a_lock_when_ready :
   assert property ($rose(locked) |-> $past(!run_active && !ra_allocating && !waiting));
 
+  // the wait and the lock are work that FUSE_STATUS.BUSY shows
+  a_lock_is_work :
+  assert property (locked || waiting |-> busy);
+
   a_ra_cmd_refused :
   assert property (locked |-> !cmd_clear && !cmd_apply);
 
@@ -218,6 +223,7 @@ bind smb_fuse_ctrl smb_lock_checker u_lock_checker (
     .cmd_apply    (cmd_apply),
     .run_active   (run_active),
     .ra_allocating(ra_allocating),
+    .busy         (busy),
     .waiting      (waiting),
     .locked       (locked),
     .rx_valid     (rx_valid),
