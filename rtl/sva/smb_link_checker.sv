@@ -53,7 +53,7 @@ module smb_link_checker #(
   // link logic is reset two cycles later by the synchronized reset, even
   // after a pin pulse of one cycle, and until then it runs on unseen. Its
   // pins are therefore judged again only after that reset.
-  wire bypassed = bypass_en & ~rst_n_pin;
+  wire bypassed = link_en & bypass_en & ~rst_n_pin;
 
   reg  rst_n_reg;
   reg  bypass_pending_reg;
