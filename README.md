@@ -8,7 +8,10 @@ redundancy on the fly, logs fails for diagnosis, checks the ROMs by
 signature and repairs through fuses. Transparent in-field tests check
 memories that hold live data and leave their contents as found, and
 ECC-aware tests write and expect the tile's SECDED code words, classify
-every read as its decoder would and can leave single cells to the ECC. It
+every read as its decoder would and can leave single cells to the ECC.
+Several tiles can share one fuse array: a primary tile broadcasts the image
+around a ring of tiles, each applying its own records, and programs one
+image with the results of every tile on the ring. It
 is controlled through an APB4 slave and an IEEE 1149.1 TAP. It is written in Verilog-2005 and tested with a
 C++ Verilator harness.
 
@@ -26,6 +29,8 @@ C++ Verilator harness.
                      |        | bitmap     |
                      |        v stream     v
                      |    m_bitmap_*    repair_seg chain <--> fuse_ctrl <--> fuse array
+                     |                                             |
+                     |                        s_link_* --> fuse_link --> m_link_* (ring of tiles)
                      v
         mbist_done, mbist_fail, mbist_dyn_fail, repair_ready
 ```
@@ -96,6 +101,7 @@ The features of the release are given in the following table.
 | Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
 | Simultaneous two-port access of the register files: elements with concurrent reads (CONC, CPOL) and the built-in two-port program (PROG 3) | built after the release |
 | Transparent in-field test (GROUP_CFG.TRANSPARENT): prediction and test passes, program rule check, 64-bit signature per SRAM and register file instance, deferred abort, test-active and restored outputs | built after the release |
+| Fuse image broadcast to a ring of tiles (`fuse_role`, `tile_id`, link ports, FUSE_TILES, FUSE_LINK): primary boot and broadcast, secondary request, load, retries and give-up, bypass of a secondary in reset, programming of every tile's records by poll and collection | built after the release; routed and full-tile figures in sections 5 to 7 |
 | ECC-aware test of shapes A and B (GROUP_CFG.ECC, ECC_CORRECT): (72,64) code words written and expected, syndrome and class of every read, tolerated-cell table of four cells per instance, correctable and uncorrectable counts and first-error capture in an ECC register block, syndrome checks of transparent groups | built after the release |
 
 ## 3 Folders
@@ -383,4 +389,9 @@ table.
 | ECC_CORRECT tolerates at most four cells per instance and one per code word | The table's size is the specification's (section 23.8). Every further cell fails and is repaired. |
 | The ECC block reaches instance numbers up to 47 | The block fills 0x500 to 0x7FF below the log block. The tile has 40 instances of shapes A and B. |
 | Mutant M075 is waived, not proved, for the SRAM collars of the layout build | eqy proves the register file collar unchanged. In the layout collars the mutant changes the fail vector only in cycles without `dyn_fail` or `fail_valid`, and its proof there was not completed (section 3 of the verification plan). |
+| A secondary that requests a frame while the primary programs waits for the end of the programming and can give up with `repair_error` when the programming lasts longer than four no-progress limits | The primary serves requests after a programming (section 24.8 of the interface specification). A later reset of the secondary reloads it. |
+| An image of more than 255 words can be programmed only on a ring of full tiles | A reduced tile has six repairable instances, so 16 reduced tiles give at most 194 words. `ring_program_words_over_255` programs 322 words on a ring of four full tiles in `tb_full`. |
+| TOO_LARGE, COUNT and TIMEOUT of a ring programming are reached in the tests through a stuck link bit | A ring of reduced tiles cannot hold more than 511 records, and a working ring never loses a record. |
+| The link skew rule between tiles is an integration constraint | The block constrains only its own link ports (section 24.2 of the interface specification gives the rule for the chip's routes). |
+| A reset pulse too short to reach the synchronized reset switches a secondary's bypass without resetting its link logic | The framing catches the words it disturbs (section 24.3 of the interface specification). |
 | `tb_controller` and `tb_ra` do not take the runner's `--seed` | They use fixed generator seeds and, in `tb_ra`, seeds by map index. `tb_ra --target-seeds` widens its fault maps. |
