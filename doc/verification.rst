@@ -377,6 +377,21 @@ does not fit beside the running one waits (section 14.3 of the interface
 specification says that such a done is ignored). The scheduler checker's
 budget assertion stops the mutant.
 
+The fuse image broadcast's share is M080 to M089 (seed 58, since 5f218e7,
+drawn from the fuse and link units and the repair register block). Eight
+are killed by the ring and repair tests their rows name. M085 inverts the
+check word after each record, which cancels out over an even number of
+records, so it is caught by ``ring_program_march_results``, whose primary
+programs an odd number of its own records. M089 changes the reset value of
+the TOO_LARGE flag of the primary's ring unit, which every poll start clears
+before the end of the poll reads it. SymbiYosys proves it equivalent on a
+miter of ``smb_fuse_ring`` and the mutant, with every input free and
+``rst_n`` low in the first cycle, asserting every output equal and, as the
+inductive strengthening, every register equal except the flag outside the
+poll state. The proof passes by k-induction (smtbmc with yices, depth 3). A
+control copy that sets the flag at the poll start fails the same proof. The
+miter was written for this run and is not kept in the repository.
+
 M075 is the second waiver. The changed tie-off is built in the register
 file collar of the tile and reduced builds, where it is unconnected and eqy
 proves the flattened ``smb_collar_rf`` unchanged, and in the SRAM collars
