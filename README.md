@@ -351,6 +351,10 @@ pass at 7b0bb5c too. The results are given in the following table.
 | ECC-aware transparent groups judge live data as the tile's decoder and keep it | contents unchanged on solid, checkerboard and LFSR; soft errors of one to three bits, a hard cell with ECC_CORRECT set and clear and a diagnosis stop with its syndrome record as the model says | `make test` (`ecc_tp_*`) |
 | The ECC setting leaves every cycle count as it is | exact counts of mixed groups of all four shapes, standard and transparent | `make test` (`ecc_tp_mixed_*`) |
 | TAP driven by OpenOCD over remote_bitbang | IDCODE, group set-up, March C+ with an injected fault and the fail read back through MBIST_STATUS | `make test` (`tap_openocd_march`) |
+| Fuse broadcast: every tile of a ring boots from one multi-tile image with the model's repair registers; blank and invalid images reported on every tile; one frame per chip boot; a secondary held in reset bypassed; a stuck link bit ends in `repair_error` after four attempts; link data late by the routing margin | met on a ring of three reduced tiles with a 4:1 clock ratio between neighbours | `make test` (`ring_boot_*`) |
+| Fuse broadcast programming: the RA results of every tile after faulty March runs programmed through poll and collection, equal to the model after a reset of every tile; every failure reason reported with no fuse word written before the checks pass, and every lock released | met for tile order, repeated and missing tiles, busy and allocating secondaries and a retry without reset, TOO_LARGE, ABORT, COUNT and TIMEOUT; 322 words with WORDS read back on a ring of four full tiles | `make test` (`ring_program_*`) |
+| Short resets of one tile at random points of a broadcast, a poll and a collection | every tile ends with the model's repair, or the programming ends with a link error, the header unwritten and a successful programming afterwards; a register read in the first cycle after each reset | `make test` (`ring_reset_*`) |
+| Fuse link: no word lost, repeated or changed with both ends out of reset, and progress within a bound | proved at clock ratios up to 4:1 in both directions (6 PDR tasks, unbounded); words exactly once and in order on a ring of three link units under random resets, bypass and route delays | `make formal` (`fuse_link`), `make test` (`tb_link`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 837,193 cells, 114,653.7 um2, worst setup slack +105.7 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at f025662; reduced build: 258,750 cells, +132.3 ps at WC, +36.2 ps at BC, no failing endpoint, at f025662; both unplaced with ideal clocks (4b92323: +107.0 ps and +172.2 ps at WC; 1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at f025662: 0 unrouted nets, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC with the parasitics of the routed wires, 83,965 cells (section 6) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, I/O set order and pair matrices, scheduler budget and spacing, TAP crossing | 12 of 12 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing), the longest in 361 s | `make formal` |
