@@ -393,6 +393,7 @@ table.
 | ECC_CORRECT tolerates at most four cells per instance and one per code word | The table's size is the specification's (section 23.8). Every further cell fails and is repaired. |
 | The ECC block reaches instance numbers up to 47 | The block fills 0x500 to 0x7FF below the log block. The tile has 40 instances of shapes A and B. |
 | Mutant M075 is waived, not proved, for the SRAM collars of the layout build | eqy proves the register file collar unchanged. In the layout collars the mutant changes the fail vector only in cycles without `dyn_fail` or `fail_valid`, and its proof there was not completed (section 3 of the verification plan). |
+| The layout build has not been routed with the fuse broadcast's RTL or with the slew and load margins | `make pnr` was started on 33a9d50 (the broadcast's RTL before its last fixes, with the link's acknowledge rule) and stopped by hand in the first detailed-route iteration to free memory for the CI run. After global route it had no max slew, capacitance or fanout violation (worst slew slack +41.4 ps against 320 ps, 12.9%), no setup or hold violation and a worst setup slack of +169.7 ps, with the parasitics of the global route. The routed figures of section 6 are of f025662. |
 | A secondary that requests a frame while the primary programs waits for the end of the programming and can give up with `repair_error` when the programming lasts longer than four no-progress limits | The primary serves requests after a programming (section 24.8 of the interface specification). A later reset of the secondary reloads it. |
 | An image of more than 255 words can be programmed only on a ring of full tiles | A reduced tile has six repairable instances, so 16 reduced tiles give at most 194 words. `ring_program_words_over_255` programs 322 words on a ring of four full tiles in `tb_full`. |
 | TOO_LARGE, COUNT and TIMEOUT of a ring programming are reached in the tests through a stuck link bit | A ring of reduced tiles cannot hold more than 511 records, and a working ring never loses a record. |
