@@ -101,7 +101,7 @@ The features of the release are given in the following table.
 | Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
 | Simultaneous two-port access of the register files: elements with concurrent reads (CONC, CPOL) and the built-in two-port program (PROG 3) | built after the release |
 | Transparent in-field test (GROUP_CFG.TRANSPARENT): prediction and test passes, program rule check, 64-bit signature per SRAM and register file instance, deferred abort, test-active and restored outputs | built after the release |
-| Fuse image broadcast to a ring of tiles (`fuse_role`, `tile_id`, link ports, FUSE_TILES, FUSE_LINK): primary boot and broadcast, secondary request, load, retries and give-up, bypass of a secondary in reset, programming of every tile's records by poll and collection | built after the release; routed and full-tile figures in sections 5 to 7 |
+| Fuse image broadcast to a ring of tiles (`fuse_role`, `tile_id`, link ports, FUSE_TILES, FUSE_LINK): primary boot and broadcast, secondary request, load, retries and give-up, bypass of a secondary in reset, programming of every tile's records by poll and collection | built after the release; not yet routed or synthesized as a full tile (section 8) |
 | ECC-aware test of shapes A and B (GROUP_CFG.ECC, ECC_CORRECT): (72,64) code words written and expected, syndrome and class of every read, tolerated-cell table of four cells per instance, correctable and uncorrectable counts and first-error capture in an ECC register block, syndrome checks of transparent groups | built after the release |
 
 ## 3 Folders
