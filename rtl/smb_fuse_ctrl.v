@@ -684,7 +684,7 @@ module smb_fuse_ctrl #(
 
   // A poll or a broadcast about to start counts as work, so that the
   // register block refuses a command that would meet it.
-  assign busy          = (state_reg != ST_IDLE) | poll_held | ring_want;
+  assign busy          = (state_reg != ST_IDLE) | poll_held | ring_want | locked;
   assign image         = image_reg;
   assign prog_done     = prog_done_reg;
   assign verify_err    = verify_err_reg;
