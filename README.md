@@ -357,7 +357,7 @@ pass at 7b0bb5c too. The results are given in the following table.
 | Fuse link: no word lost, repeated or changed with both ends out of reset, and progress within a bound | proved at clock ratios up to 4:1 in both directions (6 PDR tasks, unbounded); words exactly once and in order on a ring of three link units under random resets, bypass and route delays | `make formal` (`fuse_link`), `make test` (`tb_link`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 837,193 cells, 114,653.7 um2, worst setup slack +105.7 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at f025662; reduced build: 258,750 cells, +132.3 ps at WC, +36.2 ps at BC, no failing endpoint, at f025662; both unplaced with ideal clocks (4b92323: +107.0 ps and +172.2 ps at WC; 1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at f025662: 0 unrouted nets, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC with the parasitics of the routed wires, 83,965 cells (section 6) | `make pnr` |
-| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, I/O set order and pair matrices, scheduler budget and spacing, TAP crossing, fuse link order and bounds | 18 of 18 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing and the fuse link), the longest in 631 s in the CI run of b5b49bd's parent on a loaded machine | `make formal` |
+| Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, I/O set order and pair matrices, scheduler budget and spacing, TAP crossing, fuse link order and bounds | 18 of 18 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing and the fuse link), the longest in 631 s (`bash .ci/run` at efd77cb on a loaded machine) | `make formal` |
 | Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
 | Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 708 of 715 (99.0%) statement blocks, which Verilator reports as line points, 875 of 880 (99.4%) branches, one exclusion (a branch of the RA slice that a formal proof shows unreachable), 53 of 53 cover points hit | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of f025662: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
