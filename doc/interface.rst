@@ -254,6 +254,8 @@ m_mem_a_rep_row_en      out  NA*SR          row repair enables
 m_mem_a_rep_row         out  NA*SR*ROWS     repaired logical rows
 m_mem_a_rep_col_en      out  NA*SC          column repair enables
 m_mem_a_rep_col         out  NA*SC*IOW      repaired I/O indices
+s_func_a_margin         in   NA*4           functional margin setting
+m_mem_a_margin          out  NA*4           macro margin pins (section 25)
 ======================  ===  =============  ===================================
 
 SR and SC are the spare rows and spare I/O of the shape, ROWS its row bits
@@ -281,6 +283,8 @@ m_mem_c_wdata           out  NC*128         macro write data
 m_mem_c_ren             out  NC             macro read enable
 m_mem_c_raddr           out  NC*9           macro read address
 m_mem_c_rdata           in   NC*128         macro read data
+s_func_c_margin         in   NC*4           functional margin setting
+m_mem_c_margin          out  NC*4           macro margin pins (section 25)
 ======================  ===  =============  ===================================
 
 The ROM (shape D) ports are given in the following table.
@@ -294,6 +298,8 @@ s_func_d_rdata          out  ND*64          functional read data
 m_mem_d_ce              out  ND             macro chip enable
 m_mem_d_addr            out  ND*12          macro address
 m_mem_d_rdata           in   ND*64          macro read data
+s_func_d_margin         in   ND*4           functional margin setting
+m_mem_d_margin          out  ND*4           macro margin pins (section 25)
 ======================  ===  =============  ===================================
 
 5 Macro pin behaviour
@@ -411,7 +417,10 @@ Offset       Name                  Type  Locked  Reset            Notes
 0x040+4g     GROUP_CFG[g]          RW    yes     0                g = 0..15
 0x080+4i     INST_CFG[i]           RW    yes     0                i < N
 0x200+64c    controller c block    --    --      --               c < NUM_CTRL
+0x300+4w     MARGIN_FAIL[w]        RO    no      0                w = 0..7, 25.2
 0x400+4s     TOPO[s]               RW    yes     see 9.1          s = A..D
+0x410+4s     MARGIN[s]             RW    yes     0                s = A..D, 25.2
+0x420        MARGIN_GAP            RW    yes     4                see 25.2
 0x500+16i    ECC block             --    --      --               see 23.7
 0x800        log block             --    --      --               see 7.5
 0xA00        repair block          --    --      --               see 7.7
@@ -496,11 +505,13 @@ GROUP_CFG[g] holds CTRL (1:0), the controller that runs the group, and PROG
 (5:4), the program: 0 built-in March C+, 1 built-in ROM read, 2 the
 controller's user microcode, 3 built-in two-port program (section 8.2),
 TRANSPARENT (8), which makes the group a transparent test (section 22), and
-ECC (9) and ECC_CORRECT (10) of the ECC-aware test (section 23.2). A
+ECC (9) and ECC_CORRECT (10) of the ECC-aware test (section 23.2), and
+MARGIN (15:12), the step mask of a timing-margin sweep (section 25). A
 CTRL value that names a controller the configuration does not build
 (NUM_CTRL or more) is refused, and so is a write with PROG 3 and
 TRANSPARENT set, because the two-port program starts with a write element,
-and a write that leaves ECC_CORRECT set with ECC clear.
+a write that leaves ECC_CORRECT set with ECC clear, and a write that leaves
+MARGIN nonzero with TRANSPARENT set.
 
 INST_CFG[i] holds EN (0), GROUP (7:4) and WEIGHT (15:8). An instance with EN
 clear is in no group. BUDGET and ACTIVE_WEIGHT are in the same units as
@@ -1181,8 +1192,8 @@ lane_chk          8K    check bits of the operation's code words (code word
 K is the number of code words of the shape (1 for shape A and 2 for shape
 B in the tile).
 
-Each lane also drives a tag (valid, pass, background index, instruction
-index, op index and address) aligned with ``mbist_dyn_fail``, for the
+Each lane also drives a tag (valid, step, pass, background index,
+instruction index, op index and address) aligned with ``mbist_dyn_fail``, for the
 diagnostic log. The part of the tag line before the macro input register
 freezes with the lane, and the part after it always shifts.
 
@@ -1473,12 +1484,13 @@ Beat   Bits     Field
 0      63:34    failing bits 29:0
 1      63:0     failing bits 93:30
 2      51:0     failing bits 145:94
-2      63:52    zero
+2      53:52    step of a margin sweep (section 25.6), zero otherwise
+2      63:54    zero
 =====  =======  =============================================================
 
 The failing bits are the compare difference (read data XOR expected) over the
 macro data width of the shape, the spare I/O bits of shapes A and B included
-at bits DATA_W and DATA_W+1, and zero above the width. The tag fields (pass,
+at bits DATA_W and DATA_W+1, and zero above the width. The tag fields (step, pass,
 background, instruction, operation and address) are those of the read's
 operation. A ROM signature record has the fixed tag of section 19.
 A read of a transparent ECC group that fails by its syndrome (section 23.6)
@@ -2631,3 +2643,228 @@ A word taken with ``rx_take`` and ``rx_forward`` low is dropped. The link
 acknowledges a word after ``rx_take`` and never holds more than one word in
 the receive register and one in the output register. With ``link_en`` low
 every output of the unit is zero.
+
+25 Timing-margin stress modes
+=============================
+
+25.1 Margin pins
+----------------
+
+Every instance has a 4-bit margin output among its macro pins
+(``m_mem_a_margin`` to ``m_mem_d_margin``) and a matching functional input
+(``s_func_a_margin`` to ``s_func_d_margin``). The encoding belongs to the
+macro and the block never decodes it. The margin bits pass through the
+collar's macro input register like every other functional input, so when
+the collar does not own them the pins carry the functional margin input
+delayed by one cycle (section 13.1).
+
+A group runs a margin sweep when its GROUP_CFG.MARGIN mask is nonzero. A
+collar of such a group owns its margin pins from its entry into test until
+it hands the instance back, and changes them only in cycles without an
+operation at the macro pins (idle cycles). A group with MARGIN zero never
+owns the margin pins. They stay on the functional path in test and out of
+it, so every pin and every cycle count of a group without a sweep is that of
+the earlier sections, whatever the functional margin input does.
+
+25.2 Registers
+--------------
+
+The registers of the sweep are given in the following table.
+
+===========  ================  ====  ======  ======  ============================
+Offset       Name              Type  Locked  Reset   Fields
+===========  ================  ====  ======  ======  ============================
+0x040+4g     GROUP_CFG[g]      RW    yes     0       15:12 MARGIN, the step mask
+0x300+4w     MARGIN_FAIL[w]    RO    no      0       w = 0..7, see below
+0x410+4s     MARGIN[s]         RW    yes     0       s = A..D, setting of step k
+                                                     at 4k+3:4k
+0x420        MARGIN_GAP        RW    yes     4       2:0 gap cycles, 1 to 4
+===========  ================  ====  ======  ======  ============================
+
+A write to GROUP_CFG that would leave MARGIN nonzero and TRANSPARENT set is
+refused, because the restoring writes of a transparent group would run at a
+stressed write setting and could corrupt live data. A write to MARGIN_GAP
+whose value is 0 or above 4 is refused. MARGIN[s] takes any value.
+
+MARGIN_FAIL[w] holds the four step-fail bits of instances 8w to 8w+7:
+bit 4j+k is set when instance 8w+j has a detected fail at step k (section
+25.6). Bits of instances that the configuration does not build read zero.
+Every step-fail bit is cleared when an invoke is accepted.
+
+25.3 Steps
+----------
+
+A group with MARGIN nonzero runs its whole program (spare pass, main pass
+and every background) once for every set bit of MARGIN, in ascending bit
+order. The run for bit k is step k, and it drives the setting MARGIN[s] bits
+4k+3:4k on the margin pins of every member of shape s. A step is one more
+loop level, outside the pass and background loops, in every active lane of
+the group. Each step starts at instruction 0 of its first pass with
+background 0 and the LFSR at its seed, as a pass does (section 10.1). The
+lanes keep their own pace, so the lanes of a mixed group switch steps at
+different cycles. ECC groups and the two-port program run unchanged inside
+each step. A group's done, fail and ROM result are those of all its steps
+together.
+
+25.4 Margin changes and gaps
+----------------------------
+
+MARGIN_GAP (G below) sets the idle cycles at the macro pins that must
+follow every change of the margin pins before the next operation of either
+side. The cycle in which the pins first carry a new value counts as the
+first of them. A change in cycle x is therefore followed by no operation of
+the test or the functional side in cycles x to x+G-1.
+
+Each collar counts the idle cycles at its pins since its own last margin
+change, whether its lane issues nothing, is held, is stopped by the log or
+waits for release, so a freeze never stops the count and never shortens it.
+The lane inserts the gap cycles of an entry and a step switch itself, and a
+freeze in a gap only adds idle cycles.
+
+The changes follow the rules in the following table. Cycle numbers are at
+the macro pins. The test side follows them exactly when no freeze occurs,
+and with at least G idle cycles after each change otherwise.
+
+===========  ================================================================
+Event        Rule
+===========  ================================================================
+entry        the lane's first slot changes the pins to the setting of the
+             first step in cycle s-G, and the step's first instruction starts
+             in cycle s (section 25.5), so G idle cycles precede it
+step switch  the main-pass END of step k is at the pins in cycle x and
+             changes them to the setting of the next step; that step's first
+             instruction starts in cycle x+G
+exit         the main-pass END of the last step is at the pins in cycle e and
+             returns the pins to the functional value; the collar takes
+             functional requests whose operation reaches the pins in cycle
+             e+G or later
+abort        in the first cycle after the abort's edge without an operation
+             at the pins (at most 3 cycles after the edge), the pins return
+             to the functional value; the collar takes functional requests
+             whose operation reaches the pins G cycles after that change or
+             later
+===========  ================================================================
+
+The change at a step switch is tied to the main-pass END, not to the first
+idle cycle after the step's last operation, because a lane knows that a
+step has ended only when it executes END. The idle cycles of a LOOP, PAUSE
+or WAIT at the end of a step come before the change, and those of a PAUSE
+or WAIT at the start of the next step come after the gap. A step gap and a
+PAUSE at a program boundary therefore add. A user program that starts with
+a PAUSE of c cycles has its first operation of every step G+c idle cycles
+after the change.
+
+The functional value of an exit or abort is the registered functional
+margin input of the change cycle. The collar holds it until it hands the
+instance back and from then on follows the registered functional input,
+which may change in any cycle, with or without a functional operation.
+
+An abort inside a gap, held or not, follows the abort rule. A held
+controller aborts at once (section 11.4), and its collars count their exit
+gap while held. The scheduler's done after an abort waits for the exit gap
+of every collar, which ends at most 3 + 4 cycles after the abort's edge,
+so the limits of section 11.4 are unchanged. A normal group done also waits
+for the exit gap of every member collar. It ends in cycle e+G-1 at the
+latest, inside the done delay of 8 cycles.
+
+A diagnosis stop, a log credit hold, a hold or a wait inside a gap
+freezes the lane's gap slots with the lane. When the freeze ends, the lane
+continues with exactly the next slot, and the next operation runs at the
+setting of its own step.
+
+``mbist_test_active[i]`` stays high until the collar takes functional
+requests again, so after an abort of a sweep it falls G cycles after the
+exit change.
+
+25.5 Cycle count and bound
+--------------------------
+
+Let S be the number of set bits in MARGIN and C the cost of one run of the
+lane's program (section 10.3, both passes). The first instruction of the
+first step starts in cycle s, G cycles later than it would in a group
+without a sweep, because the entry gap comes first. The lane's last
+main-pass END is at the pins in cycle
+
+``e = s + S x C + (S - 1) x (G - 1) - 1``
+
+because each step switch adds G-1 cycles to the END that carries the
+change. ``mbist_done`` rises in cycle e + 8 for the last group of a run, as
+in section 10.3, since the exit gap (G cycles from e) is never longer than
+the done delay. A group with several lanes ends at the largest e. A ROM
+lane, the two-port program and ECC groups follow the same formula with their
+own C.
+
+For example, March C+ on shape C (no spare pass) at 512 words with one
+background costs C = 14 x 512 + 1 + 1 = 7,170 cycles. MARGIN 1111 with G 4
+gives e = s + 4 x 7,170 + 3 x 3 - 1 = s + 28,688, and done in s + 28,696.
+
+The bound of section 10.4 holds with Cmax = S x C + (S - 1) x (G - 1) and F
+counting the instructions of every step. Frozen cycles in a gap count in H.
+
+25.6 Fails, records and step-fail bits
+--------------------------------------
+
+The lane tags every operation with its step, the bit index k of the
+running step (0 for a group without a sweep), next to the pass and
+background index. Every log record and bitmap stream record carries the
+step in beat 2 bits 53:52, so a record has 182 bits (section 18.2). A ROM
+signature record carries the step whose end compared.
+
+Every detected fail of instance i at step k (a mismatch in the main array or
+the spare rows and I/O, or a signature mismatch) sets MARGIN_FAIL bit k of
+the instance, besides INST_FAIL or SPARE_FAIL as section 13.3 states. A
+group without a sweep sets bit 0 for every fail.
+
+Every fail of every step reaches the instance's RA slice as usual. A weak
+cell is a defect to repair, and a spare row or column that fails at any step
+is bad and is never allocated. Software clears the RA state (RA_CMD.CLEAR)
+after a sweep that was only meant to map margins.
+
+25.7 ROM signature per step
+---------------------------
+
+A ROM member of a sweep compares its signature at the end of every step.
+The reads at the pins up to the step's main-pass END (cycle x) belong to
+that step, and those after it to the next. The MISR is copied to SIG and
+compared with EXP_SIG in cycle x + 3, and a mismatch sets INST_FAIL and
+step-fail bit k, pulses ``mbist_dyn_fail`` in cycle x + 4 and sends one
+signature record with step k, as section 19 states for the group's end. The
+MISR then restarts from zero with the first read of the next step. After
+the last step SIG holds the last step's signature. An abort skips the
+compare of the step it interrupts.
+
+25.8 Reset
+----------
+
+A clk-domain reset returns every margin pin to the functional path with the
+collar: in reset the pins carry the functional margin input delayed by one
+cycle, and ownership, gap counts and step-fail bits are cleared. Functional
+requests are dropped until ``repair_ready`` rises, which is far more than 4
+cycles after the reset, so a change forced by the reset is followed by the
+gap like any other.
+
+25.9 Unit interfaces
+--------------------
+
+The lanes of every shape add the signals of the following table to the lane
+bus (section 14.2). The markers ride idle slots only, with ``lane_valid``
+low, and are gated by the freeze like ``lane_valid``.
+
+================  ====  =====================================================
+Signal            Bits  Meaning
+================  ====  =====================================================
+lane_mgn_set      1     the slot changes the margin pins to ``lane_mgn_value``
+                        (entry and step switch); the collar takes ownership
+                        with the first one
+lane_mgn_exit     1     the slot returns the margin pins to the functional
+                        value and starts the exit gap
+lane_mgn_value    4     setting of the next step, valid with lane_mgn_set
+lane_step         2     step of the slot's operation, for the tag line
+================  ====  =====================================================
+
+The scheduler gives each controller the group's MARGIN mask with ``start``.
+Each controller reads MARGIN[s] and MARGIN_GAP, and every collar reads
+MARGIN_GAP. Each collar returns ``mgn_busy``, high while it owns its margin
+pins, and the controllers and the scheduler hold their done while a member
+collar's ``mgn_busy`` is high. The step of a signature record comes from the
+ROM's MISR with its ``dyn_fail``.

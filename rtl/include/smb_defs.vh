@@ -231,6 +231,22 @@
 `define SMB_REC_BITS0_LO      34
 `define SMB_REC_BITS0_W       30
 
+// record field in beat 2, bit index in the 192-bit record
+`define SMB_REC_STEP_LO       180
+`define SMB_REC_STEP_HI       181
+
+// ----------------------------------------------------------------------------
+// Timing-margin sweep
+// ----------------------------------------------------------------------------
+`define SMB_MARGIN_W          4
+`define SMB_MARGIN_STEPS      4
+`define SMB_STEP_W            2
+`define SMB_MARGIN_TABLE_W    (`SMB_MARGIN_STEPS * `SMB_MARGIN_W)
+`define SMB_MGN_GAP_W         3
+`define SMB_MGN_GAP_MIN       3'd1
+`define SMB_MGN_GAP_MAX       3'd4
+`define SMB_MGN_GAP_RESET     3'd4
+
 // ----------------------------------------------------------------------------
 // ROM signature
 // ----------------------------------------------------------------------------

@@ -31,6 +31,11 @@
 `define SMB_REG_CTRL_STRIDE      16'h0040
 `define SMB_REG_TOPO_BASE        16'h0400
 `define SMB_REG_TOPO_STRIDE      16'h0004
+`define SMB_REG_MARGIN_FAIL      16'h0300
+`define SMB_REG_MARGIN_FAIL_N    8
+`define SMB_REG_MARGIN_BASE      16'h0410
+`define SMB_REG_MARGIN_STRIDE    16'h0004
+`define SMB_REG_MARGIN_GAP       16'h0420
 `define SMB_REG_ECC_BASE         16'h0500
 `define SMB_REG_ECC_STRIDE       16'h0010
 `define SMB_REG_LOG_BASE         16'h0800
@@ -81,6 +86,8 @@
 `define SMB_GCFG_TP              8
 `define SMB_GCFG_ECC             9
 `define SMB_GCFG_ECC_CORR        10
+`define SMB_GCFG_MARGIN_LO       12
+`define SMB_GCFG_MARGIN_HI       15
 
 // ECC block, four words per instance of shape A or B
 `define SMB_ECC_REG_COUNT        2'd0
