@@ -465,3 +465,45 @@ The fuse controller is split into the array sequencer (``smb_fuse_array``),
 the chain walk (``smb_fuse_walk``), the primary's ring sequence
 (``smb_fuse_ring``) and the secondary's (``smb_fuse_second``) under
 ``smb_fuse_ctrl``, beside the link unit.
+
+18 Timing-margin stress modes
+=============================
+
+Compiled memories have margin-adjust pins that shift their read and write
+timing. A cell that passes at the nominal setting and fails at a stressed
+one is weak. A group with a nonzero MARGIN mask runs its program once per set
+bit, each run with the shape's table entry for that step on the margin pins
+of every member, so a weak cell is found, logged with its step and repaired
+like any other defect.
+
+The step is one more loop level in each lane, outside the pass and
+background loops. A step restarts the program exactly as the spare-to-main
+pass switch does, so no data path of the lane changes. The settings travel
+on the lane bus as markers on idle slots: the entry marker in the lane's
+first slot, a step marker on the main-pass END of every step but the last,
+and an exit marker on the last END. The lane inserts the gap slots after an
+entry or a step marker itself, so the exact count of a sweep is the count of
+one run times the steps plus the gaps, and a freeze in a gap only adds idle
+cycles.
+
+Each collar owns its margin pins from the entry marker to hand-back and
+counts idle cycles at its pins since its last change. The count, not the
+lane, decides when an aborted or finished collar takes functional requests
+again, so a hold, a log stop or an abort inside a gap can never shorten the
+gap. A group with MARGIN zero never takes the pins, so they stay on the
+functional path and every release pin and count is unchanged. MARGIN_GAP is
+limited to 1 to 4 so that the exit gap always ends inside the fixed done
+delay of 8 cycles and the gap between two steps stays within the element gap
+target.
+
+The step index rides the tag line next to the pass and background index and
+fills two spare bits of the log record. Per-instance step-fail bits give
+software a margin map without reading the log. A ROM member compares and
+restarts its signature at every step end, marked by the same END marker in
+its read stream, so each step is judged on its own signature.
+
+The change at a step switch is tied to the main-pass END rather than to the
+first idle cycle after the step's last operation, because a lane only knows
+that a step has ended when it executes END. The idle cycles of a trailing
+LOOP or PAUSE therefore come before the change, and the gap and a PAUSE at a
+program boundary add.
