@@ -197,10 +197,10 @@ module smb_fuse_ctrl #(
   wire              ring_tx_valid;
   wire [LINK_W-1:0] ring_tx_word;
   wire [       7:0] ring_frames;
-  reg               ring_bcast;
-  reg               ring_poll;
-  reg               ring_collect;
-  reg               ring_release;
+  wire              ring_bcast;
+  wire              ring_poll;
+  wire              ring_collect;
+  wire              ring_release;
 
   // secondary side
   wire              link_start;
@@ -260,10 +260,6 @@ module smb_fuse_ctrl #(
     load_abort      = 1'b0;
     walk_start      = 1'b0;
     rec_done        = 1'b0;
-    ring_bcast      = 1'b0;
-    ring_poll       = 1'b0;
-    ring_collect    = 1'b0;
-    ring_release    = 1'b0;
     count_done      = 1'b0;
     collect_done    = 1'b0;
     load_fail       = 1'b0;
@@ -315,7 +311,6 @@ module smb_fuse_ctrl #(
         ready_next = 1'b1;
         if (primary && (mode_reg == MODE_BOOT)) begin
           state_next = ST_RING;
-          ring_bcast = 1'b1;
         end
       end
 
@@ -340,7 +335,6 @@ module smb_fuse_ctrl #(
           counting_next = 1'b1;
         end else if (ring_want) begin
           state_next = ST_RING;
-          ring_bcast = 1'b1;
         end
       end
 
@@ -361,11 +355,9 @@ module smb_fuse_ctrl #(
           counting_next = 1'b0;
           state_next    = secondary ? ST_LOCKED : ST_RING;
           count_done    = secondary;
-          ring_poll     = primary;
         end else if (walk_end && multi) begin
           state_next   = secondary ? ST_IDLE : ST_RING;
           collect_done = secondary;
-          ring_collect = primary;
         end else if (walk_end) begin
           state_next = ST_WRITE;
           step_next  = STEP_CHECK;
@@ -408,8 +400,7 @@ module smb_fuse_ctrl #(
           endcase
         end else if (write_failed) begin
           // The header is never written, and the primary releases the ring.
-          state_next   = primary ? ST_RING : ST_IDLE;
-          ring_release = primary;
+          state_next = primary ? ST_RING : ST_IDLE;
         end
       end
 
@@ -596,6 +587,17 @@ module smb_fuse_ctrl #(
   // ==========================================================================
   // Ring, primary side
   // ==========================================================================
+  // Each command goes with a step of the sequence into ST_RING. They are
+  // decoded apart from the sequence block, which reads the ring unit's
+  // answers, so that Verilator sees no loop through the two blocks.
+  wire boot_bcast = (state_reg == ST_CLEAR) & (mode_reg == MODE_BOOT);
+  wire idle_bcast = (state_reg == ST_IDLE) & ~cmd_program & ~cmd_apply & ~poll_start & ring_want;
+
+  assign ring_bcast   = primary & (boot_bcast | idle_bcast);
+  assign ring_poll    = primary & (state_reg == ST_WALK) & walk_end & counting_reg;
+  assign ring_collect = primary & (state_reg == ST_WALK) & walk_end & ~counting_reg;
+  assign ring_release = primary & (state_reg == ST_WRITE) & ~write_done & write_failed;
+
   smb_fuse_ring u_ring (
       .clk          (clk),
       .rst_n        (rst_n),

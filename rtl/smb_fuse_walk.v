@@ -270,14 +270,76 @@ module smb_fuse_walk #(
   wire            taken    = (state_reg == ST_WORD) & word_valid;
 
   // ==========================================================================
-  // Sequence
+  // Word checks
   // ==========================================================================
+  // The answers to the fuse controller are decoded apart from the sequence
+  // block, which reads the controller's commands, because those commands are
+  // made from the answers. Verilator would see one block as a loop.
   reg            fetch_now;
   reg [FA_W-1:0] fetch_at;
   reg            bad;
   reg            empty;
   reg            matched;
 
+  always @(*) begin : word_check
+    fetch_now = 1'b0;
+    fetch_at  = rec_addr;
+    bad       = 1'b0;
+    empty     = 1'b0;
+    matched   = 1'b0;
+
+    // image word
+    if (taken && !restart) begin
+      case (step_reg)
+        STEP_HEADER: begin
+          if (word == {FD_W{1'b0}}) begin
+            empty = 1'b1;
+          end else if (!header_ok) begin
+            bad = 1'b1;
+          end
+        end
+        STEP_REC0: begin
+          if (!rec0_ok) begin
+            bad = 1'b1;
+          end else begin
+            fetch_now = 1'b1;
+            fetch_at  = rec_addr + 1'b1;
+          end
+        end
+        STEP_REC1: begin
+          if (!rec1_ok) begin
+            bad = 1'b1;
+          end
+        end
+        default: begin
+          if (word == check_reg) begin
+            matched = 1'b1;
+          end else begin
+            bad = 1'b1;
+          end
+        end
+      endcase
+    end
+
+    // A record behind the walk broke the ascending order.
+    if (state_reg == ST_INST) begin
+      if (at_end) begin
+        if (rec_valid_reg || (!multi && (index_reg != count_reg))) begin
+          bad = 1'b1;
+        end else begin
+          fetch_now = 1'b1;
+        end
+      end else if (!rec_valid_reg && (index_reg != count_reg)) begin
+        fetch_now = 1'b1;
+      end else if (rec_valid_reg && (rec_inst < inst_reg)) begin
+        bad = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
   always @(*) begin : next_state
     state_next     = state_reg;
     step_next      = step_reg;
@@ -292,11 +354,6 @@ module smb_fuse_walk #(
     check_next     = check_reg;
     key_next       = key_reg;
     applied_next   = applied_reg;
-    fetch_now      = 1'b0;
-    fetch_at       = rec_addr;
-    bad            = 1'b0;
-    empty          = 1'b0;
-    matched        = 1'b0;
 
     case (state_reg)
       // ----------------------------------------------------------------------
@@ -308,12 +365,9 @@ module smb_fuse_walk #(
         end else if (word_valid) begin
           case (step_reg)
             STEP_HEADER: begin
-              if (word == {FD_W{1'b0}}) begin
+              if (empty) begin
                 state_next = ST_IDLE;
-                empty      = 1'b1;
-              end else if (!header_ok) begin
-                bad = 1'b1;
-              end else begin
+              end else if (!bad) begin
                 state_next     = ST_INST;
                 count_next     = word[COUNT_W-1:0];
                 index_next     = {COUNT_W{1'b0}};
@@ -324,21 +378,15 @@ module smb_fuse_walk #(
               end
             end
             STEP_REC0: begin
-              if (!rec0_ok) begin
-                bad = 1'b1;
-              end else begin
+              if (!bad) begin
                 step_next  = STEP_REC1;
-                fetch_now  = 1'b1;
-                fetch_at   = rec_addr + 1'b1;
                 rec0_next  = word;
                 key_next   = word_key;
                 check_next = check_reg ^ word;
               end
             end
             STEP_REC1: begin
-              if (!rec1_ok) begin
-                bad = 1'b1;
-              end else begin
+              if (!bad) begin
                 state_next     = ST_INST;
                 rec1_next      = word;
                 rec_valid_next = (rec_tile == own_tile);
@@ -347,11 +395,8 @@ module smb_fuse_walk #(
               end
             end
             default: begin
-              if (word == check_reg) begin
+              if (matched) begin
                 state_next = ST_IDLE;
-                matched    = 1'b1;
-              end else begin
-                bad = 1'b1;
               end
             end
           endcase
@@ -359,23 +404,17 @@ module smb_fuse_walk #(
       end
 
       // Every instance takes its record when the next record names it and
-      // zeros otherwise. A record behind the walk broke the ascending order.
+      // zeros otherwise.
       ST_INST: begin
         if (at_end) begin
-          if (rec_valid_reg || (!multi && (index_reg != count_reg))) begin
-            bad = 1'b1;
-          end else begin
+          if (!bad) begin
             state_next = ST_WORD;
             step_next  = (index_reg != count_reg) ? STEP_REC0 : STEP_CHECK;
-            fetch_now  = 1'b1;
           end
-        end else if (!rec_valid_reg && (index_reg != count_reg)) begin
+        end else if (fetch_now) begin
           state_next = ST_WORD;
           step_next  = STEP_REC0;
-          fetch_now  = 1'b1;
-        end else if (rec_valid_reg && (rec_inst < inst_reg)) begin
-          bad = 1'b1;
-        end else begin
+        end else if (!bad) begin
           state_next = ST_SHIFT;
           bits_next  = seg_last;
           seg_next   = {SEG_W{1'b0}};
