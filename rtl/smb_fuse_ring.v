@@ -80,16 +80,7 @@ module smb_fuse_ring (
   localparam [STATE_W-1:0] ST_HEADER  = 4'd7;
   localparam [STATE_W-1:0] ST_RELEASE = 4'd8;
 
-  function [LINK_W-1:0] control_word;
-    input [3:0] op;
-    input [TILE_W-1:0] tile;
-    begin
-      control_word = {LINK_W{1'b0}};
-      control_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO] = `SMB_LINK_CTRL;
-      control_word[`SMB_LCTL_OP_HI:`SMB_LCTL_OP_LO] = op;
-      control_word[`SMB_LCTL_TILE_HI:`SMB_LCTL_TILE_LO] = tile;
-    end
-  endfunction
+  `include "smb_link_word.vh"
 
   // ==========================================================================
   // Registers

@@ -57,16 +57,7 @@ module smb_fuse_second (
   localparam [2:0] ATTEMPTS_END = ATTEMPTS_MAX - 1'b1;
   localparam [7:0] FRAMES_MAX   = 8'hff;
 
-  function [LINK_W-1:0] control_word;
-    input [3:0] op;
-    input [TILE_W-1:0] tile;
-    begin
-      control_word = {LINK_W{1'b0}};
-      control_word[`SMB_LINK_KIND_HI:`SMB_LINK_KIND_LO] = `SMB_LINK_CTRL;
-      control_word[`SMB_LCTL_OP_HI:`SMB_LCTL_OP_LO] = op;
-      control_word[`SMB_LCTL_TILE_HI:`SMB_LCTL_TILE_LO] = tile;
-    end
-  endfunction
+  `include "smb_link_word.vh"
 
   function [LINK_W-1:0] status_word;
     input [TILE_W-1:0] tile;
