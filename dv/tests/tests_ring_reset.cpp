@@ -15,6 +15,7 @@
 #include "apb_checked.h"
 #include "repair_util.h"
 #include "ring.h"
+#include "ring_util.h"
 #include "runner.h"
 
 namespace {
@@ -86,28 +87,6 @@ std::vector<ring::TileSpec> specs_of(Ring& bench) {
 }
 
 int link_into(const Ring& bench, int pos) { return (pos + bench.size() - 1) % bench.size(); }
-
-RepairFields repair(int row0, int row1, int col0, int col1) {
-    RepairFields f;
-    f.row_en[0] = row0 >= 0;
-    f.row[0] = std::max(row0, 0);
-    f.row_en[1] = row1 >= 0;
-    f.row[1] = std::max(row1, 0);
-    f.col_en[0] = col0 >= 0;
-    f.col[0] = std::max(col0, 0);
-    f.col_en[1] = col1 >= 0;
-    f.col[1] = std::max(col1, 0);
-    return f;
-}
-
-// different fields per tile, so a record applied to the wrong tile shows
-std::vector<RepairFields> tile_fields(const FuseLayout& layout, int tile) {
-    std::vector<RepairFields> fields(size_t(layout.repairable()));
-    fields[size_t(tile % layout.num_a)] = repair(3 + tile, 600 + tile, 10 + tile, -1);
-    fields[size_t(layout.num_a - 1)] = repair(-1, 1000 - tile, -1, 71 - tile);
-    fields[size_t(layout.num_a)] = repair(500 + tile, -1, 140 - tile, 2 + tile);
-    return fields;
-}
 
 std::vector<uint32_t> three_tile_image(const FuseLayout& layout) {
     std::map<int, std::vector<RepairFields>> per_tile;
