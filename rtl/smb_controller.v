@@ -26,6 +26,7 @@ module smb_controller #(
     input  wire                                             start_tp,
     input  wire                                             start_ecc,
     input  wire                                             start_ecc_corr,
+    input  wire [                    `SMB_MARGIN_STEPS-1:0] start_margin,
     // The port keeps the name used by the scheduler and the top level, which
     // lint reports because abort is also a C library function.
     /* verilator lint_off SYMRSVDWORD */
@@ -37,11 +38,14 @@ module smb_controller #(
     input  wire                                             log_hold,
     input  wire                                             cmd_release,
     input  wire                                             final_busy,
+    input  wire                                             mgn_busy,
     // configuration
     input  wire [                          `SMB_BG_IDX_W:0] cfg_bg_count,
     input  wire [       `SMB_MAX_BG*(`SMB_BG_KIND_W+1)-1:0] cfg_bg_list,
     input  wire [                          `SMB_LFSR_W-1:0] cfg_lfsr_seed,
     input  wire [`SMB_NUM_SHAPES*(`SMB_TOPO_SCR_COL+1)-1:0] cfg_topo,
+    input  wire [  `SMB_NUM_SHAPES*`SMB_MARGIN_TABLE_W-1:0] cfg_margin,
+    input  wire [                       `SMB_MGN_GAP_W-1:0] cfg_margin_gap,
     // microcode store
     input  wire                                             ucode_wr_en,
     input  wire [                       `SMB_UC_ADDR_W-1:0] ucode_wr_addr,
@@ -73,6 +77,11 @@ module smb_controller #(
     output wire                                             m_lane_a_ecc,
     output wire                                             m_lane_a_ecc_corr,
     output wire [                              CHK_W_A-1:0] m_lane_a_chk,
+    output wire                                             m_lane_a_mgn_set,
+    output wire                                             m_lane_a_mgn_exit,
+    output wire                                             m_lane_a_mgn_end,
+    output wire [                        `SMB_MARGIN_W-1:0] m_lane_a_mgn_value,
+    output wire [                          `SMB_STEP_W-1:0] m_lane_a_mgn_step,
     // lane bus, shape B
     output wire                                             m_lane_b_valid,
     output wire                                             m_lane_b_we,
@@ -88,6 +97,11 @@ module smb_controller #(
     output wire                                             m_lane_b_ecc,
     output wire                                             m_lane_b_ecc_corr,
     output wire [                              CHK_W_B-1:0] m_lane_b_chk,
+    output wire                                             m_lane_b_mgn_set,
+    output wire                                             m_lane_b_mgn_exit,
+    output wire                                             m_lane_b_mgn_end,
+    output wire [                        `SMB_MARGIN_W-1:0] m_lane_b_mgn_value,
+    output wire [                          `SMB_STEP_W-1:0] m_lane_b_mgn_step,
     // lane bus, shape C
     output wire                                             m_lane_c_valid,
     output wire                                             m_lane_c_we,
@@ -104,6 +118,11 @@ module smb_controller #(
     output wire [                        `SMB_C_ADDR_W-1:0] m_lane_c_rd_addr,
     output wire                                             m_lane_c_rd_x_even,
     output wire                                             m_lane_c_rd_x_odd,
+    output wire                                             m_lane_c_mgn_set,
+    output wire                                             m_lane_c_mgn_exit,
+    output wire                                             m_lane_c_mgn_end,
+    output wire [                        `SMB_MARGIN_W-1:0] m_lane_c_mgn_value,
+    output wire [                          `SMB_STEP_W-1:0] m_lane_c_mgn_step,
     // lane bus, shape D
     output wire                                             m_lane_d_valid,
     output wire                                             m_lane_d_we,
@@ -113,8 +132,14 @@ module smb_controller #(
     output wire                                             m_lane_d_x_even,
     output wire                                             m_lane_d_x_odd,
     output wire [                          `SMB_LFSR_W-1:0] m_lane_d_lfsr,
+    output wire                                             m_lane_d_mgn_set,
+    output wire                                             m_lane_d_mgn_exit,
+    output wire                                             m_lane_d_mgn_end,
+    output wire [                        `SMB_MARGIN_W-1:0] m_lane_d_mgn_value,
+    output wire [                          `SMB_STEP_W-1:0] m_lane_d_mgn_step,
     // tags, shape A
     output wire                                             m_tag_a_valid,
+    output wire [                          `SMB_STEP_W-1:0] m_tag_a_step,
     output wire                                             m_tag_a_pass,
     output wire [                        `SMB_BG_IDX_W-1:0] m_tag_a_bg,
     output wire [                       `SMB_UC_ADDR_W-1:0] m_tag_a_instr,
@@ -122,6 +147,7 @@ module smb_controller #(
     output wire [                        `SMB_A_ADDR_W-1:0] m_tag_a_addr,
     // tags, shape B
     output wire                                             m_tag_b_valid,
+    output wire [                          `SMB_STEP_W-1:0] m_tag_b_step,
     output wire                                             m_tag_b_pass,
     output wire [                        `SMB_BG_IDX_W-1:0] m_tag_b_bg,
     output wire [                       `SMB_UC_ADDR_W-1:0] m_tag_b_instr,
@@ -129,6 +155,7 @@ module smb_controller #(
     output wire [                        `SMB_B_ADDR_W-1:0] m_tag_b_addr,
     // tags, shape C
     output wire                                             m_tag_c_valid,
+    output wire [                          `SMB_STEP_W-1:0] m_tag_c_step,
     output wire                                             m_tag_c_pass,
     output wire [                        `SMB_BG_IDX_W-1:0] m_tag_c_bg,
     output wire [                       `SMB_UC_ADDR_W-1:0] m_tag_c_instr,
@@ -136,6 +163,7 @@ module smb_controller #(
     output wire [                        `SMB_C_ADDR_W-1:0] m_tag_c_addr,
     // tags, shape D
     output wire                                             m_tag_d_valid,
+    output wire [                          `SMB_STEP_W-1:0] m_tag_d_step,
     output wire                                             m_tag_d_pass,
     output wire [                        `SMB_BG_IDX_W-1:0] m_tag_d_bg,
     output wire [                       `SMB_UC_ADDR_W-1:0] m_tag_d_instr,
@@ -876,5 +904,38 @@ module smb_controller #(
   assign status[`SMB_CST_FROZEN] = freeze_reg;
   assign status[CST_SPARE_HI:CST_SPARE_LO] = {CST_SPARE_W{1'b0}};
   assign status[`SMB_CST_GROUP_HI:`SMB_CST_GROUP_LO] = group_reg;
+
+  // --------------------------------------------------------------------------
+  // Margin sweep
+  // --------------------------------------------------------------------------
+  // The lanes do not run steps yet, so every marker and step is zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_margin = (|start_margin) | mgn_busy | (|cfg_margin) | (|cfg_margin_gap);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_lane_a_mgn_set = 1'b0;
+  assign m_lane_a_mgn_exit = 1'b0;
+  assign m_lane_a_mgn_end = 1'b0;
+  assign m_lane_a_mgn_value = {`SMB_MARGIN_W{1'b0}};
+  assign m_lane_a_mgn_step = {`SMB_STEP_W{1'b0}};
+  assign m_tag_a_step = {`SMB_STEP_W{1'b0}};
+  assign m_lane_b_mgn_set = 1'b0;
+  assign m_lane_b_mgn_exit = 1'b0;
+  assign m_lane_b_mgn_end = 1'b0;
+  assign m_lane_b_mgn_value = {`SMB_MARGIN_W{1'b0}};
+  assign m_lane_b_mgn_step = {`SMB_STEP_W{1'b0}};
+  assign m_tag_b_step = {`SMB_STEP_W{1'b0}};
+  assign m_lane_c_mgn_set = 1'b0;
+  assign m_lane_c_mgn_exit = 1'b0;
+  assign m_lane_c_mgn_end = 1'b0;
+  assign m_lane_c_mgn_value = {`SMB_MARGIN_W{1'b0}};
+  assign m_lane_c_mgn_step = {`SMB_STEP_W{1'b0}};
+  assign m_tag_c_step = {`SMB_STEP_W{1'b0}};
+  assign m_lane_d_mgn_set = 1'b0;
+  assign m_lane_d_mgn_exit = 1'b0;
+  assign m_lane_d_mgn_end = 1'b0;
+  assign m_lane_d_mgn_value = {`SMB_MARGIN_W{1'b0}};
+  assign m_lane_d_mgn_step = {`SMB_STEP_W{1'b0}};
+  assign m_tag_d_step = {`SMB_STEP_W{1'b0}};
 
 endmodule

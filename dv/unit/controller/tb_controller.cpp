@@ -622,6 +622,10 @@ class Bench {
     dut->sw_hold = 0;
     dut->log_hold = 0;
     dut->final_busy = 0;
+    dut->mgn_busy = 0;
+    dut->start_margin = 0;
+    dut->cfg_margin = 0;
+    dut->cfg_margin_gap = 4;
     dut->cmd_release = 0;
     dut->ucode_wr_en = 0;
     dut->ucode_rd_en = 0;
