@@ -179,6 +179,7 @@ module smb_controller #(
   localparam UW = `SMB_UC_W;
   localparam TOPO_W = `SMB_TOPO_SCR_COL + 1;
   localparam BG_LIST_W = `SMB_MAX_BG * (`SMB_BG_KIND_W + 1);
+  localparam MARGIN_W = `SMB_MARGIN_TABLE_W;
 
   // unused STATUS bits between the frozen flag and the group
   localparam CST_SPARE_LO = `SMB_CST_FROZEN + 1;
@@ -224,9 +225,11 @@ module smb_controller #(
   reg                     done_wait_reg;
 
   // Done waits while a member's repair analysis or signature compare is
-  // still working. Without such work it keeps the fixed delay.
+  // still working, or while a member collar still owns its margin pins.
+  // Without such work it keeps the fixed delay.
+  wire                    done_busy = final_busy | mgn_busy;
   wire                    done_due = done_pipe_reg[DONE_STAGES-1] | done_wait_reg;
-  wire                    done_pulse = done_due & ~final_busy & ~deferring_reg;
+  wire                    done_pulse = done_due & ~done_busy & ~deferring_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -376,6 +379,9 @@ module smb_controller #(
           .bg_list         (cfg_bg_list),
           .lfsr_seed       (cfg_lfsr_seed),
           .topo            (cfg_topo[`SMB_SHAPE_A*TOPO_W+:TOPO_W]),
+          .margin_mask     (start_margin),
+          .margin          (cfg_margin[`SMB_SHAPE_A*MARGIN_W+:MARGIN_W]),
+          .margin_gap      (cfg_margin_gap),
           .fetch_req       (fetch_req[`SMB_SHAPE_A]),
           .fetch_addr      (fetch_addr[`SMB_SHAPE_A*PW+:PW]),
           .fetch_grant     (fetch_grant[`SMB_SHAPE_A]),
@@ -398,7 +404,13 @@ module smb_controller #(
           .m_lane_rd_addr  (rd_addr),
           .m_lane_rd_x_even(rd_x_even),
           .m_lane_rd_x_odd (rd_x_odd),
+          .m_lane_mgn_set  (m_lane_a_mgn_set),
+          .m_lane_mgn_exit (m_lane_a_mgn_exit),
+          .m_lane_mgn_end  (m_lane_a_mgn_end),
+          .m_lane_mgn_value(m_lane_a_mgn_value),
+          .m_lane_mgn_step (m_lane_a_mgn_step),
           .m_tag_valid     (m_tag_a_valid),
+          .m_tag_step      (m_tag_a_step),
           .m_tag_pass      (m_tag_a_pass),
           .m_tag_bg        (m_tag_a_bg),
           .m_tag_instr     (m_tag_a_instr),
@@ -413,6 +425,10 @@ module smb_controller #(
           .drained         (lane_drained[`SMB_SHAPE_A])
       );
     end else begin : g_no_lane_a
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MARGIN_W-1:0] unused_margin = cfg_margin[`SMB_SHAPE_A*MARGIN_W+:MARGIN_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
       assign m_lane_a_valid                  = 1'b0;
       assign m_lane_a_we                     = 1'b0;
       assign m_lane_a_spare                  = 1'b0;
@@ -427,7 +443,13 @@ module smb_controller #(
       assign m_lane_a_ecc                    = 1'b0;
       assign m_lane_a_ecc_corr               = 1'b0;
       assign m_lane_a_chk                    = {CHK_W_A{1'b0}};
+      assign m_lane_a_mgn_set                = 1'b0;
+      assign m_lane_a_mgn_exit               = 1'b0;
+      assign m_lane_a_mgn_end                = 1'b0;
+      assign m_lane_a_mgn_value              = {`SMB_MARGIN_W{1'b0}};
+      assign m_lane_a_mgn_step               = {`SMB_STEP_W{1'b0}};
       assign m_tag_a_valid                   = 1'b0;
+      assign m_tag_a_step                    = {`SMB_STEP_W{1'b0}};
       assign m_tag_a_pass                    = 1'b0;
       assign m_tag_a_bg                      = {`SMB_BG_IDX_W{1'b0}};
       assign m_tag_a_instr                   = {`SMB_UC_ADDR_W{1'b0}};
@@ -481,6 +503,9 @@ module smb_controller #(
           .bg_list         (cfg_bg_list),
           .lfsr_seed       (cfg_lfsr_seed),
           .topo            (cfg_topo[`SMB_SHAPE_B*TOPO_W+:TOPO_W]),
+          .margin_mask     (start_margin),
+          .margin          (cfg_margin[`SMB_SHAPE_B*MARGIN_W+:MARGIN_W]),
+          .margin_gap      (cfg_margin_gap),
           .fetch_req       (fetch_req[`SMB_SHAPE_B]),
           .fetch_addr      (fetch_addr[`SMB_SHAPE_B*PW+:PW]),
           .fetch_grant     (fetch_grant[`SMB_SHAPE_B]),
@@ -503,7 +528,13 @@ module smb_controller #(
           .m_lane_rd_addr  (rd_addr),
           .m_lane_rd_x_even(rd_x_even),
           .m_lane_rd_x_odd (rd_x_odd),
+          .m_lane_mgn_set  (m_lane_b_mgn_set),
+          .m_lane_mgn_exit (m_lane_b_mgn_exit),
+          .m_lane_mgn_end  (m_lane_b_mgn_end),
+          .m_lane_mgn_value(m_lane_b_mgn_value),
+          .m_lane_mgn_step (m_lane_b_mgn_step),
           .m_tag_valid     (m_tag_b_valid),
+          .m_tag_step      (m_tag_b_step),
           .m_tag_pass      (m_tag_b_pass),
           .m_tag_bg        (m_tag_b_bg),
           .m_tag_instr     (m_tag_b_instr),
@@ -518,6 +549,10 @@ module smb_controller #(
           .drained         (lane_drained[`SMB_SHAPE_B])
       );
     end else begin : g_no_lane_b
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MARGIN_W-1:0] unused_margin = cfg_margin[`SMB_SHAPE_B*MARGIN_W+:MARGIN_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
       assign m_lane_b_valid                  = 1'b0;
       assign m_lane_b_we                     = 1'b0;
       assign m_lane_b_spare                  = 1'b0;
@@ -532,7 +567,13 @@ module smb_controller #(
       assign m_lane_b_ecc                    = 1'b0;
       assign m_lane_b_ecc_corr               = 1'b0;
       assign m_lane_b_chk                    = {CHK_W_B{1'b0}};
+      assign m_lane_b_mgn_set                = 1'b0;
+      assign m_lane_b_mgn_exit               = 1'b0;
+      assign m_lane_b_mgn_end                = 1'b0;
+      assign m_lane_b_mgn_value              = {`SMB_MARGIN_W{1'b0}};
+      assign m_lane_b_mgn_step               = {`SMB_STEP_W{1'b0}};
       assign m_tag_b_valid                   = 1'b0;
+      assign m_tag_b_step                    = {`SMB_STEP_W{1'b0}};
       assign m_tag_b_pass                    = 1'b0;
       assign m_tag_b_bg                      = {`SMB_BG_IDX_W{1'b0}};
       assign m_tag_b_instr                   = {`SMB_UC_ADDR_W{1'b0}};
@@ -585,6 +626,9 @@ module smb_controller #(
           .bg_list         (cfg_bg_list),
           .lfsr_seed       (cfg_lfsr_seed),
           .topo            (cfg_topo[`SMB_SHAPE_C*TOPO_W+:TOPO_W]),
+          .margin_mask     (start_margin),
+          .margin          (cfg_margin[`SMB_SHAPE_C*MARGIN_W+:MARGIN_W]),
+          .margin_gap      (cfg_margin_gap),
           .fetch_req       (fetch_req[`SMB_SHAPE_C]),
           .fetch_addr      (fetch_addr[`SMB_SHAPE_C*PW+:PW]),
           .fetch_grant     (fetch_grant[`SMB_SHAPE_C]),
@@ -607,7 +651,13 @@ module smb_controller #(
           .m_lane_rd_addr  (m_lane_c_rd_addr),
           .m_lane_rd_x_even(m_lane_c_rd_x_even),
           .m_lane_rd_x_odd (m_lane_c_rd_x_odd),
+          .m_lane_mgn_set  (m_lane_c_mgn_set),
+          .m_lane_mgn_exit (m_lane_c_mgn_exit),
+          .m_lane_mgn_end  (m_lane_c_mgn_end),
+          .m_lane_mgn_value(m_lane_c_mgn_value),
+          .m_lane_mgn_step (m_lane_c_mgn_step),
           .m_tag_valid     (m_tag_c_valid),
+          .m_tag_step      (m_tag_c_step),
           .m_tag_pass      (m_tag_c_pass),
           .m_tag_bg        (m_tag_c_bg),
           .m_tag_instr     (m_tag_c_instr),
@@ -622,6 +672,10 @@ module smb_controller #(
           .drained         (lane_drained[`SMB_SHAPE_C])
       );
     end else begin : g_no_lane_c
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MARGIN_W-1:0] unused_margin = cfg_margin[`SMB_SHAPE_C*MARGIN_W+:MARGIN_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
       assign m_lane_c_valid                  = 1'b0;
       assign m_lane_c_we                     = 1'b0;
       assign m_lane_c_spare                  = 1'b0;
@@ -637,7 +691,13 @@ module smb_controller #(
       assign m_lane_c_rd_addr                = {`SMB_C_ADDR_W{1'b0}};
       assign m_lane_c_rd_x_even              = 1'b0;
       assign m_lane_c_rd_x_odd               = 1'b0;
+      assign m_lane_c_mgn_set                = 1'b0;
+      assign m_lane_c_mgn_exit               = 1'b0;
+      assign m_lane_c_mgn_end                = 1'b0;
+      assign m_lane_c_mgn_value              = {`SMB_MARGIN_W{1'b0}};
+      assign m_lane_c_mgn_step               = {`SMB_STEP_W{1'b0}};
       assign m_tag_c_valid                   = 1'b0;
+      assign m_tag_c_step                    = {`SMB_STEP_W{1'b0}};
       assign m_tag_c_pass                    = 1'b0;
       assign m_tag_c_bg                      = {`SMB_BG_IDX_W{1'b0}};
       assign m_tag_c_instr                   = {`SMB_UC_ADDR_W{1'b0}};
@@ -696,6 +756,9 @@ module smb_controller #(
           .bg_list         (cfg_bg_list),
           .lfsr_seed       (cfg_lfsr_seed),
           .topo            (cfg_topo[`SMB_SHAPE_D*TOPO_W+:TOPO_W]),
+          .margin_mask     (start_margin),
+          .margin          (cfg_margin[`SMB_SHAPE_D*MARGIN_W+:MARGIN_W]),
+          .margin_gap      (cfg_margin_gap),
           .fetch_req       (fetch_req[`SMB_SHAPE_D]),
           .fetch_addr      (fetch_addr[`SMB_SHAPE_D*PW+:PW]),
           .fetch_grant     (fetch_grant[`SMB_SHAPE_D]),
@@ -718,7 +781,13 @@ module smb_controller #(
           .m_lane_rd_addr  (rd_addr),
           .m_lane_rd_x_even(rd_x_even),
           .m_lane_rd_x_odd (rd_x_odd),
+          .m_lane_mgn_set  (m_lane_d_mgn_set),
+          .m_lane_mgn_exit (m_lane_d_mgn_exit),
+          .m_lane_mgn_end  (m_lane_d_mgn_end),
+          .m_lane_mgn_value(m_lane_d_mgn_value),
+          .m_lane_mgn_step (m_lane_d_mgn_step),
           .m_tag_valid     (m_tag_d_valid),
+          .m_tag_step      (m_tag_d_step),
           .m_tag_pass      (m_tag_d_pass),
           .m_tag_bg        (m_tag_d_bg),
           .m_tag_instr     (m_tag_d_instr),
@@ -733,6 +802,10 @@ module smb_controller #(
           .drained         (lane_drained[`SMB_SHAPE_D])
       );
     end else begin : g_no_lane_d
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MARGIN_W-1:0] unused_margin = cfg_margin[`SMB_SHAPE_D*MARGIN_W+:MARGIN_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
       assign m_lane_d_valid                  = 1'b0;
       assign m_lane_d_we                     = 1'b0;
       assign m_lane_d_spare                  = 1'b0;
@@ -741,7 +814,13 @@ module smb_controller #(
       assign m_lane_d_x_even                 = 1'b0;
       assign m_lane_d_x_odd                  = 1'b0;
       assign m_lane_d_lfsr                   = {`SMB_LFSR_W{1'b0}};
+      assign m_lane_d_mgn_set                = 1'b0;
+      assign m_lane_d_mgn_exit               = 1'b0;
+      assign m_lane_d_mgn_end                = 1'b0;
+      assign m_lane_d_mgn_value              = {`SMB_MARGIN_W{1'b0}};
+      assign m_lane_d_mgn_step               = {`SMB_STEP_W{1'b0}};
       assign m_tag_d_valid                   = 1'b0;
+      assign m_tag_d_step                    = {`SMB_STEP_W{1'b0}};
       assign m_tag_d_pass                    = 1'b0;
       assign m_tag_d_bg                      = {`SMB_BG_IDX_W{1'b0}};
       assign m_tag_d_instr                   = {`SMB_UC_ADDR_W{1'b0}};
@@ -882,7 +961,7 @@ module smb_controller #(
     end else if (abort_act | start_accept) begin
       done_wait_reg <= 1'b0;
     end else begin
-      done_wait_reg <= done_due & final_busy;
+      done_wait_reg <= done_due & done_busy;
     end
   end
 
@@ -904,38 +983,5 @@ module smb_controller #(
   assign status[`SMB_CST_FROZEN] = freeze_reg;
   assign status[CST_SPARE_HI:CST_SPARE_LO] = {CST_SPARE_W{1'b0}};
   assign status[`SMB_CST_GROUP_HI:`SMB_CST_GROUP_LO] = group_reg;
-
-  // --------------------------------------------------------------------------
-  // Margin sweep
-  // --------------------------------------------------------------------------
-  // The lanes do not run steps yet, so every marker and step is zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_margin = (|start_margin) | mgn_busy | (|cfg_margin) | (|cfg_margin_gap);
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign m_lane_a_mgn_set = 1'b0;
-  assign m_lane_a_mgn_exit = 1'b0;
-  assign m_lane_a_mgn_end = 1'b0;
-  assign m_lane_a_mgn_value = {`SMB_MARGIN_W{1'b0}};
-  assign m_lane_a_mgn_step = {`SMB_STEP_W{1'b0}};
-  assign m_tag_a_step = {`SMB_STEP_W{1'b0}};
-  assign m_lane_b_mgn_set = 1'b0;
-  assign m_lane_b_mgn_exit = 1'b0;
-  assign m_lane_b_mgn_end = 1'b0;
-  assign m_lane_b_mgn_value = {`SMB_MARGIN_W{1'b0}};
-  assign m_lane_b_mgn_step = {`SMB_STEP_W{1'b0}};
-  assign m_tag_b_step = {`SMB_STEP_W{1'b0}};
-  assign m_lane_c_mgn_set = 1'b0;
-  assign m_lane_c_mgn_exit = 1'b0;
-  assign m_lane_c_mgn_end = 1'b0;
-  assign m_lane_c_mgn_value = {`SMB_MARGIN_W{1'b0}};
-  assign m_lane_c_mgn_step = {`SMB_STEP_W{1'b0}};
-  assign m_tag_c_step = {`SMB_STEP_W{1'b0}};
-  assign m_lane_d_mgn_set = 1'b0;
-  assign m_lane_d_mgn_exit = 1'b0;
-  assign m_lane_d_mgn_end = 1'b0;
-  assign m_lane_d_mgn_value = {`SMB_MARGIN_W{1'b0}};
-  assign m_lane_d_mgn_step = {`SMB_STEP_W{1'b0}};
-  assign m_tag_d_step = {`SMB_STEP_W{1'b0}};
 
 endmodule

@@ -15,68 +15,77 @@ module smb_ctrl_lane #(
     // derived, check bits of the lane
     parameter CHK_W          = `SMB_ECC_CHECK_W * `SMB_SLOTS(ECC_WORDS)
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // run control
-    input  wire                       init,
-    input  wire                       lane_en,
-    input  wire                       transparent,
-    input  wire                       ecc,
-    input  wire                       ecc_corr,
-    input  wire                       abort,
-    input  wire                       defer,
-    input  wire                       tag_drop,
-    input  wire                       freeze,
-    input  wire                       go,
-    input  wire                       release_go,
-    input  wire [    `SMB_PROG_W-1:0] prog,
+    input  wire                           init,
+    input  wire                           lane_en,
+    input  wire                           transparent,
+    input  wire                           ecc,
+    input  wire                           ecc_corr,
+    input  wire                           abort,
+    input  wire                           defer,
+    input  wire                           tag_drop,
+    input  wire                           freeze,
+    input  wire                           go,
+    input  wire                           release_go,
+    input  wire [        `SMB_PROG_W-1:0] prog,
     // configuration
-    input  wire [    `SMB_BG_IDX_W:0] bg_count,
-    input  wire [      BG_LIST_W-1:0] bg_list,
-    input  wire [    `SMB_LFSR_W-1:0] lfsr_seed,
+    input  wire [        `SMB_BG_IDX_W:0] bg_count,
+    input  wire [          BG_LIST_W-1:0] bg_list,
+    input  wire [        `SMB_LFSR_W-1:0] lfsr_seed,
+    input  wire [  `SMB_MARGIN_STEPS-1:0] margin_mask,
+    input  wire [`SMB_MARGIN_TABLE_W-1:0] margin,
+    input  wire [     `SMB_MGN_GAP_W-1:0] margin_gap,
     // COL_BITS (7:4) of the entry is read-only and equals the parameter
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`SMB_TOPO_SCR_COL:0] topo,
+    input  wire [    `SMB_TOPO_SCR_COL:0] topo,
     /* verilator lint_on UNUSEDSIGNAL */
     // instruction fetch
-    output wire                       fetch_req,
-    output wire [ `SMB_UC_ADDR_W-1:0] fetch_addr,
-    input  wire                       fetch_grant,
-    input  wire [      `SMB_UC_W-1:0] fetch_rdata,
+    output wire                           fetch_req,
+    output wire [     `SMB_UC_ADDR_W-1:0] fetch_addr,
+    input  wire                           fetch_grant,
+    input  wire [          `SMB_UC_W-1:0] fetch_rdata,
     // lane bus
-    output wire                       m_lane_valid,
-    output wire                       m_lane_we,
-    output wire                       m_lane_spare,
-    output wire [         ADDR_W-1:0] m_lane_addr,
-    output wire                       m_lane_lfsr_sel,
-    output wire                       m_lane_x_even,
-    output wire                       m_lane_x_odd,
-    output wire [    `SMB_LFSR_W-1:0] m_lane_lfsr,
-    output wire                       m_lane_tp,
-    output wire                       m_lane_sig_load,
-    output wire                       m_lane_sig_check,
-    output wire                       m_lane_ecc,
-    output wire                       m_lane_ecc_corr,
-    output wire [          CHK_W-1:0] m_lane_chk,
-    output wire                       m_lane_rd_en,
-    output wire [         ADDR_W-1:0] m_lane_rd_addr,
-    output wire                       m_lane_rd_x_even,
-    output wire                       m_lane_rd_x_odd,
+    output wire                           m_lane_valid,
+    output wire                           m_lane_we,
+    output wire                           m_lane_spare,
+    output wire [             ADDR_W-1:0] m_lane_addr,
+    output wire                           m_lane_lfsr_sel,
+    output wire                           m_lane_x_even,
+    output wire                           m_lane_x_odd,
+    output wire [        `SMB_LFSR_W-1:0] m_lane_lfsr,
+    output wire                           m_lane_tp,
+    output wire                           m_lane_sig_load,
+    output wire                           m_lane_sig_check,
+    output wire                           m_lane_ecc,
+    output wire                           m_lane_ecc_corr,
+    output wire [              CHK_W-1:0] m_lane_chk,
+    output wire                           m_lane_rd_en,
+    output wire [             ADDR_W-1:0] m_lane_rd_addr,
+    output wire                           m_lane_rd_x_even,
+    output wire                           m_lane_rd_x_odd,
+    output wire                           m_lane_mgn_set,
+    output wire                           m_lane_mgn_exit,
+    output wire                           m_lane_mgn_end,
+    output wire [      `SMB_MARGIN_W-1:0] m_lane_mgn_value,
+    output wire [        `SMB_STEP_W-1:0] m_lane_mgn_step,
     // tag at the dynamic fail cycle
-    output wire                       m_tag_valid,
-    output wire                       m_tag_pass,
-    output wire [  `SMB_BG_IDX_W-1:0] m_tag_bg,
-    output wire [ `SMB_UC_ADDR_W-1:0] m_tag_instr,
-    output wire [  `SMB_OP_IDX_W-1:0] m_tag_op,
-    output wire [         ADDR_W-1:0] m_tag_addr,
+    output wire                           m_tag_valid,
+    output wire [        `SMB_STEP_W-1:0] m_tag_step,
+    output wire                           m_tag_pass,
+    output wire [      `SMB_BG_IDX_W-1:0] m_tag_bg,
+    output wire [     `SMB_UC_ADDR_W-1:0] m_tag_instr,
+    output wire [      `SMB_OP_IDX_W-1:0] m_tag_op,
+    output wire [             ADDR_W-1:0] m_tag_addr,
     // state
-    output wire                       in_test,
-    output wire                       deferred,
-    output wire                       rule_error,
-    output wire                       waiting,
-    output wire                       finished,
-    output wire                       pin_end,
-    output wire                       drained
+    output wire                           in_test,
+    output wire                           deferred,
+    output wire                           rule_error,
+    output wire                           waiting,
+    output wire                           finished,
+    output wire                           pin_end,
+    output wire                           drained
 );
 
   // --------------------------------------------------------------------------
@@ -148,6 +157,12 @@ module smb_ctrl_lane #(
   wire                      main_end;
   wire                      lane_tp;
   wire                      flush;
+  wire                      advance;
+  wire                      step_more;
+  wire                      step_sent;
+  wire                      step_load;
+  wire                      step_end;
+  wire                      gap_hold;
 
   smb_sequencer #(
       .ADDR_W   (ADDR_W),
@@ -171,6 +186,12 @@ module smb_ctrl_lane #(
       .fetch_addr     (fetch_addr),
       .fetch_grant    (fetch_grant),
       .fetch_rdata    (fetch_rdata),
+      .step_more      (step_more),
+      .gap_hold       (gap_hold),
+      .advance        (advance),
+      .step_sent      (step_sent),
+      .step_load      (step_load),
+      .step_end       (step_end),
       .op_valid       (op_valid),
       .op_we          (op_we),
       .op_invert      (op_invert),
@@ -194,6 +215,41 @@ module smb_ctrl_lane #(
       .rule_error     (rule_error),
       .waiting        (waiting),
       .finished       (finished)
+  );
+
+  // --------------------------------------------------------------------------
+  // Margin sweep steps
+  // --------------------------------------------------------------------------
+  wire                     issue_mgn_set;
+  wire                     issue_mgn_exit;
+  wire                     issue_mgn_end;
+  wire [`SMB_MARGIN_W-1:0] issue_mgn_value;
+  wire [  `SMB_STEP_W-1:0] issue_step;
+
+  smb_step_ctl u_step_ctl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init       (init),
+      .lane_en    (lane_en),
+      .transparent(transparent),
+      .flush      (flush),
+      .stall      (freeze),
+      .advance    (advance),
+      .go         (go),
+      .mask       (margin_mask),
+      .settings   (margin),
+      .gap        (margin_gap),
+      .step_sent  (step_sent),
+      .step_more  (step_more),
+      .step_load  (step_load),
+      .step_end   (step_end),
+      .main_end   (main_end),
+      .gap_hold   (gap_hold),
+      .issue_set  (issue_mgn_set),
+      .issue_exit (issue_mgn_exit),
+      .issue_end  (issue_mgn_end),
+      .issue_value(issue_mgn_value),
+      .issue_step (issue_step)
   );
 
   // --------------------------------------------------------------------------
@@ -361,6 +417,15 @@ module smb_ctrl_lane #(
   assign m_lane_ecc_corr  = m_lane_valid & lane_ecc_corr_reg;
 
   // --------------------------------------------------------------------------
+  // Margin markers
+  // --------------------------------------------------------------------------
+  assign m_lane_mgn_set   = issue_mgn_set & ~freeze;
+  assign m_lane_mgn_exit  = issue_mgn_exit & ~freeze;
+  assign m_lane_mgn_end   = issue_mgn_end & ~freeze;
+  assign m_lane_mgn_value = issue_mgn_value;
+  assign m_lane_mgn_step  = issue_step;
+
+  // --------------------------------------------------------------------------
   // Tag line
   // --------------------------------------------------------------------------
   // Stage 0 matches the collar macro input register and loads an idle tag
@@ -369,19 +434,24 @@ module smb_ctrl_lane #(
   // of that cycle never reaches the pins and gets no tag. A signature check
   // is tagged like a read at the pins in its END cycle.
   localparam TAG_STAGES = 4;
-  localparam TAG_W = 1 + `SMB_BG_IDX_W + `SMB_UC_ADDR_W + `SMB_OP_IDX_W + ADDR_W;
+  localparam TAG_W = `SMB_STEP_W + 1 + `SMB_BG_IDX_W + `SMB_UC_ADDR_W + `SMB_OP_IDX_W + ADDR_W;
 
   reg [TAG_STAGES-1:0] tag_valid_reg;
   reg [TAG_W-1:0] tag_data_reg[0:TAG_STAGES-1];
   reg pin_end_reg;
 
   localparam [TAG_W-1:0] SIG_TAG = {
-    `SMB_PASS_MAIN, {`SMB_BG_IDX_W{1'b0}}, `SMB_SIG_TAG_INSTR, `SMB_SIG_TAG_OP, ONES
+    {`SMB_STEP_W{1'b0}},
+    `SMB_PASS_MAIN,
+    {`SMB_BG_IDX_W{1'b0}},
+    `SMB_SIG_TAG_INSTR,
+    `SMB_SIG_TAG_OP,
+    ONES
   };
 
   // a concurrent read is logged at the address it read
   wire [ADDR_W-1:0] tag_addr = issue_rd_en ? issue_rd_addr : m_lane_addr;
-  wire [TAG_W-1:0] op_tag = {issue_pass, issue_bg, issue_instr, issue_index, tag_addr};
+  wire [TAG_W-1:0] op_tag = {issue_step, issue_pass, issue_bg, issue_instr, issue_index, tag_addr};
   wire sig_slot = issue_main_end & lane_tp;
   wire [TAG_W-1:0] issue_tag = sig_slot ? SIG_TAG : op_tag;
 
@@ -406,7 +476,8 @@ module smb_ctrl_lane #(
     end
   end
 
-  assign {m_tag_pass, m_tag_bg, m_tag_instr, m_tag_op, m_tag_addr} = tag_data_reg[TAG_STAGES-1];
+  assign {m_tag_step, m_tag_pass, m_tag_bg, m_tag_instr, m_tag_op, m_tag_addr} =
+      tag_data_reg[TAG_STAGES-1];
   assign m_tag_valid = tag_valid_reg[TAG_STAGES-1];
   assign pin_end = pin_end_reg;
 

@@ -27,6 +27,13 @@ module smb_sequencer #(
     output wire [`SMB_UC_ADDR_W-1:0] fetch_addr,
     input  wire                      fetch_grant,
     input  wire [     `SMB_UC_W-1:0] fetch_rdata,
+    // margin sweep steps
+    input  wire                      step_more,
+    input  wire                      gap_hold,
+    output wire                      advance,
+    output wire                      step_sent,
+    output wire                      step_load,
+    output wire                      step_end,
     // operation of this cycle
     output wire                      op_valid,
     output wire                      op_we,
@@ -89,7 +96,8 @@ module smb_sequencer #(
   localparam E_WAIT = E_PAUSE + 1;
   localparam E_END = E_WAIT + 1;
   localparam E_PRED = E_END + 1;
-  localparam E_W = E_PRED + 1;
+  localparam E_SWITCH = E_PRED + 1;
+  localparam E_W = E_SWITCH + 1;
 
   // --------------------------------------------------------------------------
   // Registers
@@ -220,10 +228,16 @@ module smb_sequencer #(
   wire src_wait = (src_kind == `SMB_KIND_WAIT);
   wire src_end = ~(src_elem | src_loop | src_pause | src_wait);
 
+  // The main END of a step that has more steps behind it switches the step.
+  // The spare and prediction passes keep their own END.
+  wire src_main = (fetch_pass_reg == `SMB_PASS_MAIN) & ~fetch_pred_reg;
+  wire src_switch = src_end & src_main & step_more;
+
   wire [BW+1:0] bg_after = {2'b00, fetch_bg_reg} + {{(BW + 1) {1'b0}}, 1'b1};
   wire loop_taken = src_loop & (fetch_bg_reg != LAST_BG) & (bg_after < {1'b0, bg_count});
 
   wire [E_W-1:0] src_entry = {
+    src_switch,
     fetch_pred_reg,
     src_end,
     src_wait,
@@ -269,6 +283,11 @@ module smb_sequencer #(
           fetch_mode_reg <= F_START;
           fetch_pass_reg <= `SMB_PASS_MAIN;
           fetch_pred_reg <= 1'b0;
+          fetch_bg_reg   <= {BW{1'b0}};
+          mark_none_reg  <= 1'b1;
+        end else if (step_more) begin
+          fetch_mode_reg <= F_START;
+          fetch_pass_reg <= PASS_FIRST;
           fetch_bg_reg   <= {BW{1'b0}};
           mark_none_reg  <= 1'b1;
         end else begin
@@ -329,6 +348,7 @@ module smb_sequencer #(
   wire cur_wait = cur_reg[E_WAIT];
   wire cur_end = cur_reg[E_END];
   wire cur_pred = cur_reg[E_PRED];
+  wire cur_switch = cur_reg[E_SWITCH];
   wire last_pass = (cur_pass == `SMB_PASS_MAIN) & ~cur_pred;
   wire [OPS_W-1:0] cur_ops = cur_reg[E_WORD_LO+`SMB_UC_OPS_LO+:OPS_W];
   wire [`SMB_ORDER_W-1:0] cur_order = cur_reg[E_WORD_LO+`SMB_UC_ORDER_LO+:`SMB_ORDER_W];
@@ -345,7 +365,9 @@ module smb_sequencer #(
                                  (cur_pause & (pause_last_reg | quick)) |
                                  (cur_wait & (release_go | quick)));
 
-  wire load = enable & queue_valid_reg[0] & (go | (run_reg & (finish | ~cur_valid_reg)));
+  // A margin gap holds the next load, so the slots of the gap stay idle.
+  wire load_due = go | (run_reg & (finish | ~cur_valid_reg));
+  wire load = enable & queue_valid_reg[0] & load_due & ~gap_hold;
 
   wire [NOPS_W-1:0] queue0_nops = queue0_reg[E_WORD_LO+`SMB_UC_NOPS_LO+:NOPS_W];
   wire [OPS_W-1:0] queue0_ops = queue0_reg[E_WORD_LO+`SMB_UC_OPS_LO+:OPS_W];
@@ -448,7 +470,7 @@ module smb_sequencer #(
         if (go) begin
           run_reg <= 1'b1;
         end
-        if (cur_valid_reg & cur_end & last_pass & ~defer_now) begin
+        if (cur_valid_reg & cur_end & last_pass & ~defer_now & ~cur_switch) begin
           finished_reg <= 1'b1;
         end
         if (cur_valid_reg & cur_end & cur_pred) begin
@@ -583,8 +605,8 @@ module smb_sequencer #(
   assign op_bg     = cur_reg[E_BG_LO+:BW];
   assign op_instr  = cur_reg[E_PC_LO+:PW];
   assign loop_step = cur_live & cur_loop & cur_reg[E_TAKEN];
-  assign pass_end  = cur_live & cur_end & ~last_pass;
-  assign main_end  = cur_live & cur_end & last_pass & ~defer_now;
+  assign pass_end  = cur_live & cur_end & (~last_pass | cur_switch);
+  assign main_end  = cur_live & cur_end & last_pass & ~defer_now & ~cur_switch;
   assign waiting   = cur_live & cur_wait & ~quick;
   assign finished  = finished_reg;
 
@@ -597,5 +619,15 @@ module smb_sequencer #(
   assign op_next   = word_ahead_reg;
   assign op_conc   = cur_conc & op_code[`SMB_OP_WRITE_BIT] & ~last_word_reg & ~tp_reg;
   assign op_cpol   = cur_cpol;
+
+  // --------------------------------------------------------------------------
+  // Margin sweep steps
+  // --------------------------------------------------------------------------
+  // A step switch restarts the fetch path like the spare pass END and reloads
+  // the LFSR with pass_end.
+  assign advance   = enable;
+  assign step_sent = emit & src_switch;
+  assign step_load = load & queue0_reg[E_SWITCH];
+  assign step_end  = cur_live & cur_end & cur_switch;
 
 endmodule

@@ -42,6 +42,7 @@ rtl/smb_rom_sig_regs.v
 rtl/smb_scan_iso.v
 rtl/smb_scheduler.v
 rtl/smb_sequencer.v
+rtl/smb_step_ctl.v
 rtl/smb_tp_rules.v
 rtl/smb_sync.v
 rtl/smb_tap.v

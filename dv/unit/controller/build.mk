@@ -8,6 +8,7 @@ UNIT_TOP    := smb_controller
 UNIT_VFLAGS := rtl/smb_controller.v \
                rtl/smb_ctrl_lane.v \
                rtl/smb_sequencer.v \
+               rtl/smb_step_ctl.v \
                rtl/smb_tp_rules.v \
                rtl/smb_addr_lane.v \
                rtl/smb_data_gen.v \

@@ -168,6 +168,15 @@ struct Op {
   int kind = 0;
   bool inv = false, rd_inv = false;
   int pass = 0, bg = 0, instr = 0, op = 0;
+  // margin sweep step, on the lane bus and in the tag
+  int step = 0;
+};
+
+// A margin marker of the lane bus, at the pins one cycle later.
+struct Marker {
+  int64_t cycle = 0;
+  bool set = false, exit = false, end = false;
+  int value = 0, step = 0;
 };
 
 struct LaneCfg {
@@ -182,6 +191,10 @@ struct LaneCfg {
   // A deferred abort seen by the sequencer in the pin-equivalent cycle
   // abort_p: the lane ends PAUSE and WAIT and stops at its next LOOP or END.
   int64_t abort_p = INT64_MAX;
+  // margin sweep: step mask, MARGIN of the shape and the gap G
+  unsigned margin_mask = 0;
+  uint32_t margin = 0;
+  int gap = 4;
 };
 
 uint32_t lfsr_next(uint32_t l) { return (l << 1) ^ ((l >> 31) ? kLfsrTaps : 0u); }
@@ -285,7 +298,16 @@ class LaneModel {
   explicit LaneModel(const LaneCfg& cfg) : cfg_(cfg) {
     tp_ = cfg.transparent && cfg.shape != 3;
     passes_ = tp_ || kGeom[cfg.shape].spare_rows > 0 ? 2 : 1;
+    for (int k = 0; k < 4; ++k)
+      if ((cfg.margin_mask >> k) & 1) steps_.push_back(k);
+    if (steps_.empty()) steps_.push_back(0);
     begin_pass(0);
+    // Section 25.4: the entry changes the pins G cycles before the first
+    // instruction, in the slot of the first idle cycle.
+    if (sweep()) {
+      markers.push_back(marker(0, true, false, false, steps_[0], steps_[0]));
+      t_ = cfg.gap;
+    }
   }
 
   enum Stop { kAtWait, kFinished };
@@ -350,9 +372,20 @@ class LaneModel {
         if (pass_ + 1 < passes_) {
           if (tp_) sig_load_t = t_ - 1;
           begin_pass(pass_ + 1);
+        } else if (sweep() && step_ + 1 < steps_.size()) {
+          // the main END of a step changes the pins and G-1 idle cycles follow
+          markers.push_back(marker(t_ - 1, true, false, true, steps_[step_ + 1], steps_[step_]));
+          step_ends.push_back(t_ - 1);
+          step_++;
+          t_ += cfg_.gap - 1;
+          begin_pass(0);
         } else {
           end_t = t_ - 1;
           if (tp_) sig_check_t = end_t;
+          if (sweep()) {
+            markers.push_back(marker(end_t, false, true, true, 0, steps_[step_]));
+            step_ends.push_back(end_t);
+          }
           finished = true;
           return kFinished;
         }
@@ -380,6 +413,9 @@ class LaneModel {
   int64_t sig_load_t = -1;    // prediction END
   int64_t sig_check_t = -1;   // test END
   int64_t test_start = -1;    // first cycle of the test pass
+  // margin sweep
+  std::vector<Marker> markers;
+  std::vector<int64_t> step_ends;  // main END of every step
 
  private:
   void begin_pass(int p) {
@@ -393,6 +429,18 @@ class LaneModel {
   }
 
   bool spare_pass() const { return !tp_ && passes_ == 2 && pass_ == 0; }
+  bool sweep() const { return cfg_.margin_mask != 0 && !tp_; }
+
+  Marker marker(int64_t t, bool set, bool exit, bool end, int value_step, int step) const {
+    Marker m;
+    m.cycle = t;
+    m.set = set;
+    m.exit = exit;
+    m.end = end;
+    m.value = set ? int((cfg_.margin >> (4 * value_step)) & 0xF) : 0;
+    m.step = step;
+    return m;
+  }
   bool predicting() const { return tp_ && pass_ == 0; }
 
   // R1 to R3, with the word state kept from instruction to instruction
@@ -463,6 +511,7 @@ class LaneModel {
         op.bg = bg_;
         op.instr = pc_;
         op.op = o;
+        op.step = steps_[step_];
         ops.push_back(op);
       }
     }
@@ -471,6 +520,8 @@ class LaneModel {
   LaneCfg cfg_;
   bool tp_ = false;
   int passes_ = 1;
+  std::vector<int> steps_;
+  size_t step_ = 0;
   int pass_ = 0;
   int pc_ = 0;
   int bg_ = 0;
@@ -498,6 +549,9 @@ struct GroupResult {
   int64_t stop_t[4] = {0, 0, 0, 0};
   bool error = false;
   int64_t error_t = 0;  // earliest rule break
+  // margin sweep, pin offsets from s
+  std::vector<Marker> markers[4];
+  std::vector<int64_t> step_ends[4];
 };
 
 GroupResult model_group(const LaneCfg lanes[4], unsigned lane_en, const std::vector<int64_t>& release_delay) {
@@ -548,6 +602,8 @@ GroupResult model_group(const LaneCfg lanes[4], unsigned lane_en, const std::vec
     g.test_start[x] = m[x]->test_start;
     g.stopped[x] = m[x]->stopped;
     g.stop_t[x] = m[x]->stop_t;
+    g.markers[x] = m[x]->markers;
+    g.step_ends[x] = m[x]->step_ends;
     if (m[x]->rule_error && (!g.error || m[x]->error_t < g.error_t)) {
       g.error = true;
       g.error_t = m[x]->error_t;
@@ -602,6 +658,7 @@ struct Tag {
   int64_t cycle;
   int pass, bg, instr, op;
   uint32_t addr;
+  int step;
 };
 
 class Bench {
@@ -651,6 +708,8 @@ class Bench {
     stray_rd.clear();
     stray_marker.clear();
     stray_ecc.clear();
+    for (auto& m : mgn) m.clear();
+    stray_mgn.clear();
   }
 
   ~Bench() {
@@ -668,6 +727,7 @@ class Bench {
     if (sw_hold_cycles.count(c)) dut->sw_hold = 1;
     if (release_cycles.count(c)) dut->cmd_release = 1;
     if (c == abort_cycle) abort_pin() = 1;
+    dut->mgn_busy = c >= busy_from && c <= busy_until;
     dut->eval();
     sample(c);
     dut->clk = 1;
@@ -702,6 +762,15 @@ class Bench {
     dut->cfg_topo = topo;
   }
 
+  // GROUP_CFG.MARGIN, taken with the next start, MARGIN_GAP and MARGIN[s]
+  void set_margin(unsigned mask, int gap, const LaneCfg lanes[4]) {
+    dut->start_margin = mask;
+    dut->cfg_margin_gap = gap;
+    uint64_t table = 0;
+    for (int s = 0; s < 4; ++s) table |= uint64_t(lanes[s].margin & 0xFFFFu) << (16 * s);
+    dut->cfg_margin = table;
+  }
+
   // start pulse in the current cycle, returns its cycle
   int64_t start(int prog, unsigned lanes, int group = 5, bool transparent = false, bool ecc = false,
                 bool ecc_corr = false) {
@@ -728,11 +797,15 @@ class Bench {
   std::vector<int64_t> stray_rd;      // lane C rd_en without a valid write
   std::vector<int64_t> stray_marker;  // lane_tp without an op, or a marker with one
   std::vector<int64_t> stray_ecc;     // an ECC qualifier without an op
+  std::vector<Marker> mgn[4];         // margin markers, at the pins
+  std::vector<int64_t> stray_mgn;     // a margin marker on an op slot
   std::map<int64_t, bool> defer_at;
   std::map<int64_t, bool> busy_at, paused_at, frozen_at;
   std::map<int64_t, uint32_t> status_at;
   std::set<int64_t> hold_cycles, sw_hold_cycles, release_cycles;
   int64_t abort_cycle = -1;
+  // mgn_busy of the member collars, high from busy_from to busy_until
+  int64_t busy_from = -1, busy_until = -2;
 
  private:
   void sample(int64_t c) {
@@ -753,18 +826,30 @@ class Bench {
     record(3, c, dut->m_lane_d_valid, dut->m_lane_d_we, dut->m_lane_d_spare, dut->m_lane_d_addr,
            dut->m_lane_d_lfsr_sel, dut->m_lane_d_x_even, dut->m_lane_d_x_odd, dut->m_lane_d_lfsr);
     if (dut->m_tag_a_valid)
-      tags[0].push_back({c, dut->m_tag_a_pass, dut->m_tag_a_bg, dut->m_tag_a_instr, dut->m_tag_a_op, dut->m_tag_a_addr});
+      tags[0].push_back({c, dut->m_tag_a_pass, dut->m_tag_a_bg, dut->m_tag_a_instr, dut->m_tag_a_op, dut->m_tag_a_addr,
+                         dut->m_tag_a_step});
     if (dut->m_tag_b_valid)
-      tags[1].push_back({c, dut->m_tag_b_pass, dut->m_tag_b_bg, dut->m_tag_b_instr, dut->m_tag_b_op, dut->m_tag_b_addr});
+      tags[1].push_back({c, dut->m_tag_b_pass, dut->m_tag_b_bg, dut->m_tag_b_instr, dut->m_tag_b_op, dut->m_tag_b_addr,
+                         dut->m_tag_b_step});
     if (dut->m_tag_c_valid)
-      tags[2].push_back({c, dut->m_tag_c_pass, dut->m_tag_c_bg, dut->m_tag_c_instr, dut->m_tag_c_op, dut->m_tag_c_addr});
+      tags[2].push_back({c, dut->m_tag_c_pass, dut->m_tag_c_bg, dut->m_tag_c_instr, dut->m_tag_c_op, dut->m_tag_c_addr,
+                         dut->m_tag_c_step});
     if (dut->m_tag_d_valid)
-      tags[3].push_back({c, dut->m_tag_d_pass, dut->m_tag_d_bg, dut->m_tag_d_instr, dut->m_tag_d_op, dut->m_tag_d_addr});
+      tags[3].push_back({c, dut->m_tag_d_pass, dut->m_tag_d_bg, dut->m_tag_d_instr, dut->m_tag_d_op, dut->m_tag_d_addr,
+                         dut->m_tag_d_step});
     marks(0, c, dut->m_lane_a_valid, dut->m_lane_a_tp, dut->m_lane_a_sig_load, dut->m_lane_a_sig_check);
     marks(1, c, dut->m_lane_b_valid, dut->m_lane_b_tp, dut->m_lane_b_sig_load, dut->m_lane_b_sig_check);
     marks(2, c, dut->m_lane_c_valid, dut->m_lane_c_tp, dut->m_lane_c_sig_load, dut->m_lane_c_sig_check);
     ecc_fields(0, c, dut->m_lane_a_valid, dut->m_lane_a_ecc, dut->m_lane_a_ecc_corr, dut->m_lane_a_chk);
     ecc_fields(1, c, dut->m_lane_b_valid, dut->m_lane_b_ecc, dut->m_lane_b_ecc_corr, dut->m_lane_b_chk);
+    margin(0, c, dut->m_lane_a_valid, dut->m_lane_a_mgn_set, dut->m_lane_a_mgn_exit, dut->m_lane_a_mgn_end,
+           dut->m_lane_a_mgn_value, dut->m_lane_a_mgn_step);
+    margin(1, c, dut->m_lane_b_valid, dut->m_lane_b_mgn_set, dut->m_lane_b_mgn_exit, dut->m_lane_b_mgn_end,
+           dut->m_lane_b_mgn_value, dut->m_lane_b_mgn_step);
+    margin(2, c, dut->m_lane_c_valid, dut->m_lane_c_mgn_set, dut->m_lane_c_mgn_exit, dut->m_lane_c_mgn_end,
+           dut->m_lane_c_mgn_value, dut->m_lane_c_mgn_step);
+    margin(3, c, dut->m_lane_d_valid, dut->m_lane_d_mgn_set, dut->m_lane_d_mgn_exit, dut->m_lane_d_mgn_end,
+           dut->m_lane_d_mgn_value, dut->m_lane_d_mgn_step);
     if (dut->done) done_cycles.push_back(c);
     if (dut->error) error_cycles.push_back(c);
     defer_at[c] = dut->defer;
@@ -779,6 +864,21 @@ class Bench {
     if ((tp && !valid) || (valid && (load || check))) stray_marker.push_back(c);
     if (load) sig_load[x].push_back(c + 1);
     if (check) sig_check[x].push_back(c + 1);
+  }
+
+  // the step rides every slot, and the markers only idle ones
+  void margin(int x, int64_t c, bool valid, bool set, bool exit, bool end, int value, int step) {
+    if (valid) rec[x].back().step = step;
+    if (!set && !exit && !end) return;
+    if (valid) stray_mgn.push_back(c);
+    Marker m;
+    m.cycle = c + 1;
+    m.set = set;
+    m.exit = exit;
+    m.end = end;
+    m.value = value;
+    m.step = step;
+    mgn[x].push_back(m);
   }
 
   void ecc_fields(int x, int64_t c, bool valid, bool ecc, bool ecc_corr, uint32_t chk) {
@@ -858,6 +958,7 @@ void check_op(const LaneCfg& cfg, const Op& exp, const Op& got, int x, size_t i)
   require(got.lfsr_sel == exp.lfsr_sel, where + ": lfsr_sel");
   require(got.lfsr == exp.lfsr, where + fmt(": lfsr %08x expected %08x", got.lfsr, exp.lfsr));
   require(got.tp == exp.tp, where + fmt(": lane_tp %d expected %d", got.tp, exp.tp));
+  require(got.step == exp.step, where + fmt(": lane_mgn_step %d expected %d", got.step, exp.step));
   for (int b = 0; b < kGeom[x].macro_w; ++b) {
     const bool want = exp.tp ? pattern_bit(cfg, exp.addr, b, exp.kind, exp.lfsr, exp.inv)
                              : pin_bit(cfg, exp.spare, exp.addr, b, exp.kind, exp.lfsr, exp.inv);
@@ -906,7 +1007,30 @@ void check_tags(const Bench& tb, std::vector<Op> exp, int x, int64_t sig_check =
     require(t.pass == e.pass && t.bg == e.bg && t.instr == e.instr && t.op == e.op && t.addr == e.addr,
             where + fmt(": fields %d/%d/%d/%d/%u expected %d/%d/%d/%d/%u", t.pass, t.bg, t.instr, t.op, t.addr, e.pass,
                         e.bg, e.instr, e.op, e.addr));
+    require(t.step == e.step, where + fmt(": step %d expected %d", t.step, e.step));
   }
+}
+
+// Margin markers at the pins, the value only with a set.
+void check_markers(const std::vector<Marker>& got, const std::vector<Marker>& want, int x) {
+  require(got.size() == want.size(), fmt("lane %s: %zu margin markers, expected %zu", kGeom[x].name, got.size(),
+                                         want.size()));
+  for (size_t i = 0; i < want.size(); ++i) {
+    const Marker& g = got[i];
+    const Marker& w = want[i];
+    const std::string where = fmt("lane %s marker %zu", kGeom[x].name, i);
+    require(g.cycle == w.cycle, where + fmt(": at the pins in %lld, expected %lld", (long long)g.cycle,
+                                            (long long)w.cycle));
+    require(g.set == w.set && g.exit == w.exit && g.end == w.end,
+            where + fmt(": set/exit/end %d/%d/%d expected %d/%d/%d", g.set, g.exit, g.end, w.set, w.exit, w.end));
+    require(g.step == w.step, where + fmt(": step %d expected %d", g.step, w.step));
+    if (w.set) require(g.value == w.value, where + fmt(": value %x expected %x", g.value, w.value));
+  }
+}
+
+// Done comes in the first cycle from its due cycle on with mgn_busy low.
+int64_t done_after_busy(const Bench& tb, int64_t due) {
+  return due >= tb.busy_from && due <= tb.busy_until ? tb.busy_until + 1 : due;
 }
 
 // ----------------------------------------------------------------------------
@@ -924,6 +1048,11 @@ struct Case {
   bool exact = true;
   bool transparent = false;
   bool ecc = false, ecc_corr = false;
+  // margin sweep: GROUP_CFG.MARGIN, MARGIN_GAP and MARGIN[s] in the lanes
+  unsigned margin = 0;
+  int gap = 4;
+  // mgn_busy of the member collars, offsets from the start cycle
+  int64_t busy_from_rel = -1, busy_until_rel = -2;
 };
 
 Case base_case(int prog, unsigned lanes, int row_bits = 1) {
@@ -962,6 +1091,8 @@ GroupResult model_case(Case& c) {
     l.solid_only = c.prog == kTwoPort;
     l.transparent = c.transparent;
     if (c.transparent && c.prog == kMarchCp && l.shape != 3) l.program = transparent_march_cp_program();
+    l.margin_mask = c.margin;
+    l.gap = c.gap;
   }
   return model_group(c.lanes, c.lane_en, c.release_delay);
 }
@@ -982,9 +1113,14 @@ Outcome run_case(Case& c, int64_t lead = 3) {
   for (int64_t h : c.sw_hold_rel) tb.sw_hold_cycles.insert(t + h);
   for (int64_t r : o.model.release) tb.release_cycles.insert(o.s + r);
   if (c.abort_rel >= 0) tb.abort_cycle = t + c.abort_rel;
+  tb.set_margin(c.margin, c.gap, c.lanes);
+  if (c.busy_from_rel >= 0) {
+    tb.busy_from = t + c.busy_from_rel;
+    tb.busy_until = t + c.busy_until_rel;
+  }
 
   tb.start(c.prog, c.lane_en, 5, c.transparent, c.ecc, c.ecc_corr);
-  const int64_t bound = o.s + std::max(o.model.end_max, o.model.error_t) + 64 +
+  const int64_t bound = o.s + std::max(o.model.end_max, o.model.error_t) + 64 + std::max<int64_t>(0, c.busy_until_rel) +
                         int64_t(c.hold_rel.size() + c.sw_hold_rel.size()) +
                         (c.exact ? 0 : kFetchStall * o.model.executed);
   while (tb.cyc < bound) tb.step();
@@ -1058,7 +1194,14 @@ void check_exact(Case& c, Outcome& o) {
                                                  (long long)check_at));
     }
     check_tags(tb, exp, x, check_at);
+
+    std::vector<Marker> want_mgn;
+    if (c.lane_en & (1u << x)) want_mgn = o.model.markers[x];
+    for (Marker& m : want_mgn) m.cycle = fm.bus(o.s + m.cycle - 1) + 1;
+    check_markers(tb.mgn[x], want_mgn, x);
   }
+  require(tb.stray_mgn.empty(), fmt("margin marker on an op slot in cycle %lld",
+                                    (long long)(tb.stray_mgn.empty() ? 0 : tb.stray_mgn[0])));
   require(tb.stray_ecc.empty(), fmt("lane_ecc or lane_ecc_corr without an op in cycle %lld",
                                     (long long)(tb.stray_ecc.empty() ? 0 : tb.stray_ecc[0])));
   require(tb.stray_marker.empty(), fmt("lane_tp or a marker out of place in cycle %lld",
@@ -1092,7 +1235,7 @@ void check_exact(Case& c, Outcome& o) {
   require(tb.error_cycles.empty(), "error without a broken rule");
 
   const int64_t end_pin = fm.bus(o.s + o.model.end_max - 1) + 1;
-  const int64_t done_at = end_pin + kDoneDelay - 1;
+  const int64_t done_at = done_after_busy(tb, end_pin + kDoneDelay - 1);
   require(tb.done_cycles.size() == 1, fmt("%zu done pulses", tb.done_cycles.size()));
   require(tb.done_cycles[0] == done_at,
           fmt("done in cycle %lld, expected %lld", (long long)tb.done_cycles[0], (long long)done_at));
@@ -2413,6 +2556,468 @@ TEST(ecc_then_standard_group) {
   while (tb.cyc < again.s + again.model.end_max + 40) tb.step();
   again.tb = std::move(o.tb);
   check_exact(plain, again);
+}
+
+// ----------------------------------------------------------------------------
+// Timing-margin sweep
+// ----------------------------------------------------------------------------
+// Settings of MARGIN[s], a different nibble for every step and shape.
+void set_margin_table(Case& c, uint32_t seed) {
+  for (int s = 0; s < 4; ++s) c.lanes[s].margin = (seed * uint32_t(2 * s + 1) + 0x5A3Cu * uint32_t(s)) & 0xFFFFu;
+}
+
+int popcount4(unsigned mask) { return int(mask & 1) + int((mask >> 1) & 1) + int((mask >> 2) & 1) + int((mask >> 3) & 1); }
+
+// Section 10.3 cost of the built-in ROM read program on one lane, one read
+// per word and an END in each pass.
+int64_t rom_read_cost(int shape, int row_bits) {
+  const int cb = kGeom[shape].col_bits;
+  int64_t c = 0;
+  if (kGeom[shape].spare_rows > 0) c += (int64_t(1) << ((kGeom[shape].spare_rows == 2 ? 1 : 0) + cb)) + 1;
+  return c + (int64_t(1) << (row_bits + cb)) + 1;
+}
+
+// Section 25.5: the main END of step i (0 for the first set bit) of a lane
+// whose first instruction starts in cycle s.
+int64_t step_end_cycle(int64_t s, int64_t cost, int gap, int i) { return s + (i + 1) * cost + i * (gap - 1) - 1; }
+
+// END markers of a lane, the step switches and the exit, against section 25.5.
+void check_step_ends(const Bench& tb, int x, int64_t s, int64_t cost, unsigned mask, int gap) {
+  const int steps = popcount4(mask);
+  std::vector<int64_t> ends;
+  for (const Marker& m : tb.mgn[x])
+    if (m.end) ends.push_back(m.cycle);
+  require(int(ends.size()) == steps, fmt("lane %s: %zu END markers for %d steps", kGeom[x].name, ends.size(), steps));
+  for (int i = 0; i < steps; ++i) {
+    const int64_t want = step_end_cycle(s, cost, gap, i);
+    require(ends[i] == want, fmt("lane %s step END %d in %lld, section 25.5 gives %lld", kGeom[x].name, i,
+                                 (long long)ends[i], (long long)want));
+  }
+  require(!tb.mgn[x].empty() && tb.mgn[x][0].set && !tb.mgn[x][0].end && tb.mgn[x][0].cycle == s - gap,
+          fmt("lane %s: entry marker not in s - G", kGeom[x].name));
+}
+
+// MARGIN zero with any MARGIN[s] and MARGIN_GAP: no marker, step 0 on every
+// slot and tag, and the cost of section 10.3.
+TEST(margin_zero_unchanged) {
+  std::mt19937_64 rng(0x3a5c);
+  for (int prog : {int(kMarchCp), int(kRomRead), int(kTwoPort), int(kUser)}) {
+    for (bool ecc : {false, true}) {
+      Case c = base_case(prog, 0xF, 2);
+      set_bgs(c, {kChecker, kLfsr}, uint32_t(rng()));
+      if (prog == kUser) {
+        c.ucode = {pause_word(9), elem(0, false, {"w0", "r0"}, true), wait_word(), elem(2, true, {"r0", "w1"}),
+                   loop_word(), pause_word(8), end_word()};
+        c.release_delay = {3, 0};
+      }
+      c.ecc = ecc;
+      c.gap = 1 + int(rng() % 4);
+      set_margin_table(c, uint32_t(rng()));
+      Outcome o = run_case(c);
+      check_exact(c, o);
+      Bench& tb = *o.tb;
+      for (int x = 0; x < 4; ++x) {
+        require(tb.mgn[x].empty(), fmt("prog %d: lane %s shows a margin marker", prog, kGeom[x].name));
+        for (const Tag& t : tb.tags[x]) require(t.step == 0, fmt("prog %d: tag step %d", prog, t.step));
+        for (const Op& op : tb.rec[x]) require(op.step == 0, fmt("prog %d: lane step %d", prog, op.step));
+      }
+      if (prog == kMarchCp) {
+        int64_t cmax = 0;
+        for (int s = 0; s < 4; ++s) cmax = std::max(cmax, march_cp_cost(s, 2, 2));
+        require(tb.done_cycles[0] == o.s + cmax - 1 + kDoneDelay - 1, "March C+ done moved");
+      }
+    }
+  }
+}
+
+// Every step count with every gap: the END of every step, the entry marker
+// and done by section 25.5.
+TEST(margin_steps_and_gaps) {
+  const unsigned masks[] = {0x1, 0x8, 0x3, 0x5, 0xA, 0x7, 0xB, 0xE, 0xF};
+  for (unsigned mask : masks) {
+    for (int gap = 1; gap <= 4; ++gap) {
+      Case c = base_case(kMarchCp, 0xF, 1);
+      c.lanes[2].topo.row_bits = 2;
+      set_bgs(c, {kChecker, kLfsr}, 0x600D0000u + mask * 16 + uint32_t(gap));
+      c.margin = mask;
+      c.gap = gap;
+      set_margin_table(c, 0x9E37u + mask);
+      Outcome o = run_case(c);
+      try {
+        check_exact(c, o);
+        const int steps = popcount4(mask);
+        const int64_t s = o.s + gap;
+        int64_t e_max = 0;
+        for (int x = 0; x < 4; ++x) {
+          const int64_t cost = march_cp_cost(x, c.lanes[x].topo.row_bits, 2);
+          check_step_ends(*o.tb, x, s, cost, mask, gap);
+          e_max = std::max(e_max, s + steps * cost + (steps - 1) * (gap - 1) - 1);
+        }
+        require(o.tb->done_cycles.size() == 1 && o.tb->done_cycles[0] == e_max + kDoneDelay - 1,
+                fmt("done in %lld, expected e + 7 = %lld", (long long)o.tb->done_cycles[0],
+                    (long long)(e_max + kDoneDelay - 1)));
+      } catch (const Failure& f) {
+        throw Failure{fmt("MARGIN %x gap %d: ", mask, gap) + f.msg};
+      }
+    }
+  }
+}
+
+// The ROM read and two-port programs and an ECC group follow the same
+// formula with their own cost.
+TEST(margin_rom_two_port_ecc) {
+  {
+    Case c = base_case(kRomRead, 0xF, 2);
+    set_bgs(c, {kChecker, kLfsr}, 17);
+    c.margin = 0x6;
+    c.gap = 3;
+    set_margin_table(c, 0x1234u);
+    Outcome o = run_case(c);
+    check_exact(c, o);
+    for (int x = 0; x < 4; ++x) check_step_ends(*o.tb, x, o.s + c.gap, rom_read_cost(x, 2), c.margin, c.gap);
+  }
+  {
+    Case c = base_case(kTwoPort, 0xF, 1);
+    c.margin = 0x9;
+    c.gap = 2;
+    set_margin_table(c, 0xBEEFu);
+    Outcome o = run_case(c);
+    check_exact(c, o);
+    for (int x = 0; x < 4; ++x) check_step_ends(*o.tb, x, o.s + c.gap, two_port_cost(x, 1), c.margin, c.gap);
+    const int64_t words = int64_t(1) << (1 + kGeom[2].col_bits);
+    require(count_pairs(o.tb->rec[2]) == 2 * 8 * (words - 1), "concurrent reads of two steps");
+  }
+  for (bool corr : {false, true}) {
+    Case c = base_case(kMarchCp, 0xF, 1);
+    set_bgs(c, {kLfsr, kChecker, kLfsr}, corr ? 0u : 0x80000001u);
+    c.ecc = true;
+    c.ecc_corr = corr;
+    c.margin = 0xD;
+    c.gap = 4;
+    set_margin_table(c, 0x0F1Eu);
+    Outcome o = run_case(c);
+    check_exact(c, o);
+    for (int x = 0; x < 4; ++x) check_step_ends(*o.tb, x, o.s + c.gap, march_cp_cost(x, 1, 3), c.margin, c.gap);
+  }
+}
+
+// The step of every operation on the lane bus and in its tag.
+TEST(margin_tag_steps) {
+  Case c = base_case(kMarchCp, 0xF, 1);
+  set_bgs(c, {kColStripe, kLfsr}, 5);
+  c.margin = 0xA;
+  c.gap = 2;
+  set_margin_table(c, 0x4321u);
+  Outcome o = run_case(c);
+  check_exact(c, o);
+  for (int x = 0; x < 4; ++x) {
+    const auto& tags = o.tb->tags[x];
+    const size_t per_step = tags.size() / 2;
+    require(tags.size() == 2 * per_step && per_step > 0, fmt("lane %s: %zu tags", kGeom[x].name, tags.size()));
+    for (size_t i = 0; i < tags.size(); ++i) {
+      const int want = i < per_step ? 1 : 3;
+      require(tags[i].step == want, fmt("lane %s tag %zu: step %d expected %d", kGeom[x].name, i, tags[i].step, want));
+    }
+    const auto& m = o.tb->mgn[x];
+    require(m.size() == 3 && m[0].step == 1 && m[1].step == 1 && m[2].step == 3 && m[2].exit,
+            fmt("lane %s: marker steps", kGeom[x].name));
+    require(m[0].value == int((c.lanes[x].margin >> 4) & 0xF) && m[1].value == int((c.lanes[x].margin >> 12) & 0xF),
+            fmt("lane %s: marker settings", kGeom[x].name));
+  }
+}
+
+// Holds and software holds inside the entry gap and the step gaps, and at
+// random through a run. A freeze only adds idle cycles, so every change is
+// still followed by G idle cycles or more.
+TEST(margin_holds_in_gaps) {
+  for (int gap : {2, 4}) {
+    Case ref = base_case(kMarchCp, 0xF, 1);
+    set_bgs(ref, {kChecker, kLfsr}, 0x77u);
+    ref.margin = 0x7;
+    ref.gap = gap;
+    set_margin_table(ref, 0xA5A5u);
+    const GroupResult g = model_case(ref);
+    // a marker at pin offset p is on the bus in cycle t + 6 + p, and a hold
+    // in cycle h freezes the bus in h + 1
+    auto rel = [](int64_t pin) { return pin + kStartToPin - 2; };
+    std::vector<std::set<int64_t>> holds;
+    for (int64_t d = -1; d < gap; ++d) holds.push_back({rel(d)});
+    holds.push_back({0, 1, 2, 3, 4, 5, 6, 7});
+    for (int x = 0; x < 4; ++x) {
+      const int64_t end = g.step_ends[x][0];
+      for (int64_t d = -1; d < gap; ++d) holds.push_back({rel(end + d)});
+      holds.push_back({rel(end), rel(end) + 1, rel(end) + 2, rel(end) + 3, rel(end) + 4});
+      holds.push_back({rel(g.step_ends[x][1] + 1), rel(g.step_ends[x][1] + 1) + 2});
+    }
+    std::mt19937_64 rng(uint64_t(gap) * 31);
+    for (int run = 0; run < 3; ++run) {
+      std::set<int64_t> h;
+      for (int k = 0; k < 80; ++k) h.insert(int64_t(rng() % uint64_t(g.end_max + 20)));
+      holds.push_back(h);
+    }
+    for (size_t i = 0; i < holds.size(); ++i) {
+      Case c = ref;
+      if (i % 3 == 2) {
+        c.sw_hold_rel = holds[i];
+      } else {
+        c.hold_rel = holds[i];
+      }
+      Outcome o = run_case(c);
+      try {
+        check_exact(c, o);
+        for (int x = 0; x < 4; ++x) {
+          for (const Marker& m : o.tb->mgn[x]) {
+            if (!m.set) continue;
+            for (const Op& op : o.tb->rec[x])
+              require(op.cycle <= m.cycle || op.cycle >= m.cycle + gap,
+                      fmt("lane %s: op in %lld within the gap of the change in %lld", kGeom[x].name,
+                          (long long)op.cycle, (long long)m.cycle));
+          }
+        }
+      } catch (const Failure& f) {
+        throw Failure{fmt("gap %d hold set %zu: ", gap, i) + f.msg};
+      }
+    }
+  }
+}
+
+// An abort in the entry gap or a step gap discards the markers behind it
+// like any other slot, and the controller is clean for the next group.
+TEST(margin_abort_in_gaps) {
+  Case c = base_case(kMarchCp, 0xF, 1);
+  set_bgs(c, {kChecker, kSolid}, 9);
+  c.margin = 0x5;
+  c.gap = 4;
+  set_margin_table(c, 0x3C3Cu);
+  const GroupResult g = model_case(c);
+  std::vector<int64_t> points = {4, 5, 6, 7, 8, 9, 10};
+  for (int x = 0; x < 4; ++x)
+    for (int64_t d = 0; d < 5; ++d) points.push_back(g.step_ends[x][0] + kStartToPin - 1 + d);
+  for (int64_t at : points) {
+    Case k = c;
+    k.abort_rel = at;
+    Outcome o = run_case(k);
+    Bench& tb = *o.tb;
+    const int64_t a = o.t + at;
+    const std::string what = fmt("abort at %lld: ", (long long)at);
+    try {
+      for (int x = 0; x < 4; ++x) {
+        std::vector<Op> exp;
+        for (const Op& m : o.model.ops[x])
+          if (o.s + m.cycle <= a + 1) exp.push_back(m);
+        require(tb.rec[x].size() == exp.size(), fmt("lane %s has %zu ops, expected %zu", kGeom[x].name,
+                                                    tb.rec[x].size(), exp.size()));
+        for (size_t i = 0; i < exp.size(); ++i) {
+          exp[i].cycle += o.s;
+          check_op(k.lanes[x], exp[i], tb.rec[x][i], x, i);
+        }
+        std::vector<Marker> want;
+        for (Marker m : o.model.markers[x]) {
+          m.cycle += o.s;
+          if (m.cycle <= a + 1) want.push_back(m);
+        }
+        check_markers(tb.mgn[x], want, x);
+      }
+      require(tb.done_cycles.empty(), "done pulse after abort");
+      require(!tb.busy_at[a + 1], "busy after abort");
+    } catch (const Failure& f) {
+      throw Failure{what + f.msg};
+    }
+    // a plain group and a sweep run exactly after the abort
+    for (unsigned mask : {0x0u, 0xCu}) {
+      tb.clear_records();
+      tb.abort_cycle = -1;
+      Case next = c;
+      next.margin = mask;
+      next.gap = 3;
+      Outcome again;
+      again.model = model_case(next);
+      again.t = tb.cyc;
+      again.s = again.t + kStartToPin;
+      tb.set_margin(next.margin, next.gap, next.lanes);
+      tb.start(kMarchCp, 0xF);
+      while (tb.cyc < again.s + again.model.end_max + 40) tb.step();
+      again.tb = std::move(o.tb);
+      try {
+        check_exact(next, again);
+      } catch (const Failure& f) {
+        throw Failure{what + fmt("next group with MARGIN %x: ", mask) + f.msg};
+      }
+      o.tb = std::move(again.tb);
+    }
+  }
+}
+
+// A held controller aborts at once, also inside a gap.
+TEST(margin_abort_while_held_in_gap) {
+  Case c = base_case(kMarchCp, 0x4, 1);
+  c.margin = 0x3;
+  c.gap = 4;
+  const GroupResult g = model_case(c);
+  const int64_t end = g.step_ends[2][0] + kStartToPin - 1;  // END slot on the bus, from t
+  for (int64_t k = end; k < end + 12; ++k) c.hold_rel.insert(k);
+  c.abort_rel = end + 6;
+  Outcome o = run_case(c);
+  Bench& tb = *o.tb;
+  for (const Op& op : tb.rec[2]) require(op.cycle <= o.t + end, "op after the hold");
+  require(tb.mgn[2].size() == 2 && tb.mgn[2][1].cycle == o.t + end + 1 && tb.mgn[2][1].end,
+          fmt("%zu markers, the step END must reach the pins before the hold", tb.mgn[2].size()));
+  require(tb.done_cycles.empty(), "done pulse after abort");
+  require(!tb.busy_at[o.t + end + 7], "busy after abort");
+}
+
+// A user program that starts with a PAUSE of c cycles has its first
+// operation of every step G + c cycles after the change.
+TEST(margin_user_leading_pause) {
+  const uint32_t pause = 13;
+  for (int gap : {1, 3, 4}) {
+    Case plain = base_case(kUser, 0xF, 1);
+    set_bgs(plain, {kChecker, kLfsr}, 0x51u);
+    plain.ucode = {pause_word(pause), elem(0, false, {"w0", "r0"}, true), elem(1, true, {"r0", "w1", "r1"}),
+                   loop_word(), pause_word(8), end_word()};
+    const GroupResult one = model_case(plain);
+    require_fetch_window(one, plain.lane_en);
+    Case c = plain;
+    c.margin = 0xB;
+    c.gap = gap;
+    set_margin_table(c, 0x7E57u);
+    Outcome o = run_case(c);
+    try {
+      check_exact(c, o);
+      const int steps = popcount4(c.margin);
+      const int64_t s = o.s + gap;
+      for (int x = 0; x < 4; ++x) {
+        // the cost of one step is that of the program without a sweep
+        const int64_t cost = one.end_t[x] + 1;
+        check_step_ends(*o.tb, x, s, cost, c.margin, gap);
+        int changes = 0;
+        for (const Marker& m : o.tb->mgn[x]) {
+          if (!m.set) continue;
+          changes++;
+          const Op* next = nullptr;
+          for (const Op& op : o.tb->rec[x])
+            if (op.cycle > m.cycle) {
+              next = &op;
+              break;
+            }
+          require(next && next->cycle == m.cycle + gap + int64_t(pause),
+                  fmt("lane %s: first op after the change in %lld is in %lld, expected G + c later", kGeom[x].name,
+                      (long long)m.cycle, (long long)(next ? next->cycle : -1)));
+        }
+        require(changes == steps, fmt("lane %s: %d changes", kGeom[x].name, changes));
+        require(o.tb->mgn[x].back().cycle == s + steps * cost + (steps - 1) * (gap - 1) - 1, "exit cycle");
+      }
+    } catch (const Failure& f) {
+      throw Failure{fmt("gap %d: ", gap) + f.msg};
+    }
+  }
+}
+
+// WAIT in every step, with lanes that reach it apart, and random user
+// programs with several steps.
+TEST(margin_user_wait_and_random) {
+  Case w = base_case(kUser, 0x3, 1);
+  w.lanes[0].topo.row_bits = 3;
+  w.ucode = {elem(0, false, {"w0", "r0"}), wait_word(), elem(1, false, {"r0", "w1"}), pause_word(8), end_word()};
+  w.margin = 0x6;
+  w.gap = 3;
+  set_margin_table(w, 0x2468u);
+  w.release_delay = {2, 7, 0, 11};
+  Outcome o = run_case(w);
+  check_exact(w, o);
+  // lanes A and B wait in the spare and the main pass of each of two steps
+  require(o.model.paused_rise.size() == 4, fmt("%zu pauses, expected 4", o.model.paused_rise.size()));
+
+  std::mt19937_64 rng(0x5eed25);
+  const char* names[4] = {"r0", "r1", "w0", "w1"};
+  for (int prog = 0; prog < 12; ++prog) {
+    Case c = base_case(kUser, 0xF, 1 + int(rng() % 2));
+    set_bgs(c, {kLfsr, kChecker}, uint32_t(rng()));
+    c.ucode.push_back(pause_word(7 + uint32_t(rng() % 5)));
+    const int len = 2 + int(rng() % 6);
+    for (int k = 0; k < len; ++k) {
+      std::vector<std::string> ops;
+      const int n = 2 + int(rng() % 5);
+      for (int i = 0; i < n; ++i) ops.push_back(names[rng() % 4]);
+      c.ucode.push_back(elem(int(rng() % 4), rng() & 1, ops, k == 0, rng() % 3 == 0, rng() & 1));
+      if (rng() % 3 == 0) c.ucode.push_back(pause_word(7 + uint32_t(rng() % 9)));
+    }
+    c.ucode.push_back(loop_word());
+    c.ucode.push_back(pause_word(8));
+    c.ucode.push_back(end_word());
+    c.margin = 1 + unsigned(rng() % 15);
+    c.gap = 1 + int(rng() % 4);
+    set_margin_table(c, uint32_t(rng()));
+    require_fetch_window(model_case(c), c.lane_en);
+    try {
+      run_exact(c);
+    } catch (const Failure& f) {
+      throw Failure{fmt("program %d, MARGIN %x gap %d: ", prog, c.margin, c.gap) + f.msg};
+    }
+  }
+}
+
+// Lane subsets, so a sweep of one lane and of lanes that switch apart.
+TEST(margin_lane_subsets) {
+  for (unsigned en : {0x1u, 0x2u, 0x4u, 0x8u, 0x5u, 0xAu}) {
+    Case c = base_case(kMarchCp, en, 1);
+    set_bgs(c, {kRowStripe}, 3);
+    c.margin = 0xC;
+    c.gap = 1;
+    set_margin_table(c, en * 0x1111u);
+    run_exact(c);
+  }
+}
+
+// done waits while a member collar owns its margin pins. A collar that
+// hands back in e + G - 1 leaves done in e + 7, a longer one moves it.
+TEST(margin_done_waits_for_busy) {
+  Case c = base_case(kMarchCp, 0xF, 1);
+  c.margin = 0x3;
+  c.gap = 4;
+  const GroupResult g = model_case(c);
+  const int64_t e = g.end_max + kStartToPin;  // pin offset of e from the start cycle
+  for (int64_t until : {e + c.gap - 1, e + 6, e + 7, e + 8, e + 30}) {
+    Case k = c;
+    k.busy_from_rel = kStartToPin;
+    k.busy_until_rel = until;
+    Outcome o = run_case(k);
+    check_exact(k, o);
+    const int64_t due = o.t + e + kDoneDelay - 1;
+    const int64_t want = o.t + until >= due ? o.t + until + 1 : due;
+    require(o.tb->done_cycles.size() == 1 && o.tb->done_cycles[0] == want,
+            fmt("mgn_busy until %lld: done in %lld, expected %lld", (long long)(o.t + until),
+                (long long)o.tb->done_cycles[0], (long long)want));
+  }
+}
+
+// A sweep and a plain group back to back on one controller, both orders.
+TEST(margin_and_plain_back_to_back) {
+  for (bool sweep_first : {true, false}) {
+    Case first = base_case(kMarchCp, 0xF, 1);
+    Case second = base_case(kMarchCp, 0xF, 1);
+    set_bgs(first, {kLfsr, kChecker}, 99);
+    set_bgs(second, {kLfsr, kSolid}, 98);
+    (sweep_first ? first : second).margin = 0xE;
+    (sweep_first ? first : second).gap = 2;
+    set_margin_table(first, 0x1357u);
+    set_margin_table(second, 0x2468u);
+    Outcome o = run_case(first);
+    check_exact(first, o);
+    Bench& tb = *o.tb;
+    while (tb.cyc < tb.done_cycles[0] + 1) tb.step();
+    tb.clear_records();
+    tb.set_cfg(second.lanes);
+    tb.set_margin(second.margin, second.gap, second.lanes);
+    Outcome again;
+    again.model = model_case(second);
+    again.t = tb.cyc;
+    again.s = again.t + kStartToPin;
+    tb.start(kMarchCp, 0xF);
+    while (tb.cyc < again.s + again.model.end_max + 40) tb.step();
+    again.tb = std::move(o.tb);
+    check_exact(second, again);
+  }
 }
 
 // ----------------------------------------------------------------------------
