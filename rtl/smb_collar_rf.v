@@ -8,52 +8,67 @@ module smb_collar_rf #(
     parameter DATA_W   = 128,
     parameter ADDR_W   = 9
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
-    input  wire                            test_sel,
-    input  wire [         `SMB_CTRL_W-1:0] ctrl_sel,
-    input  wire                            repair_ready,
-    input  wire                            scan_mode,
-    input  wire [                     1:0] scan_iso_mode,
-    input  wire                            clear_fail,
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              test_sel,
+    input  wire [           `SMB_CTRL_W-1:0] ctrl_sel,
+    input  wire                              repair_ready,
+    input  wire                              scan_mode,
+    input  wire [                       1:0] scan_iso_mode,
+    input  wire                              clear_fail,
     // lane buses of the controllers
-    input  wire [            NUM_CTRL-1:0] s_lane_valid,
-    input  wire [            NUM_CTRL-1:0] s_lane_we,
-    input  wire [            NUM_CTRL-1:0] s_lane_spare,
-    input  wire [     NUM_CTRL*ADDR_W-1:0] s_lane_addr,
-    input  wire [            NUM_CTRL-1:0] s_lane_lfsr_sel,
-    input  wire [            NUM_CTRL-1:0] s_lane_x_even,
-    input  wire [            NUM_CTRL-1:0] s_lane_x_odd,
-    input  wire [NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
-    input  wire [            NUM_CTRL-1:0] s_lane_rd_en,
-    input  wire [     NUM_CTRL*ADDR_W-1:0] s_lane_rd_addr,
-    input  wire [            NUM_CTRL-1:0] s_lane_rd_x_even,
-    input  wire [            NUM_CTRL-1:0] s_lane_rd_x_odd,
-    input  wire [            NUM_CTRL-1:0] s_lane_tp,
-    input  wire [            NUM_CTRL-1:0] s_lane_sig_load,
-    input  wire [            NUM_CTRL-1:0] s_lane_sig_check,
+    input  wire [              NUM_CTRL-1:0] s_lane_valid,
+    input  wire [              NUM_CTRL-1:0] s_lane_we,
+    input  wire [              NUM_CTRL-1:0] s_lane_spare,
+    input  wire [       NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input  wire [              NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input  wire [              NUM_CTRL-1:0] s_lane_x_even,
+    input  wire [              NUM_CTRL-1:0] s_lane_x_odd,
+    input  wire [  NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    input  wire [              NUM_CTRL-1:0] s_lane_rd_en,
+    input  wire [       NUM_CTRL*ADDR_W-1:0] s_lane_rd_addr,
+    input  wire [              NUM_CTRL-1:0] s_lane_rd_x_even,
+    input  wire [              NUM_CTRL-1:0] s_lane_rd_x_odd,
+    input  wire [              NUM_CTRL-1:0] s_lane_tp,
+    input  wire [              NUM_CTRL-1:0] s_lane_sig_load,
+    input  wire [              NUM_CTRL-1:0] s_lane_sig_check,
+    // margin markers of the lane buses, of which only the ROM collar
+    // reads the end and step
+    input  wire [              NUM_CTRL-1:0] s_lane_mgn_set,
+    input  wire [              NUM_CTRL-1:0] s_lane_mgn_exit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [              NUM_CTRL-1:0] s_lane_mgn_end,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [NUM_CTRL*`SMB_MARGIN_W-1:0] s_lane_mgn_value,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  NUM_CTRL*`SMB_STEP_W-1:0] s_lane_mgn_step,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [        `SMB_MGN_GAP_W-1:0] cfg_margin_gap,
     // functional port
-    input  wire                            s_func_wen,
-    input  wire [              ADDR_W-1:0] s_func_waddr,
-    input  wire [              DATA_W-1:0] s_func_wmask,
-    input  wire [              DATA_W-1:0] s_func_wdata,
-    input  wire                            s_func_ren,
-    input  wire [              ADDR_W-1:0] s_func_raddr,
-    output wire [              DATA_W-1:0] s_func_rdata,
+    input  wire                              s_func_wen,
+    input  wire [                ADDR_W-1:0] s_func_waddr,
+    input  wire [                DATA_W-1:0] s_func_wmask,
+    input  wire [                DATA_W-1:0] s_func_wdata,
+    input  wire                              s_func_ren,
+    input  wire [                ADDR_W-1:0] s_func_raddr,
+    output wire [                DATA_W-1:0] s_func_rdata,
+    input  wire [         `SMB_MARGIN_W-1:0] s_func_margin,
     // macro port
-    output wire                            m_mem_wen,
-    output wire [              ADDR_W-1:0] m_mem_waddr,
-    output wire [              DATA_W-1:0] m_mem_wmask,
-    output wire [              DATA_W-1:0] m_mem_wdata,
-    output wire                            m_mem_ren,
-    output wire [              ADDR_W-1:0] m_mem_raddr,
-    input  wire [              DATA_W-1:0] m_mem_rdata,
+    output wire                              m_mem_wen,
+    output wire [                ADDR_W-1:0] m_mem_waddr,
+    output wire [                DATA_W-1:0] m_mem_wmask,
+    output wire [                DATA_W-1:0] m_mem_wdata,
+    output wire                              m_mem_ren,
+    output wire [                ADDR_W-1:0] m_mem_raddr,
+    input  wire [                DATA_W-1:0] m_mem_rdata,
+    output wire [         `SMB_MARGIN_W-1:0] m_mem_margin,
+    output wire                              mgn_busy,
     // fails
-    output wire                            fail_sticky,
-    output wire                            dyn_fail,
-    output wire                            fail_valid,
-    output wire [              DATA_W-1:0] fail_vec,
-    output wire [              ADDR_W-1:0] fail_addr
+    output wire                              fail_sticky,
+    output wire                              dyn_fail,
+    output wire                              fail_valid,
+    output wire [                DATA_W-1:0] fail_vec,
+    output wire [                ADDR_W-1:0] fail_addr
 );
 
   // ==========================================================================
@@ -169,8 +184,10 @@ module smb_collar_rf #(
   // and a write with a concurrent read drives both ports. The expected word
   // of every test read follows the read port in its own register. In scan
   // mode the register loads every functional request for the scan chain to
-  // observe.
-  wire              func_enable = repair_ready | scan_mode;
+  // observe. Functional requests are also dropped while the margin pins
+  // are owned.
+  wire              margin_own;
+  wire              func_enable = (repair_ready | scan_mode) & ~margin_own;
 
   always @(*) begin
     if (test_sel) begin
@@ -240,6 +257,28 @@ module smb_collar_rf #(
   assign m_mem_wdata = mem_wdata_reg;
   assign m_mem_ren   = mem_ren_reg & ~scan_mode;
   assign m_mem_raddr = mem_raddr_reg;
+
+  // ==========================================================================
+  // Margin pins
+  // ==========================================================================
+  smb_margin_pin #(
+      .NUM_CTRL(NUM_CTRL)
+  ) u_margin_pin (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .test_sel        (test_sel),
+      .ctrl_sel        (ctrl_sel),
+      .s_lane_mgn_set  (s_lane_mgn_set),
+      .s_lane_mgn_exit (s_lane_mgn_exit),
+      .s_lane_mgn_value(s_lane_mgn_value),
+      .cfg_margin_gap  (cfg_margin_gap),
+      .s_func_margin   (s_func_margin),
+      .op_next         (mem_wen_next | mem_ren_next),
+      .m_mem_margin    (m_mem_margin),
+      .mgn_busy        (margin_own)
+  );
+
+  assign mgn_busy = margin_own;
 
   // ==========================================================================
   // Scan isolation

@@ -20,68 +20,83 @@ module smb_collar_sram #(
     // derived, check bits of the lane
     parameter CHK_W      = `SMB_ECC_CHECK_W * `SMB_SLOTS(`SMB_ECC_WORDS(DATA_W))
 ) (
-    input  wire                            clk,
-    input  wire                            rst_n,
-    input  wire                            test_sel,
-    input  wire [         `SMB_CTRL_W-1:0] ctrl_sel,
-    input  wire                            repair_ready,
-    input  wire                            scan_mode,
-    input  wire [                     1:0] scan_iso_mode,
-    input  wire                            clear_fail,
-    input  wire                            ra_clear,
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              test_sel,
+    input  wire [           `SMB_CTRL_W-1:0] ctrl_sel,
+    input  wire                              repair_ready,
+    input  wire                              scan_mode,
+    input  wire [                       1:0] scan_iso_mode,
+    input  wire                              clear_fail,
+    input  wire                              ra_clear,
     // lane buses of the controllers
-    input  wire [            NUM_CTRL-1:0] s_lane_valid,
-    input  wire [            NUM_CTRL-1:0] s_lane_we,
-    input  wire [            NUM_CTRL-1:0] s_lane_spare,
-    input  wire [     NUM_CTRL*ADDR_W-1:0] s_lane_addr,
-    input  wire [            NUM_CTRL-1:0] s_lane_lfsr_sel,
-    input  wire [            NUM_CTRL-1:0] s_lane_x_even,
-    input  wire [            NUM_CTRL-1:0] s_lane_x_odd,
-    input  wire [NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
-    input  wire [            NUM_CTRL-1:0] s_lane_tp,
-    input  wire [            NUM_CTRL-1:0] s_lane_sig_load,
-    input  wire [            NUM_CTRL-1:0] s_lane_sig_check,
-    input  wire [            NUM_CTRL-1:0] s_lane_ecc,
-    input  wire [            NUM_CTRL-1:0] s_lane_ecc_corr,
-    input  wire [      NUM_CTRL*CHK_W-1:0] s_lane_chk,
+    input  wire [              NUM_CTRL-1:0] s_lane_valid,
+    input  wire [              NUM_CTRL-1:0] s_lane_we,
+    input  wire [              NUM_CTRL-1:0] s_lane_spare,
+    input  wire [       NUM_CTRL*ADDR_W-1:0] s_lane_addr,
+    input  wire [              NUM_CTRL-1:0] s_lane_lfsr_sel,
+    input  wire [              NUM_CTRL-1:0] s_lane_x_even,
+    input  wire [              NUM_CTRL-1:0] s_lane_x_odd,
+    input  wire [  NUM_CTRL*`SMB_LFSR_W-1:0] s_lane_lfsr,
+    input  wire [              NUM_CTRL-1:0] s_lane_tp,
+    input  wire [              NUM_CTRL-1:0] s_lane_sig_load,
+    input  wire [              NUM_CTRL-1:0] s_lane_sig_check,
+    input  wire [              NUM_CTRL-1:0] s_lane_ecc,
+    input  wire [              NUM_CTRL-1:0] s_lane_ecc_corr,
+    input  wire [        NUM_CTRL*CHK_W-1:0] s_lane_chk,
+    // margin markers of the lane buses, of which only the ROM collar
+    // reads the end and step
+    input  wire [              NUM_CTRL-1:0] s_lane_mgn_set,
+    input  wire [              NUM_CTRL-1:0] s_lane_mgn_exit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [              NUM_CTRL-1:0] s_lane_mgn_end,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [NUM_CTRL*`SMB_MARGIN_W-1:0] s_lane_mgn_value,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [  NUM_CTRL*`SMB_STEP_W-1:0] s_lane_mgn_step,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [        `SMB_MGN_GAP_W-1:0] cfg_margin_gap,
     // functional port
-    input  wire                            s_func_ce,
-    input  wire                            s_func_we,
-    input  wire [              DATA_W-1:0] s_func_wmask,
-    input  wire [              ADDR_W-1:0] s_func_addr,
-    input  wire [              DATA_W-1:0] s_func_wdata,
-    output wire [              DATA_W-1:0] s_func_rdata,
+    input  wire                              s_func_ce,
+    input  wire                              s_func_we,
+    input  wire [                DATA_W-1:0] s_func_wmask,
+    input  wire [                ADDR_W-1:0] s_func_addr,
+    input  wire [                DATA_W-1:0] s_func_wdata,
+    output wire [                DATA_W-1:0] s_func_rdata,
+    input  wire [         `SMB_MARGIN_W-1:0] s_func_margin,
     // macro port
-    output wire                            m_mem_ce,
-    output wire                            m_mem_we,
-    output wire [             MACRO_W-1:0] m_mem_wmask,
-    output wire [              ADDR_W-1:0] m_mem_addr,
-    output wire [             MACRO_W-1:0] m_mem_wdata,
-    output wire                            m_mem_spare,
-    input  wire [             MACRO_W-1:0] m_mem_rdata,
-    output wire [          SPARE_ROWS-1:0] m_mem_rep_row_en,
-    output wire [ SPARE_ROWS*ROW_BITS-1:0] m_mem_rep_row,
-    output wire [            SPARE_IO-1:0] m_mem_rep_col_en,
-    output wire [   SPARE_IO*IO_IDX_W-1:0] m_mem_rep_col,
+    output wire                              m_mem_ce,
+    output wire                              m_mem_we,
+    output wire [               MACRO_W-1:0] m_mem_wmask,
+    output wire [                ADDR_W-1:0] m_mem_addr,
+    output wire [               MACRO_W-1:0] m_mem_wdata,
+    output wire                              m_mem_spare,
+    input  wire [               MACRO_W-1:0] m_mem_rdata,
+    output wire [            SPARE_ROWS-1:0] m_mem_rep_row_en,
+    output wire [   SPARE_ROWS*ROW_BITS-1:0] m_mem_rep_row,
+    output wire [              SPARE_IO-1:0] m_mem_rep_col_en,
+    output wire [     SPARE_IO*IO_IDX_W-1:0] m_mem_rep_col,
+    output wire [         `SMB_MARGIN_W-1:0] m_mem_margin,
+    output wire                              mgn_busy,
     // repair chain update
-    input  wire                            repair_load,
-    input  wire [          SPARE_ROWS-1:0] repair_row_en_in,
-    input  wire [ SPARE_ROWS*ROW_BITS-1:0] repair_row_in,
-    input  wire [            SPARE_IO-1:0] repair_col_en_in,
-    input  wire [   SPARE_IO*IO_IDX_W-1:0] repair_col_in,
+    input  wire                              repair_load,
+    input  wire [            SPARE_ROWS-1:0] repair_row_en_in,
+    input  wire [   SPARE_ROWS*ROW_BITS-1:0] repair_row_in,
+    input  wire [              SPARE_IO-1:0] repair_col_en_in,
+    input  wire [     SPARE_IO*IO_IDX_W-1:0] repair_col_in,
     // fails
-    output wire                            fail_sticky,
-    output wire                            spare_fail_sticky,
-    output wire                            dyn_fail,
-    output wire                            fail_valid,
-    output wire [             MACRO_W-1:0] fail_vec,
-    output wire                            fail_pass,
-    output wire [              ADDR_W-1:0] fail_addr,
+    output wire                              fail_sticky,
+    output wire                              spare_fail_sticky,
+    output wire                              dyn_fail,
+    output wire                              fail_valid,
+    output wire [               MACRO_W-1:0] fail_vec,
+    output wire                              fail_pass,
+    output wire [                ADDR_W-1:0] fail_addr,
     // ECC block words
-    output wire [                    31:0] ecc_count,
-    output wire [                    31:0] ecc_capture,
-    output wire [                    15:0] ecc_syndrome,
-    output wire [`SMB_ECC_TOL_COUNT_W-1:0] ecc_tolerated
+    output wire [                      31:0] ecc_count,
+    output wire [                      31:0] ecc_capture,
+    output wire [                      15:0] ecc_syndrome,
+    output wire [  `SMB_ECC_TOL_COUNT_W-1:0] ecc_tolerated
 );
 
   localparam ECC_WORDS = `SMB_ECC_WORDS(DATA_W);
@@ -208,10 +223,12 @@ module smb_collar_sram #(
   reg  [ ADDR_W-1:0] mem_addr_next;
   reg  [MACRO_W-1:0] mem_wdata_next;
 
-  // Functional requests are dropped while testing and before repair_ready.
-  // For a test read the expected word rides on wdata. In scan mode the
-  // register loads every functional request for the scan chain to observe.
-  wire               func_enable = repair_ready | scan_mode;
+  // Functional requests are dropped while testing, while the margin pins are
+  // owned and before repair_ready. For a test read the expected word rides
+  // on wdata. In scan mode the register loads every functional request for
+  // the scan chain to observe.
+  wire               margin_own;
+  wire               func_enable = (repair_ready | scan_mode) & ~margin_own;
 
   always @(*) begin
     if (test_sel) begin
@@ -290,6 +307,28 @@ module smb_collar_sram #(
   assign m_mem_addr  = mem_addr_reg;
   assign m_mem_wdata = mem_wdata_reg;
   assign m_mem_spare = mem_spare_reg;
+
+  // ==========================================================================
+  // Margin pins
+  // ==========================================================================
+  smb_margin_pin #(
+      .NUM_CTRL(NUM_CTRL)
+  ) u_margin_pin (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .test_sel        (test_sel),
+      .ctrl_sel        (ctrl_sel),
+      .s_lane_mgn_set  (s_lane_mgn_set),
+      .s_lane_mgn_exit (s_lane_mgn_exit),
+      .s_lane_mgn_value(s_lane_mgn_value),
+      .cfg_margin_gap  (cfg_margin_gap),
+      .s_func_margin   (s_func_margin),
+      .op_next         (mem_ce_next),
+      .m_mem_margin    (m_mem_margin),
+      .mgn_busy        (margin_own)
+  );
+
+  assign mgn_busy = margin_own;
 
   // ==========================================================================
   // Scan isolation

@@ -29,6 +29,7 @@ rtl/smb_fuse_link.v
 rtl/smb_fuse_ring.v
 rtl/smb_fuse_second.v
 rtl/smb_fuse_walk.v
+rtl/smb_margin_pin.v
 rtl/smb_march_rom.v
 rtl/smb_ra_final.v
 rtl/smb_ra_slice.v

@@ -7,6 +7,8 @@ UNIT_VFLAGS := rtl/smb_collar_sram.v \
                rtl/smb_collar_rom.v \
                rtl/smb_data_expand.v \
                rtl/smb_lane_select.v \
+               rtl/smb_margin_pin.v \
+               rtl/smb_rom_misr.v \
                rtl/smb_comparator.v \
                rtl/smb_ecc_count.v \
                rtl/smb_ecc_decode.v \
