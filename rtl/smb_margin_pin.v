@@ -9,7 +9,11 @@ module smb_margin_pin #(
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire                              test_sel,
+    // A group names only a built controller, so the select reads just the
+    // bits that address one.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [           `SMB_CTRL_W-1:0] ctrl_sel,
+    /* verilator lint_on UNUSEDSIGNAL */
     // margin markers of the lane buses
     input  wire [              NUM_CTRL-1:0] s_lane_mgn_set,
     input  wire [              NUM_CTRL-1:0] s_lane_mgn_exit,
@@ -31,8 +35,6 @@ module smb_margin_pin #(
   // ==========================================================================
   // Lane select
   // ==========================================================================
-  // A group names only a built controller, so the select keeps just the
-  // bits that address one.
   wire [SLOT_W-1:0] slot = ctrl_sel[SLOT_W-1:0];
   wire              lane_set = s_lane_mgn_set[slot];
   wire              lane_exit = s_lane_mgn_exit[slot];
@@ -60,13 +62,13 @@ module smb_margin_pin #(
   wire              change = set_take | back;
 
   // idle cycles at the pins since the last change, the change cycle included
-  wire [    GW-1:0] count_next;
+  wire [    GW-1:0] idle_next = {{(GW - 1) {1'b0}}, ~op_next};
+  wire              count_full = count_reg == COUNT_MAX;
+  wire [    GW-1:0] count_step = count_full ? COUNT_MAX : count_reg + idle_next;
+  wire [    GW-1:0] count_next = change ? idle_next : count_step;
 
-  assign count_next = change ? {{(GW - 1) {1'b0}}, ~op_next} :
-                      (count_reg == COUNT_MAX) ? COUNT_MAX : count_reg + {{(GW - 1) {1'b0}}, ~op_next};
-
-  wire gap_next = (back | gap_reg) & own_reg & ~set_take;
-  wire release_now = gap_next & (count_next >= cfg_margin_gap);
+  wire              gap_next = (back | gap_reg) & own_reg & ~set_take;
+  wire              release_now = gap_next & (count_next >= cfg_margin_gap);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -47,7 +47,9 @@ module smb_rom_misr #(
   // passes the read stream, and the MISR restarts for the next step, whose
   // first read can follow at once. The compare comes two cycles later, in
   // cycle x + 3 of an END at the pins in cycle x, as at the lanes' end. An
-  // abort in between drops it.
+  // abort in between drops it. Two ENDs fewer than three cycles apart would
+  // overwrite the parked signature, which only a step without an element
+  // (PAUSE and END alone) can do.
   wire                   live = test_sel & ~abort;
   wire                   step_start = sweep & step_end & live;
 
@@ -137,16 +139,15 @@ module smb_rom_misr #(
   // Done wait
   // ==========================================================================
   // The compare takes only the lanes_end cycle, well inside the fixed done
-  // delay, so this never holds done back. A step compare still on its way
-  // counts as well.
+  // delay, so this never holds done back. The step compare of a sweep comes
+  // three cycles after the lane's END, inside the same delay.
   wire [NC-1:0] ctrl_onehot = {{(NC - 1) {1'b0}}, 1'b1} << ctrl_sel;
-  wire          misr_busy = compare | (|pending_reg);
 
   assign sig         = sig_reg;
   assign sig_step    = sig_step_reg;
   assign dyn_fail    = dyn_fail_reg;
   assign fail_sticky = fail_sticky_reg;
   assign fail_vec    = diff_reg;
-  assign final_busy  = {NC{misr_busy}} & ctrl_onehot;
+  assign final_busy  = {NC{compare}} & ctrl_onehot;
 
 endmodule

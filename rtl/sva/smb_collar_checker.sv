@@ -16,60 +16,66 @@ module smb_collar_checker #(
     parameter ADDR_W       = 1,
     parameter WIDTH        = 1
 ) (
-    input wire              clk,
-    input wire              rst_n,
-    input wire              test_sel,
-    input wire              repair_ready,
-    input wire              scan_mode,
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      test_sel,
+    input wire                      repair_ready,
+    input wire                      scan_mode,
     // Some inputs only feed the checks of one collar kind and are tied off
     // on the others.
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [       1:0] scan_iso_mode,
-    input wire              clear_fail,
-    input wire              lane_rd,
-    input wire              lane_wr,
-    input wire              lane_dual,
-    input wire              lane_cmp,
-    input wire              lane_tp_rd,
-    input wire              lane_tp_wr,
-    input wire              lane_sig_load,
-    input wire              lane_sig_check,
-    input wire [DATA_W-1:0] lane_data,
-    input wire [ REQ_W-1:0] func_req,
-    input wire              func_rd,
-    input wire              func_wr,
-    input wire [DATA_W-1:0] func_wmask,
-    input wire [DATA_W-1:0] func_wdata,
-    input wire [ REQ_W-1:0] mem_req,
-    input wire [ REQ_W-1:0] reg_req,
-    input wire [DATA_W-1:0] reg_wdata,
-    input wire [DATA_W-1:0] func_rdata,
-    input wire [DATA_W-1:0] mem_rdata,
-    input wire              mem_active,
-    input wire              reg_active,
-    input wire              reg_rd,
-    input wire              reg_wr,
-    input wire              reg_dual,
-    input wire              reg_spare_wr,
-    input wire              reg_data_wr_all,
-    input wire              cmp_rd_valid,
-    input wire              result_valid,
-    input wire              sig_dyn_fail,
-    input wire              dyn_fail,
-    input wire              fail_sticky,
+    input wire [               1:0] scan_iso_mode,
+    input wire                      clear_fail,
+    input wire                      lane_rd,
+    input wire                      lane_wr,
+    input wire                      lane_dual,
+    input wire                      lane_cmp,
+    input wire                      lane_tp_rd,
+    input wire                      lane_tp_wr,
+    input wire                      lane_sig_load,
+    input wire                      lane_sig_check,
+    input wire [        DATA_W-1:0] lane_data,
+    input wire [         REQ_W-1:0] func_req,
+    input wire                      func_rd,
+    input wire                      func_wr,
+    input wire [        DATA_W-1:0] func_wmask,
+    input wire [        DATA_W-1:0] func_wdata,
+    input wire [         REQ_W-1:0] mem_req,
+    input wire [         REQ_W-1:0] reg_req,
+    input wire [        DATA_W-1:0] reg_wdata,
+    input wire [        DATA_W-1:0] func_rdata,
+    input wire [        DATA_W-1:0] mem_rdata,
+    input wire                      mem_active,
+    input wire                      reg_active,
+    input wire                      reg_rd,
+    input wire                      reg_wr,
+    input wire                      reg_dual,
+    input wire                      reg_spare_wr,
+    input wire                      reg_data_wr_all,
+    input wire                      cmp_rd_valid,
+    input wire                      result_valid,
+    input wire                      sig_dyn_fail,
+    input wire                      dyn_fail,
+    input wire                      fail_sticky,
     // ECC-aware test
-    input wire              lane_ecc_rd,
-    input wire              ra_clear,
-    input wire              reg_ecc_wr,
-    input wire              cmp_ecc,
-    input wire              cmp_ecc_corr,
-    input wire              cmp_spare,
-    input wire [ADDR_W-1:0] cmp_addr,
-    input wire [ WIDTH-1:0] cmp_diff,
-    input wire [ WIDTH-1:0] fail_vec,
-    input wire [       2:0] ecc_tolerated,
-    input wire [      31:0] ecc_count
+    input wire                      lane_ecc_rd,
+    input wire                      ra_clear,
+    input wire                      reg_ecc_wr,
+    input wire                      cmp_ecc,
+    input wire                      cmp_ecc_corr,
+    input wire                      cmp_spare,
+    input wire [        ADDR_W-1:0] cmp_addr,
+    input wire [         WIDTH-1:0] cmp_diff,
+    input wire [         WIDTH-1:0] fail_vec,
+    input wire [               2:0] ecc_tolerated,
+    input wire [              31:0] ecc_count,
     /* verilator lint_on UNUSEDSIGNAL */
+    // margin pins
+    input wire [ `SMB_MARGIN_W-1:0] func_margin,
+    input wire [ `SMB_MARGIN_W-1:0] margin_pins,
+    input wire [`SMB_MGN_GAP_W-1:0] margin_gap,
+    input wire [`SMB_MGN_GAP_W-1:0] margin_count,
+    input wire                      margin_own
 );
 
   localparam FAIL_DELAY = `SMB_FAIL_DELAY;
@@ -121,8 +127,8 @@ module smb_collar_checker #(
   assign test_rd_at_pins = test_rd_req_reg & reg_rd;
   assign fail_cause      = test_rd_at_pins | sig_check_at_pins | (ecc_rd_req_reg & reg_rd);
   assign read_due        = rd_hist_reg[RESULT_DELAY-1] & (&rst_hist_reg);
-  assign func_cycle      = rst_n & ~test_sel & (repair_ready | scan_mode);
-  assign drop_cycle      = rst_n & ~test_sel & ~repair_ready & ~scan_mode;
+  assign func_cycle      = rst_n & ~test_sel & (repair_ready | scan_mode) & ~margin_own;
+  assign drop_cycle      = rst_n & ~test_sel & ((~repair_ready & ~scan_mode) | margin_own);
   assign test_cycle      = rst_n & test_sel;
 
   default clocking cb @(posedge clk);
@@ -201,6 +207,39 @@ module smb_collar_checker #(
       assert property (scan_mode |-> func_rdata == {DATA_W{1'b0}});
     end
   endgenerate
+
+  // ==========================================================================
+  // Margin pins
+  // ==========================================================================
+  a_margin_reset_path :
+  assert property (!rst_n |=> margin_pins == $past(func_margin));
+
+  a_margin_func_path :
+  assert property ((rst_n && !margin_own) ##1 !margin_own |-> margin_pins == $past(func_margin));
+
+  a_margin_change_idle :
+  assert property (disable iff (!rst_n) (margin_own && margin_pins != $past(
+      margin_pins
+  )) |-> !reg_active);
+
+  // The gap is read while the collar owns its pins, because MARGIN_GAP may
+  // change between runs.
+  a_margin_gap_test :
+  assert property (disable iff (!rst_n) (margin_own && reg_active) |-> margin_count >= margin_gap);
+
+  a_margin_gap_hand_back :
+  assert property (disable iff (!rst_n) (margin_own ##1 !margin_own) |-> margin_count >= $past(
+      margin_gap
+  ));
+
+  a_margin_own_drops :
+  assert property (disable iff (!rst_n) (margin_own && !test_sel) |=> !reg_active);
+
+  c_margin_hand_back :
+  cover property (@(posedge clk) rst_n && $fell(margin_own));
+
+  c_margin_abort :
+  cover property (@(posedge clk) rst_n && margin_own && $fell(test_sel));
 
   // ==========================================================================
   // Test path
@@ -557,7 +596,12 @@ bind smb_collar_sram smb_collar_checker #(
     .cmp_diff((m_mem_rdata ^ rd_expected_reg) & {rd_spare_mask_reg, {DATA_W{1'b1}}}),
     .fail_vec(fail_vec),
     .ecc_tolerated(ecc_tolerated),
-    .ecc_count(ecc_count)
+    .ecc_count(ecc_count),
+    .func_margin(s_func_margin),
+    .margin_pins(m_mem_margin),
+    .margin_gap(cfg_margin_gap),
+    .margin_count(u_margin_pin.count_reg),
+    .margin_own(mgn_busy)
 );
 
 bind smb_collar_rf smb_collar_checker #(
@@ -622,7 +666,12 @@ bind smb_collar_rf smb_collar_checker #(
     .cmp_diff({DATA_W{1'b0}}),
     .fail_vec(fail_vec),
     .ecc_tolerated(3'd0),
-    .ecc_count(32'd0)
+    .ecc_count(32'd0),
+    .func_margin(s_func_margin),
+    .margin_pins(m_mem_margin),
+    .margin_gap(cfg_margin_gap),
+    .margin_count(u_margin_pin.count_reg),
+    .margin_own(mgn_busy)
 );
 
 bind smb_collar_rom smb_collar_checker #(
@@ -685,5 +734,10 @@ bind smb_collar_rom smb_collar_checker #(
     .cmp_diff       ({DATA_W{1'b0}}),
     .fail_vec       ({DATA_W{1'b0}}),
     .ecc_tolerated  (3'd0),
-    .ecc_count      (32'd0)
+    .ecc_count      (32'd0),
+    .func_margin    (s_func_margin),
+    .margin_pins    (m_mem_margin),
+    .margin_gap     (cfg_margin_gap),
+    .margin_count   (u_margin_pin.count_reg),
+    .margin_own     (mgn_busy)
 );

@@ -53,6 +53,9 @@ static constexpr int kEccWords = 0;
 static constexpr int kCodeW = 72;
 static constexpr int kEccEntries = 4;
 static constexpr uint32_t kCountMax = 0xffff;
+static constexpr int kMarginMask = 0xf;
+static constexpr int kGapReset = 4;
+static constexpr int kMarginCountMax = 7;
 
 // ============================================================================
 // Bit vectors
@@ -176,6 +179,12 @@ struct LaneOp {
   bool ecc = false;
   bool ecc_corr = false;
   uint32_t chk = 0;
+  // margin markers, on idle slots only
+  bool mgn_set = false;
+  bool mgn_exit = false;
+  bool mgn_end = false;
+  uint32_t mgn_value = 0;
+  uint32_t mgn_step = 0;
 };
 
 struct FuncReq {
@@ -214,6 +223,15 @@ struct Stim {
   bool repair_load = false;
   Repair repair;
   bool ra_clear = false;
+  // margin pins
+  uint32_t func_margin = 0;
+  uint32_t margin_gap = kGapReset;
+  // signature register of the ROM, which follows test_sel
+  uint32_t lanes_end = 0;
+  bool abort = false;
+  bool misr_clear = false;
+  bool sweep = false;
+  uint64_t exp_sig = 0;
 };
 
 // data code of the lane bus, bit b = (lfsr_sel & lfsr[b % 32]) ^ (b odd ? x_odd : x_even)
@@ -467,13 +485,20 @@ struct Macro {
 #endif
 
 #ifdef KIND_ROM
+// A weak cell reads flipped while the margin pins carry weak_margin.
 struct Macro {
   std::vector<Word> cells = std::vector<Word>(kWords);
   std::vector<Stuck> stuck;
   Word rdata;
+  int weak_margin = -1;
+  uint32_t weak_word = 0;
+  int weak_bit = 0;
 
-  void edge(bool ce, uint32_t addr) {
-    if (ce) rdata = cells[addr];
+  void edge(bool ce, uint32_t addr, uint32_t margin) {
+    if (!ce) return;
+    rdata = cells[addr];
+    if (static_cast<int>(margin) == weak_margin && addr == weak_word)
+      rdata.set(weak_bit, !rdata.get(weak_bit));
   }
 };
 #endif
@@ -486,6 +511,16 @@ struct Result {
   uint32_t addr = 0;
   bool spare = false;
 };
+
+template <typename A, typename B, typename C, typename D, typename E, typename F>
+static void zero_margin(A& set, B& exit, C& end, D& value, E& step, F& gap) {
+  set = 0;
+  exit = 0;
+  end = 0;
+  value = 0;
+  step = 0;
+  gap = kGapReset;
+}
 
 class Bench {
  public:
@@ -521,6 +556,20 @@ class Bench {
     dut->b_s_lane_ecc_corr = 0;
     dut->b_s_lane_chk = 0;
     dut->b_ra_clear = 0;
+    // margin markers and the signature register likewise
+    zero_margin(dut->a_s_lane_mgn_set, dut->a_s_lane_mgn_exit, dut->a_s_lane_mgn_end,
+                dut->a_s_lane_mgn_value, dut->a_s_lane_mgn_step, dut->a_cfg_margin_gap);
+    zero_margin(dut->b_s_lane_mgn_set, dut->b_s_lane_mgn_exit, dut->b_s_lane_mgn_end,
+                dut->b_s_lane_mgn_value, dut->b_s_lane_mgn_step, dut->b_cfg_margin_gap);
+    zero_margin(dut->c_s_lane_mgn_set, dut->c_s_lane_mgn_exit, dut->c_s_lane_mgn_end,
+                dut->c_s_lane_mgn_value, dut->c_s_lane_mgn_step, dut->c_cfg_margin_gap);
+    zero_margin(dut->d_s_lane_mgn_set, dut->d_s_lane_mgn_exit, dut->d_s_lane_mgn_end,
+                dut->d_s_lane_mgn_value, dut->d_s_lane_mgn_step, dut->d_cfg_margin_gap);
+    dut->d_misr_test_sel = 0;
+    dut->d_lanes_end = 0;
+    dut->d_abort = 0;
+    dut->d_misr_clear_fail = 0;
+    dut->d_sweep = 0;
 #ifdef KIND_ROM
     for (auto& w : macro.cells) w = random_word(rng, DATA_W);
 #endif
@@ -558,6 +607,43 @@ class Bench {
   uint64_t ecc_tp_fails = 0;
   uint64_t ecc_state_checks = 0;
   uint64_t ecc_code_writes = 0;
+  uint64_t margin_checks = 0;
+  uint64_t margin_func_moves = 0;
+  uint64_t margin_sets = 0;
+  uint64_t margin_exits = 0;
+  uint64_t margin_aborts = 0;
+  uint64_t margin_hand_backs = 0;
+  uint64_t margin_gap_ops = 0;
+
+  // cycles at the pins of every margin change, and of every op at the pins
+  // (test or functional) with the number of idle cycles since the last change
+  std::vector<uint64_t> margin_changes;
+  std::vector<uint64_t> hand_backs;
+  std::vector<uint64_t> func_op_cycles;
+  std::vector<uint64_t> test_op_cycles;
+  std::vector<uint32_t> margin_log;
+#ifdef KIND_ROM
+  // reads at the pins with their data, and the signature compares seen
+  struct MisrFail {
+    uint64_t diff;
+    uint32_t step;
+  };
+  std::vector<std::pair<uint64_t, uint64_t>> rom_reads;
+  std::map<uint64_t, MisrFail> misr_fails;
+  std::vector<uint64_t> sig_log;
+  uint64_t sig() const { return dut->d_sig; }
+  uint32_t sig_step() const { return dut->d_sig_step; }
+  bool misr_fail_sticky() const { return dut->d_misr_fail_sticky; }
+  uint32_t final_busy() const { return dut->d_final_busy; }
+#endif
+  bool mgn_busy() const { return dut->PORT(mgn_busy); }
+  // logged margin pins and SIG of a cycle, all ones outside the log
+  uint32_t margin_at(uint64_t c) const { return c < margin_log.size() ? margin_log[c] : ~0u; }
+#ifdef KIND_ROM
+  uint64_t sig_at(uint64_t c) const { return c < sig_log.size() ? sig_log[c] : ~0ull; }
+#endif
+  static uint64_t last_of(const std::vector<uint64_t>& v) { return v.empty() ? ~0ull : v.back(); }
+  uint32_t margin_pins() const { return dut->PORT(m_mem_margin); }
 
   // fail vector of every cycle with dyn_fail high
   std::map<uint64_t, Word> fails_seen;
@@ -576,6 +662,21 @@ class Bench {
       first_error = "cycle " + std::to_string(cycle_) + ": " + buf;
     }
     errors++;
+  }
+
+  // check that also returns the condition
+  bool check_ok(bool cond, const char* fmt, ...) {
+    if (cond) return true;
+    if (errors == 0) {
+      char buf[512];
+      va_list ap;
+      va_start(ap, fmt);
+      vsnprintf(buf, sizeof buf, fmt, ap);
+      va_end(ap);
+      first_error = "cycle " + std::to_string(cycle_) + ": " + buf;
+    }
+    errors++;
+    return false;
   }
 
   int assertion_errors() const { return ctx->errorCount(); }
@@ -678,6 +779,19 @@ class Bench {
   std::map<uint64_t, Word> ecc_tp_results_;
   bool ecc_known_ = false;
 
+  // margin pin model of the specification: ownership, exit gap, idle count
+  // for the hand-back, and the idle cycles since the last change at the pins
+  bool mgn_own_ = false;
+  bool mgn_gap_ = false;
+  int mgn_count_ = 0;
+  uint32_t mgn_pins_ = 0;
+  bool mgn_after_change_ = false;
+  int mgn_idle_since_ = 0;
+  int mgn_gap_now_ = kGapReset;
+#ifdef KIND_ROM
+  bool misr_known_ = false;
+#endif
+
   struct TolJob {
     uint32_t addr;
     Word diff;
@@ -691,6 +805,7 @@ class Bench {
   void drive(const Stim& s);
   void expect_results(const Stim& s);
   void signature_cycle(const Stim& s);
+  void margin_cycle(const Stim& s, bool op_at_pins);
 };
 
 #ifndef KIND_ROM
@@ -725,6 +840,34 @@ void Bench::drive(const Stim& s) {
   dut->PORT(s_lane_valid) = valid;
   dut->PORT(s_lane_we) = we;
   put(dut->PORT(s_lane_addr), addr, kNumCtrl * ADDR_W);
+
+  uint8_t mgn_set = 0;
+  uint8_t mgn_exit = 0;
+  uint8_t mgn_end = 0;
+  uint32_t mgn_value = 0;
+  uint32_t mgn_step = 0;
+  for (int c = 0; c < kNumCtrl; c++) {
+    mgn_set |= s.lane[c].mgn_set << c;
+    mgn_exit |= s.lane[c].mgn_exit << c;
+    mgn_end |= s.lane[c].mgn_end << c;
+    mgn_value |= (s.lane[c].mgn_value & kMarginMask) << (4 * c);
+    mgn_step |= (s.lane[c].mgn_step & 3) << (2 * c);
+  }
+  dut->PORT(s_lane_mgn_set) = mgn_set;
+  dut->PORT(s_lane_mgn_exit) = mgn_exit;
+  dut->PORT(s_lane_mgn_end) = mgn_end;
+  dut->PORT(s_lane_mgn_value) = mgn_value;
+  dut->PORT(s_lane_mgn_step) = mgn_step;
+  dut->PORT(cfg_margin_gap) = s.margin_gap & 7;
+  dut->PORT(s_func_margin) = s.func_margin & kMarginMask;
+#ifdef KIND_ROM
+  dut->d_misr_test_sel = s.test_sel;
+  dut->d_lanes_end = s.lanes_end;
+  dut->d_abort = s.abort;
+  dut->d_misr_clear_fail = s.misr_clear;
+  dut->d_sweep = s.sweep;
+  dut->d_exp_sig = s.exp_sig;
+#endif
 
 #ifndef KIND_ROM
   uint8_t spare = 0;
@@ -1067,16 +1210,103 @@ void Bench::ecc_cycle(const Stim& s) {
   }
 }
 
+// Margin pins of one cycle, from the slot of the cycle before. A set marker
+// loads its value, an exit marker or test_sel falling while the lane drives
+// returns the functional value of that slot, and the exit gap then holds it
+// until G idle cycles (the change cycle counted) have passed at the pins.
+// Out of ownership and in reset the pins carry the functional input of the
+// cycle before.
+void Bench::margin_cycle(const Stim& s, bool op_at_pins) {
+  (void)s;
+  if (!have_prev_) return;
+  const Stim& p = prev_;
+  const LaneOp& l = p.lane[p.ctrl_sel];
+  uint32_t want = p.func_margin & kMarginMask;
+  bool change = false;
+  if (!p.rst_n) {
+    mgn_own_ = false;
+    mgn_gap_ = false;
+    mgn_count_ = 0;
+    mgn_after_change_ = false;
+  } else {
+    bool driving = mgn_own_ && !mgn_gap_;
+    if (p.test_sel && l.mgn_set) {
+      want = l.mgn_value & kMarginMask;
+      mgn_own_ = true;
+      mgn_gap_ = false;
+      change = true;
+      margin_sets++;
+    } else if (driving && (!p.test_sel || l.mgn_exit)) {
+      mgn_gap_ = true;
+      change = true;
+      if (p.test_sel) {
+        margin_exits++;
+      } else {
+        margin_aborts++;
+      }
+    } else if (mgn_own_) {
+      want = mgn_pins_;
+    }
+  }
+  uint32_t pins = dut->PORT(m_mem_margin);
+  margin_checks++;
+  if (!mgn_own_ && !change && have_prev_ && want != mgn_pins_) margin_func_moves++;
+  check(pins == want, "margin pins %x, expected %x (own %d, gap %d)", pins, want, mgn_own_,
+        mgn_gap_);
+  mgn_pins_ = want;
+
+  // idle cycles at the pins since the change, for the hand-back
+  bool idle = !op_at_pins;
+  if (change) {
+    mgn_count_ = idle ? 1 : 0;
+    margin_changes.push_back(cycle_);
+    check(idle, "margin change in a cycle with an operation at the pins");
+  } else if (mgn_count_ < kMarginCountMax) {
+    mgn_count_ += idle;
+  }
+  if (p.rst_n && mgn_own_ && mgn_gap_ && mgn_count_ >= static_cast<int>(p.margin_gap)) {
+    mgn_own_ = false;
+    mgn_gap_ = false;
+    margin_hand_backs++;
+    hand_backs.push_back(cycle_);
+  }
+  check(mgn_busy() == mgn_own_, "mgn_busy %d, expected %d", mgn_busy(), mgn_own_);
+
+  // no operation of either side before G idle cycles follow a change
+  if (!p.rst_n) {
+    mgn_after_change_ = false;
+  } else if (change) {
+    mgn_after_change_ = true;
+    mgn_idle_since_ = 0;
+    mgn_gap_now_ = static_cast<int>(p.margin_gap);
+  }
+  if (mgn_after_change_) {
+    if (op_at_pins) {
+      margin_gap_ops++;
+      check(mgn_idle_since_ >= mgn_gap_now_,
+            "operation at the pins %d idle cycles after a change, gap %d",
+            mgn_idle_since_, mgn_gap_now_);
+      mgn_after_change_ = false;
+    } else {
+      mgn_idle_since_++;
+    }
+  }
+}
+
 void Bench::step(const Stim& s) {
   drive(s);
   dut->clk = 0;
   dut->eval();
 
   const Stim& p = prev_;
-  bool prev_func = have_prev_ && p.rst_n && !p.test_sel && p.repair_ready;
+  // functional requests are dropped while the collar owns its margin pins
+  bool prev_own = have_prev_ && p.rst_n && mgn_own_;
+  bool prev_func = have_prev_ && p.rst_n && !p.test_sel && p.repair_ready && !prev_own;
   bool prev_test = have_prev_ && p.rst_n && p.test_sel;
   // the macro input register loads functional requests in scan mode too
-  bool prev_load = have_prev_ && p.rst_n && !p.test_sel && (p.repair_ready || p.scan_mode);
+  bool prev_load =
+      have_prev_ && p.rst_n && !p.test_sel && (p.repair_ready || p.scan_mode) && !prev_own;
+  uint32_t margin_now = dut->PORT(m_mem_margin);
   bool scan = s.scan_mode;
   const LaneOp& op = p.lane[p.ctrl_sel];
   bool test_rd = prev_test && op.valid && !op.we;
@@ -1186,7 +1416,7 @@ void Bench::step(const Stim& s) {
       check(wmask == p.func.wmask, "functional wmask %s", wmask.hex().c_str());
       check(wdata == p.func.wdata, "functional wdata %s", wdata.hex().c_str());
     } else {
-      check(!ce && !we, "functional op before repair_ready");
+      check(!ce && !we, "functional op before repair_ready or while the margin pins are owned");
     }
   }
   Repair rep_out;
@@ -1233,7 +1463,7 @@ void Bench::step(const Stim& s) {
       check(wmask == p.func.wmask, "functional wmask %s", wmask.hex().c_str());
       check(wdata == p.func.wdata, "functional wdata %s", wdata.hex().c_str());
     } else {
-      check(!wen && !ren, "functional op before repair_ready");
+      check(!wen && !ren, "functional op before repair_ready or while the margin pins are owned");
     }
   }
   bool read_at_pins = ren;
@@ -1255,11 +1485,31 @@ void Bench::step(const Stim& s) {
       check(ce == (p.func.ce && !scan), "functional ce");
       check(addr == p.func.addr, "functional addr %x, expected %x", addr, p.func.addr);
     } else {
-      check(!ce, "functional op before repair_ready");
+      check(!ce, "functional op before repair_ready or while the margin pins are owned");
     }
   }
   bool read_at_pins = ce;
   if (prev_func && ce) func_ops++;
+#endif
+
+  margin_log.push_back(margin_now);
+#ifdef KIND_SRAM
+  margin_cycle(s, ce && !scan);
+  if (ce && !scan) (prev_test ? test_op_cycles : func_op_cycles).push_back(cycle_);
+#endif
+#ifdef KIND_RF
+  margin_cycle(s, (wen || ren) && !scan);
+  if ((wen || ren) && !scan) (prev_test ? test_op_cycles : func_op_cycles).push_back(cycle_);
+#endif
+#ifdef KIND_ROM
+  margin_cycle(s, ce && !scan);
+  if (ce && !scan) (prev_test ? test_op_cycles : func_op_cycles).push_back(cycle_);
+  // signature register outputs, reads of the stream and the compares seen
+  // the signature register holds its power-up state until the first reset
+  if (misr_known_ && dut->d_misr_dyn_fail) misr_fails[cycle_] = {dut->d_misr_fail_vec,
+                                                                 dut->d_sig_step};
+  if (!s.rst_n) misr_known_ = true;
+  sig_log.push_back(dut->d_sig);
 #endif
 
   expect_results(s);
@@ -1272,7 +1522,7 @@ void Bench::step(const Stim& s) {
   macro.edge(wen, waddr, wmask, wdata, ren, raddr);
 #endif
 #ifdef KIND_ROM
-  macro.edge(ce, addr);
+  macro.edge(ce, addr, margin_now);
 #endif
 
   // read result due after the compare pipeline, also in scan mode where the
@@ -1288,6 +1538,7 @@ void Bench::step(const Stim& s) {
 #ifdef KIND_ROM
     r.vec = macro.rdata;
     pending_[cycle_ + 1] = r;
+    rom_reads.emplace_back(cycle_, macro.rdata.w[0]);
 #else
     Word mask = span(0, DATA_W);
     for (int k = 0; k < SPARE_IO; k++) mask.set(DATA_W + k, !((rep_.col_en >> k) & 1));
@@ -2922,6 +3173,575 @@ static void ecc_tests() {
 #endif
 
 // ============================================================================
+// Margin sweep
+// ============================================================================
+// A sweep on the lane: an entry slot sets the first step's value and G-1
+// idle slots follow, then come the step's ops and its main-pass END, which
+// sets the next step's value or exits. Idle slots stand for pauses and
+// freezes, which may fall anywhere, gaps included.
+struct Sweep {
+  std::vector<LaneOp> slots;
+  std::vector<int> slot_step;   // position in steps of each slot
+  size_t entry = 0;             // entry slot
+  std::vector<size_t> ends;     // END slot of each step
+  std::vector<int> steps;       // bit index of each step
+  std::vector<uint32_t> values; // setting of each step
+};
+
+// ops of one step: a March on the writable kinds, reads in address order on
+// the ROM
+static std::vector<LaneOp> step_body(std::mt19937_64& rng, int words) {
+#ifdef KIND_ROM
+  (void)rng;
+  std::vector<LaneOp> ops;
+  for (int a = 0; a < words; a++) {
+    LaneOp op;
+    op.valid = true;
+    op.addr = static_cast<uint32_t>(a);
+    ops.push_back(op);
+  }
+  return ops;
+#else
+  March m;
+  m.build(words, random_code(rng), false);
+  return m.ops;
+#endif
+}
+
+// pause_pct is the chance in percent of an idle stretch before each slot
+static Sweep build_sweep(std::mt19937_64& rng, uint32_t mask, int gap, int words, int pause_pct) {
+  Sweep sw;
+  for (int k = 0; k < 4; k++) {
+    if ((mask >> k) & 1) {
+      sw.steps.push_back(k);
+      sw.values.push_back(static_cast<uint32_t>(rng() & kMarginMask));
+    }
+  }
+  auto push = [&](const LaneOp& op, int pos) {
+    if (pause_pct > 0 && static_cast<int>(rng() % 100) < pause_pct) {
+      for (int n = 1 + static_cast<int>(rng() % 5); n > 0; n--) {
+        sw.slots.push_back(LaneOp());
+        sw.slot_step.push_back(pos);
+      }
+    }
+    sw.slots.push_back(op);
+    sw.slot_step.push_back(pos);
+  };
+  auto gap_slots = [&](int pos) {
+    for (int n = 1; n < gap; n++) push(LaneOp(), pos);
+  };
+
+  LaneOp entry;
+  entry.mgn_set = true;
+  entry.mgn_value = sw.values[0];
+  entry.mgn_step = static_cast<uint32_t>(sw.steps[0]);
+  push(entry, 0);
+  sw.entry = sw.slots.size() - 1;
+  gap_slots(0);
+  for (size_t i = 0; i < sw.steps.size(); i++) {
+    int pos = static_cast<int>(i);
+    for (LaneOp op : step_body(rng, words)) {
+      op.mgn_step = static_cast<uint32_t>(sw.steps[i]);
+      push(op, pos);
+    }
+    LaneOp end;
+    end.mgn_end = true;
+    end.mgn_step = static_cast<uint32_t>(sw.steps[i]);
+    bool last = i + 1 == sw.steps.size();
+    if (last) {
+      end.mgn_exit = true;
+    } else {
+      end.mgn_set = true;
+      end.mgn_value = sw.values[i + 1];
+    }
+    push(end, pos);
+    sw.ends.push_back(sw.slots.size() - 1);
+    if (!last) gap_slots(pos + 1);
+  }
+  return sw;
+}
+
+// lanes of other controllers carry random markers
+static void margin_noise(Bench& tb, Stim& s) {
+  for (int c = 0; c < kNumCtrl; c++) {
+    if (c == s.ctrl_sel) continue;
+    LaneOp& l = s.lane[c];
+    l = random_lane(tb.rng, SPARE_ROWS > 0);
+    l.mgn_set = tb.rng() % 4 == 0;
+    l.mgn_exit = tb.rng() % 4 == 0;
+    l.mgn_end = tb.rng() % 4 == 0;
+    l.mgn_value = static_cast<uint32_t>(tb.rng() & kMarginMask);
+    l.mgn_step = static_cast<uint32_t>(tb.rng() & 3);
+  }
+}
+
+// functional traffic, or a write (a read on the ROM) to a new word every cycle
+static FuncReq margin_func(Bench& tb, bool writes) {
+  FuncReq f = random_func(tb.rng, 8);
+  if (writes) {
+    f.ce = true;
+    f.we = true;
+    f.wen = true;
+    f.ren = false;
+    f.addr = static_cast<uint32_t>(tb.now() % kWords);
+    f.wmask = span(0, DATA_W);
+  }
+  return f;
+}
+
+struct SweepRun {
+  uint64_t base = 0; // slot i is on the lane bus in base + i, at the pins one cycle later
+  uint64_t drop = 0; // first cycle with test_sel low
+  std::map<uint64_t, FuncReq> func;
+  std::map<uint64_t, uint32_t> func_margin;
+};
+
+// Runs the sweep with a new functional margin every cycle. test_sel falls
+// `tail` cycles after the last slot, or in slot drop_at, and the lane bus of
+// the controller carries random slots from then on.
+static SweepRun run_sweep(Bench& tb, const Sweep& sw, int gap, int tail, int drop_at, bool writes,
+                          int after, const std::function<void(int, Stim&)>& extra = nullptr) {
+  SweepRun r;
+  r.base = tb.now();
+  const int slots = static_cast<int>(sw.slots.size());
+  const int drop = drop_at >= 0 ? drop_at : slots + tail;
+  r.drop = r.base + static_cast<uint64_t>(drop);
+  tb.run(drop + after, [&](int i, Stim& s) {
+    s.test_sel = i < drop;
+    s.ctrl_sel = kTestCtrl;
+    margin_noise(tb, s);
+    if (!s.test_sel) {
+      s.lane[kTestCtrl] = s.lane[(kTestCtrl + 1) % kNumCtrl];
+    } else if (i < slots) {
+      s.lane[kTestCtrl] = sw.slots[i];
+    } else {
+      s.lane[kTestCtrl] = LaneOp();
+    }
+    s.func = margin_func(tb, writes);
+    s.func_margin = static_cast<uint32_t>(tb.rng() & kMarginMask);
+    s.margin_gap = static_cast<uint32_t>(gap);
+    if (extra) extra(i, s);
+    r.func[tb.now()] = s.func;
+    r.func_margin[tb.now()] = s.func_margin;
+  });
+  return r;
+}
+
+static uint64_t first_after(const std::vector<uint64_t>& cycles, uint64_t from) {
+  for (uint64_t c : cycles)
+    if (c >= from) return c;
+  return ~0ull;
+}
+
+template <typename T>
+static size_t count_of(const std::vector<T>& v, size_t from) {
+  return v.size() - from;
+}
+
+// the pins of every operation carry the setting of its step
+static void check_step_values(Bench& tb, const Sweep& sw, const SweepRun& r, size_t upto) {
+  for (size_t i = 0; i < std::min(upto, sw.slots.size()); i++) {
+    if (!sw.slots[i].valid) continue;
+    uint64_t c = r.base + i + 1;
+    uint32_t want = sw.values[sw.slot_step[i]];
+    tb.check(tb.margin_at(c) == want,
+             "op of slot %zu at the pins in cycle %llu with margin %x, step setting %x",
+             i, (unsigned long long)c, tb.margin_at(c), want);
+  }
+}
+
+// The functional request of cycle c-1 is the first op at the pins, in cycle
+// c, and a write there has reached the macro.
+static void check_hand_back_op(Bench& tb, const SweepRun& r, uint64_t c) {
+  uint64_t first = first_after(tb.func_op_cycles, r.drop);
+  tb.check(first == c, "first functional op at the pins in cycle %llu, expected %llu",
+           (unsigned long long)first, (unsigned long long)c);
+  tb.check(first_after(tb.test_op_cycles, r.drop + 1) == ~0ull, "test op after test_sel fell");
+#ifndef KIND_ROM
+  auto it = r.func.find(c - 1);
+  if (it == r.func.end()) {
+    tb.check(false, "no functional request recorded for cycle %llu", (unsigned long long)(c - 1));
+    return;
+  }
+  const FuncReq& f = it->second;
+#ifdef KIND_SRAM
+  Word stored = tb.macro.main_cells[f.addr] & span(0, DATA_W);
+#else
+  Word stored = tb.macro.cells[f.addr] & span(0, DATA_W);
+#endif
+  tb.check(stored == (f.wdata & span(0, DATA_W)),
+           "functional write of cycle %llu to word %x missing: %s",
+           (unsigned long long)(c - 1), f.addr, stored.hex().c_str());
+#endif
+}
+
+#ifdef KIND_ROM
+static uint64_t rom_misr(uint64_t m,
+                         uint64_t d) { return (m << 1) ^ ((m >> 63) ? kMisrPoly : 0) ^ d; }
+
+// signature of reads of words 0 to words-1, with the weak cell flipped
+static uint64_t rom_signature(const Bench& tb, int words, bool weak) {
+  uint64_t m = 0;
+  for (int a = 0; a < words; a++) {
+    uint64_t d = tb.macro.cells[a].w[0];
+    if (weak && static_cast<uint32_t>(a) == tb.macro.weak_word) d ^= 1ull << tb.macro.weak_bit;
+    m = rom_misr(m, d);
+  }
+  return m;
+}
+#endif
+
+static void margin_tests() {
+  // Without markers on the collar's lane the pins are the functional input
+  // delayed by one cycle, whatever the other lanes carry.
+  add("margin_zero_follows_func", [](Bench& tb) {
+    tb.reset();
+    tb.run(4000, [&](int i, Stim& s) {
+      s.rst_n = (i % 1000) < 995;
+      s.test_sel = (i / 150) % 2 == 1;
+      s.ctrl_sel = (i / 300) % kNumCtrl;
+      s.func = random_func(tb.rng, 16);
+      s.func_margin = static_cast<uint32_t>(tb.rng() & kMarginMask);
+      s.margin_gap = 1 + static_cast<uint32_t>(tb.rng() % 4);
+      margin_noise(tb, s);
+      s.lane[s.ctrl_sel] = random_lane(tb.rng, SPARE_ROWS > 0);
+      s.lane[s.ctrl_sel].addr %= 16;
+    });
+    tb.check(tb.margin_sets == 0 && tb.margin_hand_backs == 0 && tb.margin_changes.empty(),
+             "collar took the pins without a marker");
+    tb.check(tb.margin_checks >= 3999 && tb.margin_func_moves > 2500,
+             "margin checks %llu, functional moves %llu", (unsigned long long)tb.margin_checks,
+             (unsigned long long)tb.margin_func_moves);
+    tb.check(tb.test_reads > 200 && tb.func_ops > 200,
+             "traffic too thin: %llu reads, %llu func ops",
+             (unsigned long long)tb.test_reads, (unsigned long long)tb.func_ops);
+  });
+
+  // Entry, step switches and exit for every gap, with pauses and freezes
+  // anywhere. Each change is idle and G idle cycles precede the next op.
+  add("margin_sweep_gaps", [](Bench& tb) {
+    tb.reset();
+    static const uint32_t masks[8] = {0xf, 0x5, 0x8, 0xb, 0x6, 0x1, 0xe, 0x3};
+    for (int run = 0; run < 8; run++) {
+      int gap = 1 + run % 4;
+      Sweep sw = build_sweep(tb.rng, masks[run], gap, 8, 20);
+      size_t changes = tb.margin_changes.size();
+      size_t backs = tb.hand_backs.size();
+      uint64_t sets = tb.margin_sets;
+      uint64_t exits = tb.margin_exits;
+      SweepRun r = run_sweep(tb, sw, gap, 8, -1, false, 30);
+      size_t steps = sw.steps.size();
+      tb.check(tb.margin_sets - sets == steps && tb.margin_exits - exits == 1,
+               "%llu sets and %llu exits for %zu steps",
+               (unsigned long long)(tb.margin_sets - sets),
+               (unsigned long long)(tb.margin_exits - exits), steps);
+      if (!tb.check_ok(count_of(tb.margin_changes, changes) == steps + 1,
+                       "%zu changes for %zu steps",
+                       count_of(tb.margin_changes, changes), steps))
+        return;
+      uint64_t s0 = r.base + sw.entry + 1;
+      tb.check(tb.margin_changes[changes] == s0,
+               "entry change in cycle %llu, slot at the pins in %llu",
+               (unsigned long long)tb.margin_changes[changes], (unsigned long long)s0);
+      for (size_t i = 0; i < steps; i++) {
+        uint64_t x = r.base + sw.ends[i] + 1;
+        tb.check(tb.margin_changes[changes + 1 + i] == x,
+                 "END of step %d at the pins in %llu, change in %llu", sw.steps[i],
+                 (unsigned long long)x, (unsigned long long)tb.margin_changes[changes + 1 + i]);
+      }
+      check_step_values(tb, sw, r, sw.slots.size());
+      uint64_t e = r.base + sw.ends.back() + 1;
+      tb.check(count_of(tb.hand_backs, backs) == 1 && Bench::last_of(tb.hand_backs) == e + gap - 1,
+               "hand-back in cycle %llu, exit change in %llu, gap %d",
+               (unsigned long long)Bench::last_of(tb.hand_backs), (unsigned long long)e, gap);
+    }
+    tb.check(tb.margin_aborts == 0, "abort without a fall of test_sel");
+    tb.check(tb.margin_gap_ops >= tb.margin_changes.size(), "only %llu ops after %zu changes",
+             (unsigned long long)tb.margin_gap_ops, tb.margin_changes.size());
+#ifndef KIND_ROM
+    tb.check(tb.dyn_fails == 0, "clean sweep failed %llu reads", (unsigned long long)tb.dyn_fails);
+#endif
+  });
+
+  // test_sel falls in the cycle after the exit END, and a functional op
+  // waits exactly G cycles from the change.
+  add("margin_exit_hand_back", [](Bench& tb) {
+    tb.reset();
+    for (int gap = 1; gap <= 4; gap++) {
+      Sweep sw = build_sweep(tb.rng, 1 + static_cast<uint32_t>(tb.rng() % 15), gap, 4, 0);
+      SweepRun r = run_sweep(tb, sw, gap, 0, -1, true, 12);
+      uint64_t e = r.base + sw.ends.back() + 1;
+      tb.check(Bench::last_of(tb.margin_changes) == e, "exit change in cycle %llu, expected %llu",
+               (unsigned long long)Bench::last_of(tb.margin_changes), (unsigned long long)e);
+      for (uint64_t c = e; c < e + gap; c++)
+        tb.check(tb.margin_at(c) == r.func_margin[e - 1],
+                 "gap cycle %llu: margin %x, functional value %x",
+                 (unsigned long long)c, tb.margin_at(c), r.func_margin[e - 1]);
+      tb.check(tb.margin_at(e + gap) == r.func_margin[e + gap - 1],
+               "margin does not follow after the gap");
+      tb.check(Bench::last_of(tb.hand_backs) == e + gap - 1,
+               "hand-back in cycle %llu, exit change %llu",
+               (unsigned long long)Bench::last_of(tb.hand_backs), (unsigned long long)e);
+      check_hand_back_op(tb, r, e + gap);
+    }
+  });
+
+  // Aborts in the entry gap, in a step gap, at a step's last op and in a
+  // freeze after it. The pins return in the first cycle after test_sel
+  // falls and a functional write follows G cycles later.
+  add("margin_abort", [](Bench& tb) {
+    tb.reset();
+    for (int run = 0; run < 16; run++) {
+      int kind = run % 4;
+      int gap = (kind < 2) ? 2 + (run / 4) % 3 : 1 + (run / 4) % 4;
+      Sweep sw = build_sweep(tb.rng, 0x3 | (static_cast<uint32_t>(tb.rng()) & 0xc), gap, 4, 0);
+      int drop = 0;
+      if (kind == 0) {
+        drop = 1 + static_cast<int>(tb.rng() % (gap - 1));
+      } else if (kind == 1) {
+        drop = static_cast<int>(sw.ends[0]) + 1 + static_cast<int>(tb.rng() % (gap - 1));
+      } else if (kind == 2) {
+        drop = static_cast<int>(sw.ends[0]);
+      } else {
+        // a freeze of six slots after the step's last op
+        sw.slots.insert(sw.slots.begin() + sw.ends[0], 6, LaneOp());
+        sw.slot_step.insert(sw.slot_step.begin() + sw.ends[0], 6, 0);
+        drop = static_cast<int>(sw.ends[0]) + 1 + static_cast<int>(tb.rng() % 5);
+      }
+      size_t changes = tb.margin_changes.size();
+      uint64_t aborts = tb.margin_aborts;
+      SweepRun r = run_sweep(tb, sw, gap, 0, drop, true, 12);
+      uint64_t t = r.drop;
+      uint64_t c = t + 1;
+      tb.check(tb.margin_aborts - aborts == 1, "run %d: %llu aborts", run,
+               (unsigned long long)(tb.margin_aborts - aborts));
+      tb.check(count_of(tb.margin_changes, changes) > 0 && Bench::last_of(tb.margin_changes) == c,
+               "run %d: abort change in cycle %llu, test_sel fell in %llu", run,
+               (unsigned long long)Bench::last_of(tb.margin_changes), (unsigned long long)t);
+      if (kind == 2)
+        tb.check(first_after(tb.test_op_cycles, t) == t,
+                 "run %d: no op at the pins when test_sel fell", run);
+      check_step_values(tb, sw, r, static_cast<size_t>(drop));
+      for (uint64_t k = c; k < c + gap; k++)
+        tb.check(tb.margin_at(k) == r.func_margin[t],
+                 "run %d: cycle %llu margin %x, functional value %x", run,
+                 (unsigned long long)k, tb.margin_at(k), r.func_margin[t]);
+      tb.check(Bench::last_of(tb.hand_backs) == c + gap - 1,
+               "run %d: hand-back in %llu, change in %llu", run,
+               (unsigned long long)Bench::last_of(tb.hand_backs), (unsigned long long)c);
+      check_hand_back_op(tb, r, c + gap);
+    }
+  });
+
+  // test_sel falling inside the exit gap is no abort: the gap runs on.
+  add("margin_abort_in_exit_gap", [](Bench& tb) {
+    tb.reset();
+    for (int gap = 2; gap <= 4; gap++) {
+      Sweep sw = build_sweep(tb.rng, 0x9, gap, 4, 0);
+      int drop = static_cast<int>(sw.ends.back()) + 1 + static_cast<int>(tb.rng() % (gap - 1));
+      uint64_t aborts = tb.margin_aborts;
+      SweepRun r = run_sweep(tb, sw, gap, 0, drop, true, 12);
+      uint64_t e = r.base + sw.ends.back() + 1;
+      tb.check(tb.margin_aborts == aborts && Bench::last_of(tb.margin_changes) == e,
+               "second change in the exit gap");
+      check_hand_back_op(tb, r, e + gap);
+    }
+  });
+
+  // A reset in the middle of a step returns the pins to the functional path
+  // at once, and a later sweep runs normally.
+  add("margin_reset_mid_step", [](Bench& tb) {
+    tb.reset();
+    for (int run = 0; run < 4; run++) {
+      int gap = 1 + run;
+      Sweep sw = build_sweep(tb.rng, 0x7, gap, 6, 10);
+      size_t cut = sw.ends[0] + 3 + static_cast<size_t>(tb.rng() % (sw.ends[1] - sw.ends[0] - 3));
+      uint64_t backs = tb.margin_hand_backs;
+      SweepRun r = run_sweep(tb, sw, gap, 0, static_cast<int>(cut) + 3, true, 10, [&](int i,
+                                                                                      Stim& s) {
+        s.rst_n = !(i >= static_cast<int>(cut) && i < static_cast<int>(cut) + 3);
+      });
+      uint64_t first_reset = r.base + cut;
+      tb.check(tb.margin_hand_backs == backs, "run %d: hand-back counted through a reset", run);
+      tb.check(!tb.mgn_busy(), "run %d: mgn_busy after the reset", run);
+      for (uint64_t k = first_reset + 1; k < r.drop + 10; k++)
+        tb.check(tb.margin_at(k) == r.func_margin[k - 1],
+                 "run %d: cycle %llu margin %x, functional %x", run,
+                 (unsigned long long)k, tb.margin_at(k), r.func_margin[k - 1]);
+      uint64_t first = first_after(tb.func_op_cycles, first_reset + 1);
+      tb.check(first == r.drop + 1, "run %d: first functional op in %llu, reset ended in %llu", run,
+               (unsigned long long)first, (unsigned long long)(r.drop - 1));
+
+      Sweep again = build_sweep(tb.rng, 0x5, gap, 4, 0);
+      uint64_t exits = tb.margin_exits;
+      backs = tb.margin_hand_backs;
+      run_sweep(tb, again, gap, 4, -1, false, 10);
+      tb.check(tb.margin_exits == exits + 1 && tb.margin_hand_backs == backs + 1,
+               "run %d: sweep after the reset did not hand back", run);
+    }
+  });
+
+#ifdef KIND_ROM
+  // With G = 1 the next step's first read follows the END at once. One step
+  // runs at the weak cell's setting, and only its compare fails.
+  add("margin_rom_step_compare", [](Bench& tb) {
+    const int words = 16;
+    for (int run = 0; run < 6; run++) {
+      tb.reset();
+      uint32_t mask = (run % 2) ? 0xf : 0xb;
+      Sweep sw = build_sweep(tb.rng, mask, 1, words, 0);
+      const size_t steps = sw.steps.size();
+      size_t weak = static_cast<size_t>(run % 3 == 2 ? steps - 1 : run % 3);
+      for (size_t i = 0; i < steps; i++)
+        while (i != weak &&
+               sw.values[i] == sw.values[weak]) sw.values[i] = (sw.values[i] + 1) & kMarginMask;
+      for (size_t i = 0; i + 1 < steps; i++) sw.slots[sw.ends[i]].mgn_value = sw.values[i + 1];
+      sw.slots[0].mgn_value = sw.values[0];
+      tb.macro.weak_margin = static_cast<int>(sw.values[weak]);
+      tb.macro.weak_word = static_cast<uint32_t>(tb.rng() % words);
+      tb.macro.weak_bit = static_cast<int>(tb.rng() % 64);
+      const uint64_t clean = rom_signature(tb, words, false);
+      const uint64_t faulty = rom_signature(tb, words, true);
+      size_t reads = tb.rom_reads.size();
+
+      SweepRun r = run_sweep(tb, sw, 1, 8, -1, false, 8, [&](int, Stim& s) {
+        s.sweep = s.test_sel;
+        s.exp_sig = clean;
+      });
+
+      uint64_t from = r.base;
+      for (size_t i = 0; i < steps; i++) {
+        uint64_t x = r.base + sw.ends[i] + 1;
+        uint64_t m = 0;
+        int n = 0;
+        for (size_t k = reads; k < tb.rom_reads.size(); k++) {
+          if (tb.rom_reads[k].first > from && tb.rom_reads[k].first < x) {
+            m = rom_misr(m, tb.rom_reads[k].second);
+            n++;
+          }
+        }
+        uint64_t want = (i == weak) ? faulty : clean;
+        tb.check(n == words && m == want,
+                 "run %d step %d: %d reads, signature %016llx, expected %016llx", run,
+                 sw.steps[i], n, (unsigned long long)m, (unsigned long long)want);
+        if (i + 1 < steps) {
+          bool next_read = false;
+          for (size_t k = reads; k < tb.rom_reads.size(); k++)
+            next_read |= tb.rom_reads[k].first == x + 1;
+          tb.check(next_read, "run %d: no read in the cycle after the END of step %d", run,
+                   sw.steps[i]);
+        }
+        uint64_t before = (i == 0) ? 0 : ((i - 1 == weak) ? faulty : clean);
+        tb.check(tb.sig_at(x + 3) == before && tb.sig_at(x + 4) == want,
+                 "run %d step %d: SIG %016llx in x+3 and %016llx in x+4", run, sw.steps[i],
+                 (unsigned long long)tb.sig_at(x + 3), (unsigned long long)tb.sig_at(x + 4));
+        auto f = tb.misr_fails.find(x + 4);
+        if (i == weak) {
+          bool seen = f != tb.misr_fails.end();
+          tb.check(seen, "run %d: no signature fail in x+4 of the weak step %d", run, sw.steps[i]);
+          if (seen)
+            tb.check(f->second.diff == (faulty ^ clean) &&
+                     f->second.step == static_cast<uint32_t>(sw.steps[i]),
+                     "run %d: fail vector %016llx step %u, expected %016llx step %d", run,
+                     (unsigned long long)f->second.diff, f->second.step,
+                     (unsigned long long)(faulty ^ clean),
+                     sw.steps[i]);
+        }
+        from = x;
+      }
+      tb.check(tb.misr_fails.size() == 1, "run %d: %zu signature fails, expected one", run,
+               tb.misr_fails.size());
+      tb.check(tb.misr_fail_sticky(), "run %d: MISR fail_sticky not set", run);
+      tb.check(tb.sig() == (weak == steps - 1 ? faulty : clean),
+               "run %d: SIG %016llx after the sweep", run,
+               (unsigned long long)tb.sig());
+      tb.misr_fails.clear();
+      tb.macro.weak_margin = -1;
+    }
+  });
+
+  // An abort between a step's END and its compare drops the compare, and
+  // one after the compare leaves it in place.
+  add("margin_rom_abort_skips_compare", [](Bench& tb) {
+    const int words = 16;
+    for (int late = 0; late < 2; late++) {
+      for (int gap = 1; gap <= 2; gap++) {
+        tb.reset();
+        Sweep sw = build_sweep(tb.rng, 0x3, gap, words, 0);
+        if (sw.values[1] == sw.values[0]) sw.values[1] = (sw.values[0] + 1) & kMarginMask;
+        sw.slots[sw.ends[0]].mgn_value = sw.values[1];
+        tb.macro.weak_margin = static_cast<int>(sw.values[0]);
+        tb.macro.weak_word = 3;
+        tb.macro.weak_bit = 5;
+        const uint64_t clean = rom_signature(tb, words, false);
+        tb.misr_fails.clear();
+        int drop = static_cast<int>(sw.ends[0]) + 1 + (late ? 4 : 1 + gap % 2);
+        SweepRun r = run_sweep(tb, sw, gap, 0, drop, false, 12, [&](int i, Stim& s) {
+          s.sweep = s.test_sel;
+          s.exp_sig = clean;
+          s.abort = i == drop;
+        });
+        uint64_t x = r.base + sw.ends[0] + 1;
+        if (late) {
+          tb.check(tb.misr_fails.size() == 1 && tb.misr_fails.count(x + 4) == 1,
+                   "abort after the compare: %zu fails", tb.misr_fails.size());
+        } else {
+          tb.check(tb.misr_fails.empty() && tb.sig() == 0 && !tb.misr_fail_sticky(),
+                   "abort in cycle %llu, END at %llu: the compare was not skipped",
+                   (unsigned long long)r.drop, (unsigned long long)x);
+        }
+        tb.macro.weak_margin = -1;
+      }
+    }
+  });
+
+  // Without a sweep the compare waits for lanes_end and carries step 0,
+  // whatever markers the lane carries.
+  add("rom_misr_lanes_end", [](Bench& tb) {
+    const int words = 32;
+    for (int run = 0; run < 4; run++) {
+      tb.reset();
+      tb.misr_fails.clear();
+      std::vector<LaneOp> ops = step_body(tb.rng, words);
+      const uint64_t clean = rom_signature(tb, words, false);
+      const uint64_t exp = (run & 1) ? clean : clean ^ (1ull << (tb.rng() % 64));
+      const int slots = static_cast<int>(ops.size());
+      // END at the pins in cycle e = base + slots + 1, lanes_end in e + 3 or later
+      const int end_at = slots + 4 + run;
+      uint64_t base = tb.now();
+      tb.run(slots + 12, [&](int i, Stim& s) {
+        s.test_sel = true;
+        s.ctrl_sel = kTestCtrl;
+        margin_noise(tb, s);
+        s.lane[kTestCtrl] = i < slots ? ops[i] : LaneOp();
+        if (i == slots) {
+          s.lane[kTestCtrl].mgn_end = true;
+          s.lane[kTestCtrl].mgn_step = 3;
+        }
+        s.lanes_end = (i == end_at) ? (1u << kTestCtrl) : 0;
+        s.exp_sig = exp;
+      });
+      uint64_t l = base + end_at;
+      tb.check(tb.sig_at(l) == 0 && tb.sig_at(l + 1) == clean,
+               "run %d: SIG %016llx after lanes_end", run,
+               (unsigned long long)tb.sig_at(l + 1));
+      if (run & 1) {
+        tb.check(tb.misr_fails.empty(), "run %d: matching signature failed", run);
+      } else {
+        auto f = tb.misr_fails.find(l + 1);
+        tb.check(tb.misr_fails.size() == 1 && f != tb.misr_fails.end() &&
+                 f->second.diff == (clean ^ exp) &&
+                     f->second.step == 0,
+                 "run %d: signature fail not in cycle %llu with step 0", run,
+                 (unsigned long long)(l + 1));
+      }
+      tb.check(tb.sig_step() == 0, "run %d: sig_step %u without a sweep", run, tb.sig_step());
+    }
+  });
+#endif
+}
+
+// ============================================================================
 // Registration
 // ============================================================================
 static void append(std::vector<CollarTest>& list) {
@@ -2969,5 +3789,10 @@ void register_ecc_tests(std::vector<CollarTest>& list) {
   append(list);
 }
 #endif
+
+void register_margin_tests(std::vector<CollarTest>& list) {
+  margin_tests();
+  append(list);
+}
 
 }  // namespace BENCH_NS

@@ -19,18 +19,22 @@ namespace shape_a {
 void register_tests(std::vector<CollarTest>& list);
 void register_tp_tests(std::vector<CollarTest>& list);
 void register_ecc_tests(std::vector<CollarTest>& list);
+void register_margin_tests(std::vector<CollarTest>& list);
 }
 namespace shape_b {
 void register_tests(std::vector<CollarTest>& list);
 void register_tp_tests(std::vector<CollarTest>& list);
 void register_ecc_tests(std::vector<CollarTest>& list);
+void register_margin_tests(std::vector<CollarTest>& list);
 }
 namespace shape_c {
 void register_tests(std::vector<CollarTest>& list);
 void register_tp_tests(std::vector<CollarTest>& list);
+void register_margin_tests(std::vector<CollarTest>& list);
 }
 namespace shape_d {
 void register_tests(std::vector<CollarTest>& list);
+void register_margin_tests(std::vector<CollarTest>& list);
 }
 
 #endif

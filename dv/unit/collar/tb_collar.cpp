@@ -34,6 +34,11 @@ int main(int argc, char** argv) {
   // The ECC tests follow for the same reason.
   shape_a::register_ecc_tests(tests);
   shape_b::register_ecc_tests(tests);
+  // The margin sweep tests follow last.
+  shape_a::register_margin_tests(tests);
+  shape_b::register_margin_tests(tests);
+  shape_c::register_margin_tests(tests);
+  shape_d::register_margin_tests(tests);
 
   int passed = 0;
   int failed = 0;
