@@ -38,6 +38,7 @@ module smb_csr #(
     output wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_tp,
     output wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc,
     output wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr,
+    output wire [      `SMB_NUM_GROUPS*`SMB_MARGIN_STEPS-1:0] cfg_group_margin,
     output wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
     output wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     output wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
@@ -46,6 +47,8 @@ module smb_csr #(
     output wire [                   NUM_CTRL*`SMB_LFSR_W-1:0] cfg_lfsr_seed,
     output wire [                     `SMB_NUM_SHAPES*12-1:0] cfg_topo,
     output wire [                               NUM_CTRL-1:0] cfg_sw_hold,
+    output wire [    `SMB_NUM_SHAPES*`SMB_MARGIN_TABLE_W-1:0] cfg_margin,
+    output wire [                         `SMB_MGN_GAP_W-1:0] cfg_margin_gap,
 
     // command pulses
     output wire                cmd_invoke,
@@ -93,7 +96,9 @@ module smb_csr #(
     input wire [        `SMB_NUM_GROUPS-1:0] st_group_started,
     input wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] st_inst_fail,
     input wire [NUM_A+NUM_B+NUM_C+NUM_D-1:0] st_inst_spare_fail,
-    input wire [            NUM_CTRL*16-1:0] st_ctrl_status
+    input wire [            NUM_CTRL*16-1:0] st_ctrl_status,
+    // step-fail bits, instance i at 4i+3:4i
+    input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_MARGIN_STEPS-1:0] st_margin_fail
 );
 
   // ==========================================================================
@@ -116,6 +121,7 @@ module smb_csr #(
   localparam BG_SLOT_W  = 4;
   localparam BG_LIST_W  = `SMB_MAX_BG * BG_SLOT_W;
   localparam CST_W      = `SMB_CST_GROUP_HI + 1;
+  localparam STEPS      = `SMB_MARGIN_STEPS;
 
   // ==========================================================================
   // Address map
@@ -271,7 +277,14 @@ module smb_csr #(
   assign hit_blk[`SMB_BLK_ROM]    = (addr[ADDR_W-1:BLK_SPAN] == ROM_BASE[ADDR_W-1:BLK_SPAN]);
   assign hit_blk[`SMB_BLK_ECC]    = (addr >= ECC_FIRST) & (addr < ECC_END);
 
-  wire mapped = hit_global | hit_gcfg | hit_icfg | hit_ctrl | hit_topo | hit_ucode | (|hit_blk);
+  // MARGIN_FAIL, MARGIN and MARGIN_GAP are decoded by their own unit
+  wire hit_margin;
+  wire margin_read_only;
+  wire margin_lockable;
+  wire bad_margin_value;
+
+  wire mapped = hit_global | hit_gcfg | hit_icfg | hit_ctrl | hit_topo | hit_ucode | hit_margin |
+                (|hit_blk);
 
   // A block decides its own refusals from the request fields
   wire blk_refused = |(hit_blk & blk_err);
@@ -294,14 +307,15 @@ module smb_csr #(
                          (g_idx == G_BUDGET) | (g_idx == G_GROUP_ENABLE);
   wire global_lockable = (g_idx == G_BUDGET) | (g_idx == G_GROUP_ENABLE);
 
-  wire read_only = (hit_global & ~global_writable) | (hit_ctrl & (c_reg == C_STATUS));
+  wire read_only = (hit_global & ~global_writable) | (hit_ctrl & (c_reg == C_STATUS)) |
+                   margin_read_only;
   wire lockable  = (hit_global & global_lockable) | hit_gcfg | hit_icfg | hit_ctrl |
-                   hit_topo | hit_ucode;
+                   hit_topo | hit_ucode | margin_lockable;
 
   // Range checks look only at strobed bytes. Every checked field sits in one
   // byte and the stored value is always legal, so an unstrobed field passes.
-  // The PROG and TRANSPARENT pair and the ECC pair are the exceptions and are
-  // checked below.
+  // The PROG and TRANSPARENT pair, the ECC pair and the MARGIN and
+  // TRANSPARENT pair are the exceptions and are checked below.
   wire [WORD_W-1:0] wdata = s_cmd_wdata;
   wire [STRB_W-1:0] strb  = s_cmd_wstrb;
 
@@ -316,6 +330,7 @@ module smb_csr #(
   reg                    group_tp_old;
   reg                    group_ecc_old;
   reg                    group_ecc_corr_old;
+  reg  [        STEPS-1:0] group_margin_old;
 
   wire [`SMB_PROG_W-1:0] group_prog_new = strb[0] ? wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] :
                                                     group_prog_old;
@@ -330,6 +345,14 @@ module smb_csr #(
                                                          group_ecc_corr_old;
 
   wire bad_group_ecc = hit_gcfg & group_ecc_corr_new & ~group_ecc_new;
+
+  // A transparent group never sweeps, because its restoring writes would run
+  // at a stressed setting.
+  wire [STEPS-1:0] group_margin_new = strb[`SMB_GCFG_MARGIN_LO/8] ?
+                                      wdata[`SMB_GCFG_MARGIN_HI:`SMB_GCFG_MARGIN_LO] :
+                                      group_margin_old;
+
+  wire bad_group_margin = hit_gcfg & group_tp_new & (|group_margin_new);
 
   wire bad_bg_count = hit_ctrl & (c_reg == C_BG_COUNT) & strb[0] &
                       ((bg_count_new == {BG_COUNT_W{1'b0}}) | (bg_count_new > BG_COUNT_MAX));
@@ -372,7 +395,8 @@ module smb_csr #(
   wire accepted = s_cmd_valid & s_cmd_ready;
 
   wire write_err = ~mapped | read_only | (lockable & lock_now) | bad_group_ctrl | bad_group_tp |
-                   bad_group_ecc | bad_bg_count | bad_bg_list | bad_topo | bad_cmd | blk_refused;
+                   bad_group_ecc | bad_group_margin | bad_bg_count | bad_bg_list | bad_topo |
+                   bad_margin_value | bad_cmd | blk_refused;
   wire read_err = ~mapped | (hit_ucode & lock_now) | blk_refused;
   wire req_err  = s_cmd_write ? write_err : read_err;
 
@@ -460,6 +484,7 @@ module smb_csr #(
   reg [            NUM_GROUPS-1:0] group_tp_reg;
   reg [            NUM_GROUPS-1:0] group_ecc_reg;
   reg [            NUM_GROUPS-1:0] group_ecc_corr_reg;
+  reg [      NUM_GROUPS*STEPS-1:0] group_margin_reg;
 
   always @(posedge clk) begin : group_cfg_write
     integer g;
@@ -469,6 +494,7 @@ module smb_csr #(
       group_tp_reg       <= {NUM_GROUPS{1'b0}};
       group_ecc_reg      <= {NUM_GROUPS{1'b0}};
       group_ecc_corr_reg <= {NUM_GROUPS{1'b0}};
+      group_margin_reg   <= {(NUM_GROUPS * STEPS) {1'b0}};
     end else begin
       for (g = 0; g < NUM_GROUPS; g = g + 1) begin
         if (wr_ok & hit_gcfg & g_onehot[g] & strb[0]) begin
@@ -479,6 +505,7 @@ module smb_csr #(
           group_tp_reg[g]       <= wdata[`SMB_GCFG_TP];
           group_ecc_reg[g]      <= wdata[`SMB_GCFG_ECC];
           group_ecc_corr_reg[g] <= wdata[`SMB_GCFG_ECC_CORR];
+          group_margin_reg[g*STEPS+:STEPS] <= wdata[`SMB_GCFG_MARGIN_HI:`SMB_GCFG_MARGIN_LO];
         end
       end
     end
@@ -491,12 +518,14 @@ module smb_csr #(
     group_tp_old       = 1'b0;
     group_ecc_old      = 1'b0;
     group_ecc_corr_old = 1'b0;
+    group_margin_old   = {STEPS{1'b0}};
     for (g = 0; g < NUM_GROUPS; g = g + 1) begin
       if (g_onehot[g]) begin
         group_prog_old     = group_prog_reg[g*`SMB_PROG_W+:`SMB_PROG_W];
         group_tp_old       = group_tp_reg[g];
         group_ecc_old      = group_ecc_reg[g];
         group_ecc_corr_old = group_ecc_corr_reg[g];
+        group_margin_old   = group_margin_reg[g*STEPS+:STEPS];
       end
     end
   end
@@ -506,6 +535,7 @@ module smb_csr #(
   assign cfg_group_tp       = group_tp_reg;
   assign cfg_group_ecc      = group_ecc_reg;
   assign cfg_group_ecc_corr = group_ecc_corr_reg;
+  assign cfg_group_margin   = group_margin_reg;
 
   // ==========================================================================
   // INST_CFG
@@ -600,6 +630,31 @@ module smb_csr #(
   assign cfg_topo = topo_reg;
 
   // ==========================================================================
+  // Margin registers
+  // ==========================================================================
+  wire [WORD_W-1:0] margin_word;
+
+  smb_csr_margin #(
+      .NUM_INST(NI)
+  ) u_margin (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_addr      (addr),
+      .req_wdata     (wdata),
+      .req_wstrb     (strb),
+      .hit           (hit_margin),
+      .read_only     (margin_read_only),
+      .lockable      (margin_lockable),
+      .bad_value     (bad_margin_value),
+      .req_read      (rd_ok & hit_margin),
+      .req_write     (wr_ok & hit_margin),
+      .rd_word       (margin_word),
+      .cfg_margin    (cfg_margin),
+      .cfg_margin_gap(cfg_margin_gap),
+      .st_margin_fail(st_margin_fail)
+  );
+
+  // ==========================================================================
   // Microcode
   // ==========================================================================
   wire                 ucode_busy;
@@ -644,14 +699,15 @@ module smb_csr #(
   // ==========================================================================
   // Response stage 1
   // ==========================================================================
-  localparam SEL_W      = 6 + NUM_BLK;
+  localparam SEL_W      = 7 + NUM_BLK;
   localparam SEL_GLOBAL = 0;
   localparam SEL_GCFG   = 1;
   localparam SEL_ICFG   = 2;
   localparam SEL_CTRL   = 3;
   localparam SEL_TOPO   = 4;
   localparam SEL_UCODE  = 5;
-  localparam SEL_BLK    = 6;
+  localparam SEL_MARGIN = 6;
+  localparam SEL_BLK    = 7;
 
   reg                       rsp_valid_reg;
   reg                       rsp_err_reg;
@@ -660,8 +716,8 @@ module smb_csr #(
   reg [             NI-1:0] rsp_inst_reg;
 
   wire [SEL_W-1:0] rsp_sel_next = {SEL_W{rd_ok}} &
-                                  {hit_blk, hit_ucode, hit_topo, hit_ctrl, hit_icfg, hit_gcfg,
-                                   hit_global};
+                                  {hit_blk, hit_margin, hit_ucode, hit_topo, hit_ctrl, hit_icfg,
+                                   hit_gcfg, hit_global};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -756,6 +812,7 @@ module smb_csr #(
         gcfg_word[`SMB_GCFG_TP]                        = group_tp_reg[g];
         gcfg_word[`SMB_GCFG_ECC]                       = group_ecc_reg[g];
         gcfg_word[`SMB_GCFG_ECC_CORR]                  = group_ecc_corr_reg[g];
+        gcfg_word[`SMB_GCFG_MARGIN_HI:`SMB_GCFG_MARGIN_LO] = group_margin_reg[g*STEPS+:STEPS];
       end
     end
   end
@@ -821,6 +878,7 @@ module smb_csr #(
                                 ({WORD_W{rsp_sel_reg[SEL_CTRL]}}   & ctrl_word)   |
                                 ({WORD_W{rsp_sel_reg[SEL_TOPO]}}   & topo_word)   |
                                 ({WORD_W{rsp_sel_reg[SEL_UCODE]}}  & ucode_word)  |
+                                ({WORD_W{rsp_sel_reg[SEL_MARGIN]}} & margin_word) |
                                 blk_word;
 
   // ==========================================================================

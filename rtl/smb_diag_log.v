@@ -37,21 +37,26 @@ module smb_diag_log #(
     input  wire [       `SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] fail_vec_c,
     input  wire [       `SMB_SLOTS(NUM_D)*`SMB_D_DATA_W-1:0] fail_vec_d,
     // lane tags, controller c in slot c
+    input  wire [                 NUM_CTRL*`SMB_STEP_W-1:0] tag_a_step,
     input  wire [                             NUM_CTRL-1:0] tag_a_pass,
     input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
     input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
     input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
     input  wire [               NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
+    input  wire [                 NUM_CTRL*`SMB_STEP_W-1:0] tag_b_step,
     input  wire [                             NUM_CTRL-1:0] tag_b_pass,
     input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
     input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
     input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
     input  wire [               NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
+    input  wire [                 NUM_CTRL*`SMB_STEP_W-1:0] tag_c_step,
     input  wire [                             NUM_CTRL-1:0] tag_c_pass,
     input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
     input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
     input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
     input  wire [               NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
+    // step of the last signature compare of each ROM
+    input  wire [        `SMB_SLOTS(NUM_D)*`SMB_STEP_W-1:0] sig_step,
     // controllers
     output wire [                             NUM_CTRL-1:0] log_hold,
     output wire [                             NUM_CTRL-1:0] log_stopped,
@@ -87,9 +92,9 @@ module smb_diag_log #(
   localparam STOP_W = `SMB_STOP_COUNT_W;
   localparam HEAD_W = `SMB_BITMAP_BEATS * `SMB_BITMAP_W;
 
-  // stored record: failing bits, tag, controller and instance
-  localparam REC_W = `SMB_FAIL_VEC_W + `SMB_ADDR_MAX_W + `SMB_OP_IDX_W + `SMB_UC_ADDR_W +
-                     `SMB_BG_IDX_W + 1 + CW + INST_W;
+  // stored record: step, failing bits, tag, controller and instance
+  localparam REC_W = `SMB_STEP_W + `SMB_FAIL_VEC_W + `SMB_ADDR_MAX_W + `SMB_OP_IDX_W +
+                     `SMB_UC_ADDR_W + `SMB_BG_IDX_W + 1 + CW + INST_W;
 
   // A read on the lane bus in cycle t is at the pins in t+1, its fail pulses
   // in t+4 and the fail tree offers its record for the write in t+6.
@@ -196,6 +201,7 @@ module smb_diag_log #(
   wire                       rec_valid;
   wire [         INST_W-1:0] rec_inst;
   wire [             CW-1:0] rec_ctrl;
+  wire [    `SMB_STEP_W-1:0] rec_step;
   wire                       rec_pass;
   wire [  `SMB_BG_IDX_W-1:0] rec_bg;
   wire [ `SMB_UC_ADDR_W-1:0] rec_instr;
@@ -221,24 +227,29 @@ module smb_diag_log #(
       .fail_vec_c   (fail_vec_c),
       .fail_vec_d   (fail_vec_d),
       .inst_ctrl_sel(inst_ctrl_sel),
+      .tag_a_step   (tag_a_step),
       .tag_a_pass   (tag_a_pass),
       .tag_a_bg     (tag_a_bg),
       .tag_a_instr  (tag_a_instr),
       .tag_a_op     (tag_a_op),
       .tag_a_addr   (tag_a_addr),
+      .tag_b_step   (tag_b_step),
       .tag_b_pass   (tag_b_pass),
       .tag_b_bg     (tag_b_bg),
       .tag_b_instr  (tag_b_instr),
       .tag_b_op     (tag_b_op),
       .tag_b_addr   (tag_b_addr),
+      .tag_c_step   (tag_c_step),
       .tag_c_pass   (tag_c_pass),
       .tag_c_bg     (tag_c_bg),
       .tag_c_instr  (tag_c_instr),
       .tag_c_op     (tag_c_op),
       .tag_c_addr   (tag_c_addr),
+      .sig_step     (sig_step),
       .rec_valid    (rec_valid),
       .rec_inst     (rec_inst),
       .rec_ctrl     (rec_ctrl),
+      .rec_step     (rec_step),
       .rec_pass     (rec_pass),
       .rec_bg       (rec_bg),
       .rec_instr    (rec_instr),
@@ -254,7 +265,7 @@ module smb_diag_log #(
   assign log_busy = (|inst_dyn_fail) | tree_busy;
 
   wire [REC_W-1:0] record = {
-    rec_bits, rec_addr, rec_op, rec_instr, rec_bg, rec_pass, rec_ctrl, rec_inst
+    rec_step, rec_bits, rec_addr, rec_op, rec_instr, rec_bg, rec_pass, rec_ctrl, rec_inst
   };
 
   // ==========================================================================

@@ -22,25 +22,31 @@ module smb_fail_tree #(
     input  wire [       `SMB_SLOTS(NUM_D)*`SMB_D_DATA_W-1:0] fail_vec_d,
     input  wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
     // lane tags, controller c in slot c
+    input  wire [                 NUM_CTRL*`SMB_STEP_W-1:0] tag_a_step,
     input  wire [                             NUM_CTRL-1:0] tag_a_pass,
     input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_a_bg,
     input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_a_instr,
     input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_a_op,
     input  wire [               NUM_CTRL*`SMB_A_ADDR_W-1:0] tag_a_addr,
+    input  wire [                 NUM_CTRL*`SMB_STEP_W-1:0] tag_b_step,
     input  wire [                             NUM_CTRL-1:0] tag_b_pass,
     input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_b_bg,
     input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_b_instr,
     input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_b_op,
     input  wire [               NUM_CTRL*`SMB_B_ADDR_W-1:0] tag_b_addr,
+    input  wire [                 NUM_CTRL*`SMB_STEP_W-1:0] tag_c_step,
     input  wire [                             NUM_CTRL-1:0] tag_c_pass,
     input  wire [               NUM_CTRL*`SMB_BG_IDX_W-1:0] tag_c_bg,
     input  wire [              NUM_CTRL*`SMB_UC_ADDR_W-1:0] tag_c_instr,
     input  wire [               NUM_CTRL*`SMB_OP_IDX_W-1:0] tag_c_op,
     input  wire [               NUM_CTRL*`SMB_C_ADDR_W-1:0] tag_c_addr,
+    // step of the last signature compare of each ROM
+    input  wire [        `SMB_SLOTS(NUM_D)*`SMB_STEP_W-1:0] sig_step,
     // selected record and the fail count of its cycle
     output wire                                             rec_valid,
     output wire [                          `SMB_INST_W-1:0] rec_inst,
     output wire [                          `SMB_CTRL_W-1:0] rec_ctrl,
+    output wire [                          `SMB_STEP_W-1:0] rec_step,
     output wire                                             rec_pass,
     output wire [                        `SMB_BG_IDX_W-1:0] rec_bg,
     output wire [                       `SMB_UC_ADDR_W-1:0] rec_instr,
@@ -65,6 +71,7 @@ module smb_fail_tree #(
   localparam BASE_D = NUM_A + NUM_B + NUM_C;
 
   localparam VEC_W = `SMB_FAIL_VEC_W;
+  localparam STEP_W = `SMB_STEP_W;
   localparam BG_W = `SMB_BG_IDX_W;
   localparam INSTR_W = `SMB_UC_ADDR_W;
   localparam OP_W = `SMB_OP_IDX_W;
@@ -77,8 +84,9 @@ module smb_fail_tree #(
   localparam DW_C = `SMB_C_DATA_W;
   localparam DW_D = `SMB_D_DATA_W;
 
-  // tag word {addr, op, instr, bg, pass}
-  localparam TAG_W = ADDR_W + OP_W + INSTR_W + BG_W + 1;
+  // tag word {step, addr, op, instr, bg, pass}
+  localparam TAG_W = STEP_W + ADDR_W + OP_W + INSTR_W + BG_W + 1;
+  localparam SIG_TAG_W = TAG_W - STEP_W;
 
   // Stage 1 picks within groups of eight instances, stage 2 among groups
   localparam GS = 8;
@@ -88,8 +96,8 @@ module smb_fail_tree #(
   localparam TOTAL_W = `SMB_LOG_COUNT_W;
   localparam INST_W = `SMB_INST_W;
 
-  // fixed tag of a ROM signature record
-  localparam [TAG_W-1:0] SIG_TAG = {
+  // fixed tag of a ROM signature record, below the step of its compare
+  localparam [SIG_TAG_W-1:0] SIG_TAG = {
     {(ADDR_W - `SMB_D_ADDR_W) {1'b0}},
     `SMB_SIG_TAG_ADDR,
     `SMB_SIG_TAG_OP,
@@ -111,6 +119,7 @@ module smb_fail_tree #(
 
       assign inst_vec[i*VEC_W+:VEC_W] = {{(VEC_W - MW_A) {1'b0}}, fail_vec_a[i*MW_A+:MW_A]};
       assign inst_tag[i*TAG_W+:TAG_W] = {
+        tag_a_step[ctrl*STEP_W+:STEP_W],
         {(ADDR_W - AW_A) {1'b0}},
         tag_a_addr[ctrl*AW_A+:AW_A],
         tag_a_op[ctrl*OP_W+:OP_W],
@@ -127,6 +136,7 @@ module smb_fail_tree #(
         {(VEC_W - MW_B) {1'b0}}, fail_vec_b[i*MW_B+:MW_B]
       };
       assign inst_tag[(BASE_B+i)*TAG_W+:TAG_W] = {
+        tag_b_step[ctrl*STEP_W+:STEP_W],
         {(ADDR_W - AW_B) {1'b0}},
         tag_b_addr[ctrl*AW_B+:AW_B],
         tag_b_op[ctrl*OP_W+:OP_W],
@@ -143,6 +153,7 @@ module smb_fail_tree #(
         {(VEC_W - DW_C) {1'b0}}, fail_vec_c[i*DW_C+:DW_C]
       };
       assign inst_tag[(BASE_C+i)*TAG_W+:TAG_W] = {
+        tag_c_step[ctrl*STEP_W+:STEP_W],
         {(ADDR_W - AW_C) {1'b0}},
         tag_c_addr[ctrl*AW_C+:AW_C],
         tag_c_op[ctrl*OP_W+:OP_W],
@@ -156,7 +167,7 @@ module smb_fail_tree #(
       assign inst_vec[(BASE_D+i)*VEC_W+:VEC_W] = {
         {(VEC_W - DW_D) {1'b0}}, fail_vec_d[i*DW_D+:DW_D]
       };
-      assign inst_tag[(BASE_D+i)*TAG_W+:TAG_W] = SIG_TAG;
+      assign inst_tag[(BASE_D+i)*TAG_W+:TAG_W] = {sig_step[i*STEP_W+:STEP_W], SIG_TAG};
     end
   endgenerate
 
@@ -314,7 +325,7 @@ module smb_fail_tree #(
   assign rec_valid = rec_valid_reg;
   assign rec_inst = rec_inst_reg;
   assign rec_ctrl = rec_ctrl_reg;
-  assign {rec_addr, rec_op, rec_instr, rec_bg, rec_pass} = rec_tag_reg;
+  assign {rec_step, rec_addr, rec_op, rec_instr, rec_bg, rec_pass} = rec_tag_reg;
   assign rec_bits = rec_vec_reg;
   assign fail_total = rec_total_reg;
   assign busy = (|grp_count_reg) | (|rec_total_reg);

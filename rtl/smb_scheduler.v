@@ -21,6 +21,7 @@ module smb_scheduler #(
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_tp,
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc,
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr,
+    input wire [      `SMB_NUM_GROUPS*`SMB_MARGIN_STEPS-1:0] cfg_group_margin,
     input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
     input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
@@ -37,6 +38,9 @@ module smb_scheduler #(
     // a fail is still on its way to the log or the overflow count
     input wire log_busy,
 
+    // a collar owns its margin pins
+    input wire mgn_busy,
+
     // controllers
     output wire [                NUM_CTRL-1:0] ctl_start,
     output wire [   NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
@@ -44,6 +48,7 @@ module smb_scheduler #(
     output wire [                NUM_CTRL-1:0] ctl_tp,
     output wire [                NUM_CTRL-1:0] ctl_ecc,
     output wire [                NUM_CTRL-1:0] ctl_ecc_corr,
+    output wire [NUM_CTRL*`SMB_MARGIN_STEPS-1:0] ctl_margin,
     output wire [NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
     output wire                                ctl_abort,
     input  wire [                NUM_CTRL-1:0] ctl_busy,
@@ -86,6 +91,7 @@ module smb_scheduler #(
   localparam PW = `SMB_PROG_W;
   localparam WW = `SMB_WEIGHT_W;
   localparam BW = `SMB_BUDGET_W;
+  localparam MW = `SMB_MARGIN_STEPS;
   localparam IW = (NI > 1) ? $clog2(NI) : 1;
   // a group names only a built controller, so the bits that address one
   // pick its flags
@@ -237,6 +243,8 @@ module smb_scheduler #(
   reg [   NC-1:0] cand_ecc_next;
   reg [   NC-1:0] cand_ecc_corr_reg;
   reg [   NC-1:0] cand_ecc_corr_next;
+  reg [NC*MW-1:0] cand_margin_reg;
+  reg [NC*MW-1:0] cand_margin_next;
   reg [NC*NS-1:0] cand_lanes_reg;
   reg [NC*NS-1:0] cand_lanes_next;
   reg [   NI-1:0] cand_member_reg;
@@ -261,6 +269,8 @@ module smb_scheduler #(
   reg [   NC-1:0] ctl_ecc_next;
   reg [   NC-1:0] ctl_ecc_corr_reg;
   reg [   NC-1:0] ctl_ecc_corr_next;
+  reg [NC*MW-1:0] ctl_margin_reg;
+  reg [NC*MW-1:0] ctl_margin_next;
   reg [NC*NS-1:0] ctl_lanes_reg;
   reg [NC*NS-1:0] ctl_lanes_next;
   reg [NC*BW-1:0] ctrl_weight_reg;
@@ -328,12 +338,14 @@ module smb_scheduler #(
     // A completion that finishes the run wins over an abort in the same
     // cycle, and an abort has nothing left to stop while done waits for the
     // log. Done never rises ahead of a fail still on its way to the log.
-    // After an abort, done also waits for every deferred controller.
+    // After an abort, done also waits for every deferred controller. Done
+    // waits for the margin exit gap of every collar too.
     groups_complete = in_run & ~|(cfg_group_enable & ~(group_done_reg | done_set | group_error_reg));
-    run_complete    = groups_complete & ~log_busy;
+    run_complete    = groups_complete & ~log_busy & ~mgn_busy;
     abort_act       = abort_request & ~groups_complete;
     run_end         = run_complete |
-                      (in_drain & (drain_count_reg == DRAIN_LAST) & ~log_busy & ~|defer_reg);
+                      (in_drain & (drain_count_reg == DRAIN_LAST) & ~log_busy & ~mgn_busy &
+                       ~|defer_reg);
   end
 
   always @(*) begin : run_state
@@ -474,6 +486,7 @@ module smb_scheduler #(
     cand_tp_next       = {NC{1'b0}};
     cand_ecc_next      = {NC{1'b0}};
     cand_ecc_corr_next = {NC{1'b0}};
+    cand_margin_next   = {(NC * MW) {1'b0}};
     cand_lanes_next    = {(NC * NS) {1'b0}};
     cand_all           = {NG{1'b0}};
 
@@ -494,6 +507,8 @@ module smb_scheduler #(
                                      ({BW{cand_first[g]}} & group_weight_reg[g*BW+:BW]);
         cand_prog_next[c*PW+:PW]   = cand_prog_next[c*PW+:PW] |
                                      ({PW{cand_first[g]}} & group_prog[g]);
+        cand_margin_next[c*MW+:MW] = cand_margin_next[c*MW+:MW] |
+                                     ({MW{cand_first[g]}} & cfg_group_margin[g*MW+:MW]);
         cand_lanes_next[c*NS+:NS]  = cand_lanes_next[c*NS+:NS] |
                                      ({NS{cand_first[g]}} & group_lanes_reg[g*NS+:NS]);
       end
@@ -571,6 +586,7 @@ module smb_scheduler #(
     ctl_tp_next       = ctl_tp_reg;
     ctl_ecc_next      = ctl_ecc_reg;
     ctl_ecc_corr_next = ctl_ecc_corr_reg;
+    ctl_margin_next   = ctl_margin_reg;
     ctl_lanes_next    = ctl_lanes_reg;
     ctrl_weight_next  = ctrl_weight_reg;
     ctrl_run_next     = ctrl_run_reg & ~done_valid;
@@ -584,6 +600,7 @@ module smb_scheduler #(
         ctl_tp_next[c]             = cand_tp_reg[c];
         ctl_ecc_next[c]            = cand_ecc_reg[c];
         ctl_ecc_corr_next[c]       = cand_ecc_corr_reg[c];
+        ctl_margin_next[c*MW+:MW]  = cand_margin_reg[c*MW+:MW];
         ctl_lanes_next[c*NS+:NS]   = cand_lanes_reg[c*NS+:NS];
         ctrl_weight_next[c*BW+:BW] = cand_weight_reg[c*BW+:BW];
       end
@@ -754,6 +771,7 @@ module smb_scheduler #(
       cand_tp_reg         <= {NC{1'b0}};
       cand_ecc_reg        <= {NC{1'b0}};
       cand_ecc_corr_reg   <= {NC{1'b0}};
+      cand_margin_reg     <= {(NC * MW) {1'b0}};
       cand_lanes_reg      <= {(NC * NS) {1'b0}};
       cand_member_reg     <= {NI{1'b0}};
       headroom_reg        <= {BW{1'b0}};
@@ -764,6 +782,7 @@ module smb_scheduler #(
       ctl_tp_reg          <= {NC{1'b0}};
       ctl_ecc_reg         <= {NC{1'b0}};
       ctl_ecc_corr_reg    <= {NC{1'b0}};
+      ctl_margin_reg      <= {(NC * MW) {1'b0}};
       ctl_lanes_reg       <= {(NC * NS) {1'b0}};
       ctrl_weight_reg     <= {(NC * BW) {1'b0}};
       ctrl_run_reg        <= {NC{1'b0}};
@@ -812,6 +831,7 @@ module smb_scheduler #(
       cand_tp_reg         <= cand_tp_next;
       cand_ecc_reg        <= cand_ecc_next;
       cand_ecc_corr_reg   <= cand_ecc_corr_next;
+      cand_margin_reg     <= cand_margin_next;
       cand_lanes_reg      <= cand_lanes_next;
       cand_member_reg     <= cand_member_next;
       headroom_reg        <= headroom_next;
@@ -822,6 +842,7 @@ module smb_scheduler #(
       ctl_tp_reg          <= ctl_tp_next;
       ctl_ecc_reg         <= ctl_ecc_next;
       ctl_ecc_corr_reg    <= ctl_ecc_corr_next;
+      ctl_margin_reg      <= ctl_margin_next;
       ctl_lanes_reg       <= ctl_lanes_next;
       ctrl_weight_reg     <= ctrl_weight_next;
       ctrl_run_reg        <= ctrl_run_next;
@@ -845,6 +866,7 @@ module smb_scheduler #(
   assign ctl_tp       = ctl_tp_reg;
   assign ctl_ecc      = ctl_ecc_reg;
   assign ctl_ecc_corr = ctl_ecc_corr_reg;
+  assign ctl_margin   = ctl_margin_reg;
   assign ctl_lane_en  = ctl_lanes_reg;
   assign ctl_abort    = ctl_abort_reg;
 
