@@ -330,7 +330,7 @@ module smb_csr #(
   reg                    group_tp_old;
   reg                    group_ecc_old;
   reg                    group_ecc_corr_old;
-  reg  [        STEPS-1:0] group_margin_old;
+  reg  [      STEPS-1:0] group_margin_old;
 
   wire [`SMB_PROG_W-1:0] group_prog_new = strb[0] ? wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO] :
                                                     group_prog_old;
@@ -502,9 +502,9 @@ module smb_csr #(
           group_prog_reg[g*`SMB_PROG_W+:`SMB_PROG_W] <= wdata[`SMB_GCFG_PROG_HI:`SMB_GCFG_PROG_LO];
         end
         if (wr_ok & hit_gcfg & g_onehot[g] & strb[1]) begin
-          group_tp_reg[g]       <= wdata[`SMB_GCFG_TP];
-          group_ecc_reg[g]      <= wdata[`SMB_GCFG_ECC];
-          group_ecc_corr_reg[g] <= wdata[`SMB_GCFG_ECC_CORR];
+          group_tp_reg[g]                  <= wdata[`SMB_GCFG_TP];
+          group_ecc_reg[g]                 <= wdata[`SMB_GCFG_ECC];
+          group_ecc_corr_reg[g]            <= wdata[`SMB_GCFG_ECC_CORR];
           group_margin_reg[g*STEPS+:STEPS] <= wdata[`SMB_GCFG_MARGIN_HI:`SMB_GCFG_MARGIN_LO];
         end
       end

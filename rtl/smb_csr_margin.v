@@ -82,7 +82,7 @@ module smb_csr_margin #(
   // MARGIN and MARGIN_GAP
   // ==========================================================================
   reg [NUM_SHAPES*TABLE_W-1:0] table_reg;
-  reg [           GAP_W-1:0] gap_reg;
+  reg [             GAP_W-1:0] gap_reg;
 
   always @(posedge clk) begin : table_write
     integer s;

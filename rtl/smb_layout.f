@@ -17,6 +17,7 @@ rtl/smb_collar_sram.v
 rtl/smb_comparator.v
 rtl/smb_controller.v
 rtl/smb_csr.v
+rtl/smb_csr_margin.v
 rtl/smb_csr_ucode.v
 rtl/smb_ctrl_lane.v
 rtl/smb_data_expand.v
@@ -37,6 +38,7 @@ rtl/smb_fuse_link.v
 rtl/smb_fuse_ring.v
 rtl/smb_fuse_second.v
 rtl/smb_fuse_walk.v
+rtl/smb_margin_fail.v
 rtl/smb_margin_pin.v
 rtl/smb_march_rom.v
 rtl/smb_ra_final.v

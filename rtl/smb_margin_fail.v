@@ -21,9 +21,9 @@ module smb_margin_fail #(
     input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_CTRL_W-1:0] inst_ctrl_sel,
 
     // step of the failing read, controller c in slot c
-    input wire [            NUM_CTRL*`SMB_STEP_W-1:0] tag_a_step,
-    input wire [            NUM_CTRL*`SMB_STEP_W-1:0] tag_b_step,
-    input wire [            NUM_CTRL*`SMB_STEP_W-1:0] tag_c_step,
+    input wire [         NUM_CTRL*`SMB_STEP_W-1:0] tag_a_step,
+    input wire [         NUM_CTRL*`SMB_STEP_W-1:0] tag_b_step,
+    input wire [         NUM_CTRL*`SMB_STEP_W-1:0] tag_c_step,
     // step of the last signature compare of each ROM
     input wire [`SMB_SLOTS(NUM_D)*`SMB_STEP_W-1:0] sig_step,
 

@@ -93,6 +93,8 @@ module smb_top #(
     output wire [NUM_A*`SMB_A_SPARE_ROWS*`SMB_A_ROW_BITS-1:0] m_mem_a_rep_row,
     output wire [                  NUM_A*`SMB_A_SPARE_IO-1:0] m_mem_a_rep_col_en,
     output wire [  NUM_A*`SMB_A_SPARE_IO*`SMB_A_IO_IDX_W-1:0] m_mem_a_rep_col,
+    input  wire [                    NUM_A*`SMB_MARGIN_W-1:0] s_func_a_margin,
+    output wire [                    NUM_A*`SMB_MARGIN_W-1:0] m_mem_a_margin,
 
     // ------------------------------------------------------------------------
     // shape B, single-port SRAM
@@ -114,6 +116,8 @@ module smb_top #(
     output wire [NUM_B*`SMB_B_SPARE_ROWS*`SMB_B_ROW_BITS-1:0] m_mem_b_rep_row,
     output wire [                  NUM_B*`SMB_B_SPARE_IO-1:0] m_mem_b_rep_col_en,
     output wire [  NUM_B*`SMB_B_SPARE_IO*`SMB_B_IO_IDX_W-1:0] m_mem_b_rep_col,
+    input  wire [                    NUM_B*`SMB_MARGIN_W-1:0] s_func_b_margin,
+    output wire [                    NUM_B*`SMB_MARGIN_W-1:0] m_mem_b_margin,
 
     // ------------------------------------------------------------------------
     // shape C, register file
@@ -132,6 +136,8 @@ module smb_top #(
     output wire [              `SMB_SLOTS(NUM_C)-1:0] m_mem_c_ren,
     output wire [`SMB_SLOTS(NUM_C)*`SMB_C_ADDR_W-1:0] m_mem_c_raddr,
     input  wire [`SMB_SLOTS(NUM_C)*`SMB_C_DATA_W-1:0] m_mem_c_rdata,
+    input  wire [`SMB_SLOTS(NUM_C)*`SMB_MARGIN_W-1:0] s_func_c_margin,
+    output wire [`SMB_SLOTS(NUM_C)*`SMB_MARGIN_W-1:0] m_mem_c_margin,
 
     // ------------------------------------------------------------------------
     // shape D, ROM
@@ -141,7 +147,9 @@ module smb_top #(
     output wire [`SMB_SLOTS(NUM_D)*`SMB_D_DATA_W-1:0] s_func_d_rdata,
     output wire [              `SMB_SLOTS(NUM_D)-1:0] m_mem_d_ce,
     output wire [`SMB_SLOTS(NUM_D)*`SMB_D_ADDR_W-1:0] m_mem_d_addr,
-    input  wire [`SMB_SLOTS(NUM_D)*`SMB_D_DATA_W-1:0] m_mem_d_rdata
+    input  wire [`SMB_SLOTS(NUM_D)*`SMB_D_DATA_W-1:0] m_mem_d_rdata,
+    input  wire [`SMB_SLOTS(NUM_D)*`SMB_MARGIN_W-1:0] s_func_d_margin,
+    output wire [`SMB_SLOTS(NUM_D)*`SMB_MARGIN_W-1:0] m_mem_d_margin
 );
 
   // ==========================================================================
@@ -176,6 +184,13 @@ module smb_top #(
   localparam BG_IDX_W = `SMB_BG_IDX_W;
   localparam INSTR_W  = `SMB_UC_ADDR_W;
   localparam OP_IDX_W = `SMB_OP_IDX_W;
+  localparam STEP_W   = `SMB_STEP_W;
+
+  // margin sweep
+  localparam MGN_W   = `SMB_MARGIN_W;
+  localparam STEPS   = `SMB_MARGIN_STEPS;
+  localparam TABLE_W = `SMB_NUM_SHAPES * `SMB_MARGIN_TABLE_W;
+  localparam GAP_W   = `SMB_MGN_GAP_W;
 
   localparam AW_A = `SMB_A_ADDR_W;
   localparam AW_B = `SMB_B_ADDR_W;
@@ -449,6 +464,7 @@ module smb_top #(
   wire [            `SMB_NUM_GROUPS-1:0] cfg_group_tp;
   wire [            `SMB_NUM_GROUPS-1:0] cfg_group_ecc;
   wire [            `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr;
+  wire [      `SMB_NUM_GROUPS*STEPS-1:0] cfg_group_margin;
   wire [                         NI-1:0] cfg_inst_en;
   wire [            NI*`SMB_GROUP_W-1:0] cfg_inst_group;
   wire [           NI*`SMB_WEIGHT_W-1:0] cfg_inst_weight;
@@ -457,6 +473,8 @@ module smb_top #(
   wire [            NUM_CTRL*LFSR_W-1:0] cfg_lfsr_seed;
   wire [     `SMB_NUM_SHAPES*TOPO_W-1:0] cfg_topo;
   wire [                   NUM_CTRL-1:0] cfg_sw_hold;
+  wire [                    TABLE_W-1:0] cfg_margin;
+  wire [                      GAP_W-1:0] cfg_margin_gap;
 
   wire                cmd_invoke;
   wire                cmd_abort;
@@ -555,6 +573,11 @@ module smb_top #(
   wire [NI-1:0] inst_spare_fail;
   wire [NI-1:0] inst_dyn_fail;
 
+  // step-fail bits, and the collars that own their margin pins
+  wire [NI*STEPS-1:0] inst_step_fail;
+  wire [      NI-1:0] inst_mgn_busy;
+  reg  [NUM_CTRL-1:0] ctrl_mgn_busy;
+
   smb_csr #(
       .NUM_CTRL(NUM_CTRL),
       .NUM_A   (NUM_A),
@@ -581,6 +604,7 @@ module smb_top #(
       .cfg_group_tp      (cfg_group_tp),
       .cfg_group_ecc     (cfg_group_ecc),
       .cfg_group_ecc_corr(cfg_group_ecc_corr),
+      .cfg_group_margin  (cfg_group_margin),
       .cfg_inst_en       (cfg_inst_en),
       .cfg_inst_group    (cfg_inst_group),
       .cfg_inst_weight   (cfg_inst_weight),
@@ -589,6 +613,8 @@ module smb_top #(
       .cfg_lfsr_seed     (cfg_lfsr_seed),
       .cfg_topo          (cfg_topo),
       .cfg_sw_hold       (cfg_sw_hold),
+      .cfg_margin        (cfg_margin),
+      .cfg_margin_gap    (cfg_margin_gap),
       .cmd_invoke        (cmd_invoke),
       .cmd_abort         (cmd_abort),
       .cmd_release       (cmd_release),
@@ -628,7 +654,8 @@ module smb_top #(
       .st_group_started  (group_started),
       .st_inst_fail      (inst_fail),
       .st_inst_spare_fail(inst_spare_fail),
-      .st_ctrl_status    (ctrl_status)
+      .st_ctrl_status    (ctrl_status),
+      .st_margin_fail    (inst_step_fail)
   );
 
   // ==========================================================================
@@ -640,6 +667,7 @@ module smb_top #(
   wire [                NUM_CTRL-1:0] ctl_tp;
   wire [                NUM_CTRL-1:0] ctl_ecc;
   wire [                NUM_CTRL-1:0] ctl_ecc_corr;
+  wire [          NUM_CTRL*STEPS-1:0] ctl_margin;
   wire [NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en;
   wire                                ctl_abort;
   wire [                      NI-1:0] inst_test_active;
@@ -664,6 +692,7 @@ module smb_top #(
       .cfg_group_tp    (cfg_group_tp),
       .cfg_group_ecc   (cfg_group_ecc),
       .cfg_group_ecc_corr(cfg_group_ecc_corr),
+      .cfg_group_margin(cfg_group_margin),
       .cfg_inst_en     (cfg_inst_en),
       .cfg_inst_group  (cfg_inst_group),
       .cfg_inst_weight (cfg_inst_weight),
@@ -673,12 +702,14 @@ module smb_top #(
       .inst_fail       (inst_fail),
       .inst_spare_fail (inst_spare_fail),
       .log_busy        (log_busy),
+      .mgn_busy        (|inst_mgn_busy),
       .ctl_start       (ctl_start),
       .ctl_group       (ctl_group),
       .ctl_prog        (ctl_prog),
       .ctl_tp          (ctl_tp),
       .ctl_ecc         (ctl_ecc),
       .ctl_ecc_corr    (ctl_ecc_corr),
+      .ctl_margin      (ctl_margin),
       .ctl_lane_en     (ctl_lane_en),
       .ctl_abort       (ctl_abort),
       .ctl_busy        (ctrl_busy),
@@ -748,7 +779,9 @@ module smb_top #(
   assign mbist_paused   = paused;
   assign mbist_dyn_fail = inst_dyn_fail;
 
-  assign mbist_test_active = inst_test_active;
+  // A collar of a sweep keeps dropping functional requests until its exit
+  // gap ends, which after an abort is later than the scheduler's select.
+  assign mbist_test_active = inst_test_active | inst_mgn_busy;
   assign mbist_restored    = inst_restored;
 
   // ==========================================================================
@@ -769,6 +802,11 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_a_ecc;
   wire [       NUM_CTRL-1:0] lane_a_ecc_corr;
   wire [NUM_CTRL*CHK_W_A-1:0] lane_a_chk;
+  wire [       NUM_CTRL-1:0] lane_a_mgn_set;
+  wire [       NUM_CTRL-1:0] lane_a_mgn_exit;
+  wire [       NUM_CTRL-1:0] lane_a_mgn_end;
+  wire [ NUM_CTRL*MGN_W-1:0] lane_a_mgn_value;
+  wire [NUM_CTRL*STEP_W-1:0] lane_a_mgn_step;
 
   wire [       NUM_CTRL-1:0] lane_b_valid;
   wire [       NUM_CTRL-1:0] lane_b_we;
@@ -784,6 +822,11 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_b_ecc;
   wire [       NUM_CTRL-1:0] lane_b_ecc_corr;
   wire [NUM_CTRL*CHK_W_B-1:0] lane_b_chk;
+  wire [       NUM_CTRL-1:0] lane_b_mgn_set;
+  wire [       NUM_CTRL-1:0] lane_b_mgn_exit;
+  wire [       NUM_CTRL-1:0] lane_b_mgn_end;
+  wire [ NUM_CTRL*MGN_W-1:0] lane_b_mgn_value;
+  wire [NUM_CTRL*STEP_W-1:0] lane_b_mgn_step;
 
   wire [       NUM_CTRL-1:0] lane_c_valid;
   wire [       NUM_CTRL-1:0] lane_c_we;
@@ -800,11 +843,24 @@ module smb_top #(
   wire [       NUM_CTRL-1:0] lane_c_tp;
   wire [       NUM_CTRL-1:0] lane_c_sig_load;
   wire [       NUM_CTRL-1:0] lane_c_sig_check;
+  wire [       NUM_CTRL-1:0] lane_c_mgn_set;
+  wire [       NUM_CTRL-1:0] lane_c_mgn_exit;
+  wire [       NUM_CTRL-1:0] lane_c_mgn_end;
+  wire [ NUM_CTRL*MGN_W-1:0] lane_c_mgn_value;
+  wire [NUM_CTRL*STEP_W-1:0] lane_c_mgn_step;
 
-  wire [     NUM_CTRL-1:0] lane_d_valid;
-  wire [     NUM_CTRL-1:0] lane_d_we;
-  wire [NUM_CTRL*AW_D-1:0] lane_d_addr;
+  wire [       NUM_CTRL-1:0] lane_d_valid;
+  wire [       NUM_CTRL-1:0] lane_d_we;
+  wire [  NUM_CTRL*AW_D-1:0] lane_d_addr;
+  wire [       NUM_CTRL-1:0] lane_d_mgn_set;
+  wire [       NUM_CTRL-1:0] lane_d_mgn_exit;
+  wire [       NUM_CTRL-1:0] lane_d_mgn_end;
+  wire [ NUM_CTRL*MGN_W-1:0] lane_d_mgn_value;
+  wire [NUM_CTRL*STEP_W-1:0] lane_d_mgn_step;
 
+  wire [  NUM_CTRL*STEP_W-1:0] tag_a_step;
+  wire [  NUM_CTRL*STEP_W-1:0] tag_b_step;
+  wire [  NUM_CTRL*STEP_W-1:0] tag_c_step;
   wire [         NUM_CTRL-1:0] tag_a_pass;
   wire [NUM_CTRL*BG_IDX_W-1:0] tag_a_bg;
   wire [ NUM_CTRL*INSTR_W-1:0] tag_a_instr;
@@ -837,6 +893,7 @@ module smb_top #(
   wire [         NUM_CTRL-1:0] tag_b_valid;
   wire [         NUM_CTRL-1:0] tag_c_valid;
   wire [         NUM_CTRL-1:0] tag_d_valid;
+  wire [  NUM_CTRL*STEP_W-1:0] tag_d_step;
   wire [         NUM_CTRL-1:0] tag_d_pass;
   wire [NUM_CTRL*BG_IDX_W-1:0] tag_d_bg;
   wire [ NUM_CTRL*INSTR_W-1:0] tag_d_instr;
@@ -859,6 +916,7 @@ module smb_top #(
           .start_tp         (ctl_tp[c]),
           .start_ecc        (ctl_ecc[c]),
           .start_ecc_corr   (ctl_ecc_corr[c]),
+          .start_margin     (ctl_margin[c*STEPS+:STEPS]),
           .start_lane_en    (ctl_lane_en[c*`SMB_NUM_SHAPES+:`SMB_NUM_SHAPES]),
           .abort            (ctl_abort),
           .hold_pin         (mbist_hold[c]),
@@ -866,10 +924,13 @@ module smb_top #(
           .log_hold         (log_hold[c]),
           .cmd_release      (cmd_release[c]),
           .final_busy       (final_busy[c]),
+          .mgn_busy         (ctrl_mgn_busy[c]),
           .cfg_bg_count     (cfg_bg_count[c*BG_COUNT_W+:BG_COUNT_W]),
           .cfg_bg_list      (cfg_bg_list[c*BG_LIST_W+:BG_LIST_W]),
           .cfg_lfsr_seed    (cfg_lfsr_seed[c*LFSR_W+:LFSR_W]),
           .cfg_topo         (cfg_topo),
+          .cfg_margin       (cfg_margin),
+          .cfg_margin_gap   (cfg_margin_gap),
           .ucode_wr_en      (ucode_wr_en[c]),
           .ucode_wr_addr    (ucode_wr_addr),
           .ucode_wr_data    (ucode_wr_data),
@@ -898,6 +959,11 @@ module smb_top #(
           .m_lane_a_ecc    (lane_a_ecc[c]),
           .m_lane_a_ecc_corr(lane_a_ecc_corr[c]),
           .m_lane_a_chk    (lane_a_chk[c*CHK_W_A+:CHK_W_A]),
+          .m_lane_a_mgn_set  (lane_a_mgn_set[c]),
+          .m_lane_a_mgn_exit (lane_a_mgn_exit[c]),
+          .m_lane_a_mgn_end  (lane_a_mgn_end[c]),
+          .m_lane_a_mgn_value(lane_a_mgn_value[c*MGN_W+:MGN_W]),
+          .m_lane_a_mgn_step (lane_a_mgn_step[c*STEP_W+:STEP_W]),
           .m_lane_b_valid   (lane_b_valid[c]),
           .m_lane_b_we      (lane_b_we[c]),
           .m_lane_b_spare   (lane_b_spare[c]),
@@ -912,6 +978,11 @@ module smb_top #(
           .m_lane_b_ecc    (lane_b_ecc[c]),
           .m_lane_b_ecc_corr(lane_b_ecc_corr[c]),
           .m_lane_b_chk    (lane_b_chk[c*CHK_W_B+:CHK_W_B]),
+          .m_lane_b_mgn_set  (lane_b_mgn_set[c]),
+          .m_lane_b_mgn_exit (lane_b_mgn_exit[c]),
+          .m_lane_b_mgn_end  (lane_b_mgn_end[c]),
+          .m_lane_b_mgn_value(lane_b_mgn_value[c*MGN_W+:MGN_W]),
+          .m_lane_b_mgn_step (lane_b_mgn_step[c*STEP_W+:STEP_W]),
           .m_lane_c_valid   (lane_c_valid[c]),
           .m_lane_c_we      (lane_c_we[c]),
           .m_lane_c_spare   (lane_c_spare[c]),
@@ -927,6 +998,11 @@ module smb_top #(
           .m_lane_c_tp       (lane_c_tp[c]),
           .m_lane_c_sig_load (lane_c_sig_load[c]),
           .m_lane_c_sig_check(lane_c_sig_check[c]),
+          .m_lane_c_mgn_set  (lane_c_mgn_set[c]),
+          .m_lane_c_mgn_exit (lane_c_mgn_exit[c]),
+          .m_lane_c_mgn_end  (lane_c_mgn_end[c]),
+          .m_lane_c_mgn_value(lane_c_mgn_value[c*MGN_W+:MGN_W]),
+          .m_lane_c_mgn_step (lane_c_mgn_step[c*STEP_W+:STEP_W]),
           .m_lane_d_valid   (lane_d_valid[c]),
           .m_lane_d_we      (lane_d_we[c]),
           .m_lane_d_spare   (lane_d_spare[c]),
@@ -935,25 +1011,34 @@ module smb_top #(
           .m_lane_d_x_even  (lane_d_x_even[c]),
           .m_lane_d_x_odd   (lane_d_x_odd[c]),
           .m_lane_d_lfsr    (lane_d_lfsr[c*LFSR_W+:LFSR_W]),
+          .m_lane_d_mgn_set  (lane_d_mgn_set[c]),
+          .m_lane_d_mgn_exit (lane_d_mgn_exit[c]),
+          .m_lane_d_mgn_end  (lane_d_mgn_end[c]),
+          .m_lane_d_mgn_value(lane_d_mgn_value[c*MGN_W+:MGN_W]),
+          .m_lane_d_mgn_step (lane_d_mgn_step[c*STEP_W+:STEP_W]),
           .m_tag_a_valid    (tag_a_valid[c]),
+          .m_tag_a_step     (tag_a_step[c*STEP_W+:STEP_W]),
           .m_tag_a_pass     (tag_a_pass[c]),
           .m_tag_a_bg       (tag_a_bg[c*BG_IDX_W+:BG_IDX_W]),
           .m_tag_a_instr    (tag_a_instr[c*INSTR_W+:INSTR_W]),
           .m_tag_a_op       (tag_a_op[c*OP_IDX_W+:OP_IDX_W]),
           .m_tag_a_addr     (tag_a_addr[c*AW_A+:AW_A]),
           .m_tag_b_valid    (tag_b_valid[c]),
+          .m_tag_b_step     (tag_b_step[c*STEP_W+:STEP_W]),
           .m_tag_b_pass     (tag_b_pass[c]),
           .m_tag_b_bg       (tag_b_bg[c*BG_IDX_W+:BG_IDX_W]),
           .m_tag_b_instr    (tag_b_instr[c*INSTR_W+:INSTR_W]),
           .m_tag_b_op       (tag_b_op[c*OP_IDX_W+:OP_IDX_W]),
           .m_tag_b_addr     (tag_b_addr[c*AW_B+:AW_B]),
           .m_tag_c_valid    (tag_c_valid[c]),
+          .m_tag_c_step     (tag_c_step[c*STEP_W+:STEP_W]),
           .m_tag_c_pass     (tag_c_pass[c]),
           .m_tag_c_bg       (tag_c_bg[c*BG_IDX_W+:BG_IDX_W]),
           .m_tag_c_instr    (tag_c_instr[c*INSTR_W+:INSTR_W]),
           .m_tag_c_op       (tag_c_op[c*OP_IDX_W+:OP_IDX_W]),
           .m_tag_c_addr     (tag_c_addr[c*AW_C+:AW_C]),
           .m_tag_d_valid    (tag_d_valid[c]),
+          .m_tag_d_step     (tag_d_step[c*STEP_W+:STEP_W]),
           .m_tag_d_pass     (tag_d_pass[c]),
           .m_tag_d_bg       (tag_d_bg[c*BG_IDX_W+:BG_IDX_W]),
           .m_tag_d_instr    (tag_d_instr[c*INSTR_W+:INSTR_W]),
@@ -971,6 +1056,9 @@ module smb_top #(
   wire [  NUM_B*MW_B-1:0] fail_vec_b;
   wire [SLOTS_C*DW_C-1:0] fail_vec_c;
   wire [SLOTS_D*DW_D-1:0] fail_vec_d;
+
+  // step of the last signature compare of each ROM
+  wire [SLOTS_D*STEP_W-1:0] rom_sig_step;
 
   genvar i;
   generate
@@ -1019,6 +1107,12 @@ module smb_top #(
           .s_lane_ecc       (lane_a_ecc),
           .s_lane_ecc_corr  (lane_a_ecc_corr),
           .s_lane_chk       (lane_a_chk),
+          .s_lane_mgn_set   (lane_a_mgn_set),
+          .s_lane_mgn_exit  (lane_a_mgn_exit),
+          .s_lane_mgn_end   (lane_a_mgn_end),
+          .s_lane_mgn_value (lane_a_mgn_value),
+          .s_lane_mgn_step  (lane_a_mgn_step),
+          .cfg_margin_gap   (cfg_margin_gap),
           .ra_clear         (fuse_cmd_clear),
           .s_func_ce        (s_func_a_ce[i]),
           .s_func_we        (s_func_a_we[i]),
@@ -1026,6 +1120,7 @@ module smb_top #(
           .s_func_addr      (s_func_a_addr[i*AW_A+:AW_A]),
           .s_func_wdata     (s_func_a_wdata[i*DW_A+:DW_A]),
           .s_func_rdata     (s_func_a_rdata[i*DW_A+:DW_A]),
+          .s_func_margin    (s_func_a_margin[i*MGN_W+:MGN_W]),
           .m_mem_ce         (m_mem_a_ce[i]),
           .m_mem_we         (m_mem_a_we[i]),
           .m_mem_wmask      (m_mem_a_wmask[i*MW_A+:MW_A]),
@@ -1037,6 +1132,8 @@ module smb_top #(
           .m_mem_rep_row    (m_mem_a_rep_row[i*SR_A*RB_A+:SR_A*RB_A]),
           .m_mem_rep_col_en (m_mem_a_rep_col_en[i*SC_A+:SC_A]),
           .m_mem_rep_col    (m_mem_a_rep_col[i*SC_A*IW_A+:SC_A*IW_A]),
+          .m_mem_margin     (m_mem_a_margin[i*MGN_W+:MGN_W]),
+          .mgn_busy         (inst_mgn_busy[i]),
           .repair_load      (repair_load),
           .repair_row_en_in (repair_row_en),
           .repair_row_in    (repair_row),
@@ -1197,6 +1294,12 @@ module smb_top #(
           .s_lane_ecc       (lane_b_ecc),
           .s_lane_ecc_corr  (lane_b_ecc_corr),
           .s_lane_chk       (lane_b_chk),
+          .s_lane_mgn_set   (lane_b_mgn_set),
+          .s_lane_mgn_exit  (lane_b_mgn_exit),
+          .s_lane_mgn_end   (lane_b_mgn_end),
+          .s_lane_mgn_value (lane_b_mgn_value),
+          .s_lane_mgn_step  (lane_b_mgn_step),
+          .cfg_margin_gap   (cfg_margin_gap),
           .ra_clear         (fuse_cmd_clear),
           .s_func_ce        (s_func_b_ce[i]),
           .s_func_we        (s_func_b_we[i]),
@@ -1204,6 +1307,7 @@ module smb_top #(
           .s_func_addr      (s_func_b_addr[i*AW_B+:AW_B]),
           .s_func_wdata     (s_func_b_wdata[i*DW_B+:DW_B]),
           .s_func_rdata     (s_func_b_rdata[i*DW_B+:DW_B]),
+          .s_func_margin    (s_func_b_margin[i*MGN_W+:MGN_W]),
           .m_mem_ce         (m_mem_b_ce[i]),
           .m_mem_we         (m_mem_b_we[i]),
           .m_mem_wmask      (m_mem_b_wmask[i*MW_B+:MW_B]),
@@ -1215,6 +1319,8 @@ module smb_top #(
           .m_mem_rep_row    (m_mem_b_rep_row[i*SR_B*RB_B+:SR_B*RB_B]),
           .m_mem_rep_col_en (m_mem_b_rep_col_en[i*SC_B+:SC_B]),
           .m_mem_rep_col    (m_mem_b_rep_col[i*SC_B*IW_B+:SC_B*IW_B]),
+          .m_mem_margin     (m_mem_b_margin[i*MGN_W+:MGN_W]),
+          .mgn_busy         (inst_mgn_busy[BASE_B+i]),
           .repair_load      (repair_load),
           .repair_row_en_in (repair_row_en),
           .repair_row_in    (repair_row),
@@ -1363,6 +1469,12 @@ module smb_top #(
           .s_lane_tp      (lane_c_tp),
           .s_lane_sig_load(lane_c_sig_load),
           .s_lane_sig_check(lane_c_sig_check),
+          .s_lane_mgn_set (lane_c_mgn_set),
+          .s_lane_mgn_exit(lane_c_mgn_exit),
+          .s_lane_mgn_end (lane_c_mgn_end),
+          .s_lane_mgn_value(lane_c_mgn_value),
+          .s_lane_mgn_step(lane_c_mgn_step),
+          .cfg_margin_gap (cfg_margin_gap),
           .s_func_wen     (s_func_c_wen[i]),
           .s_func_waddr   (s_func_c_waddr[i*AW_C+:AW_C]),
           .s_func_wmask   (s_func_c_wmask[i*DW_C+:DW_C]),
@@ -1370,6 +1482,7 @@ module smb_top #(
           .s_func_ren     (s_func_c_ren[i]),
           .s_func_raddr   (s_func_c_raddr[i*AW_C+:AW_C]),
           .s_func_rdata   (s_func_c_rdata[i*DW_C+:DW_C]),
+          .s_func_margin  (s_func_c_margin[i*MGN_W+:MGN_W]),
           .m_mem_wen      (m_mem_c_wen[i]),
           .m_mem_waddr    (m_mem_c_waddr[i*AW_C+:AW_C]),
           .m_mem_wmask    (m_mem_c_wmask[i*DW_C+:DW_C]),
@@ -1377,6 +1490,8 @@ module smb_top #(
           .m_mem_ren      (m_mem_c_ren[i]),
           .m_mem_raddr    (m_mem_c_raddr[i*AW_C+:AW_C]),
           .m_mem_rdata    (m_mem_c_rdata[i*DW_C+:DW_C]),
+          .m_mem_margin   (m_mem_c_margin[i*MGN_W+:MGN_W]),
+          .mgn_busy       (inst_mgn_busy[BASE_C+i]),
           .fail_sticky    (inst_fail[BASE_C+i]),
           .dyn_fail       (inst_dyn_fail[BASE_C+i]),
           .fail_valid     (fail_valid),
@@ -1397,6 +1512,7 @@ module smb_top #(
       assign m_mem_c_wdata  = {DW_C{1'b0}};
       assign m_mem_c_ren    = 1'b0;
       assign m_mem_c_raddr  = {AW_C{1'b0}};
+      assign m_mem_c_margin = {MGN_W{1'b0}};
       assign fail_vec_c     = {DW_C{1'b0}};
     end
 
@@ -1424,31 +1540,48 @@ module smb_top #(
       );
 
       for (i = 0; i < NUM_D; i = i + 1) begin : g_collar_d
-        wire            test_rd_valid;
-        wire [DW_D-1:0] test_rdata;
+        wire              test_rd_valid;
+        wire [  DW_D-1:0] test_rdata;
+        wire              misr_step_end;
+        wire [STEP_W-1:0] misr_step;
+
+        // the group of the ROM runs a sweep
+        wire [SLOT_W-1:0] owner = inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:SLOT_W];
+        wire              sweep = |ctl_margin[owner*STEPS+:STEPS];
 
         smb_collar_rom #(
             .NUM_CTRL(NUM_CTRL),
             .DATA_W  (DW_D),
             .ADDR_W  (AW_D)
         ) u_collar (
-            .clk          (clk),
-            .rst_n        (rst_n_sync),
-            .test_sel     (inst_test_sel[BASE_D+i]),
-            .ctrl_sel     (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
-            .repair_ready (repair_ready),
-            .scan_mode    (scan_mode),
-            .s_lane_valid (lane_d_valid),
-            .s_lane_we    (lane_d_we),
-            .s_lane_addr  (lane_d_addr),
-            .s_func_ce    (s_func_d_ce[i]),
-            .s_func_addr  (s_func_d_addr[i*AW_D+:AW_D]),
-            .s_func_rdata (s_func_d_rdata[i*DW_D+:DW_D]),
-            .m_mem_ce     (m_mem_d_ce[i]),
-            .m_mem_addr   (m_mem_d_addr[i*AW_D+:AW_D]),
-            .m_mem_rdata  (m_mem_d_rdata[i*DW_D+:DW_D]),
-            .test_rd_valid(test_rd_valid),
-            .test_rdata   (test_rdata)
+            .clk             (clk),
+            .rst_n           (rst_n_sync),
+            .test_sel        (inst_test_sel[BASE_D+i]),
+            .ctrl_sel        (inst_ctrl_sel[(BASE_D+i)*`SMB_CTRL_W+:`SMB_CTRL_W]),
+            .repair_ready    (repair_ready),
+            .scan_mode       (scan_mode),
+            .s_lane_valid    (lane_d_valid),
+            .s_lane_we       (lane_d_we),
+            .s_lane_addr     (lane_d_addr),
+            .s_lane_mgn_set  (lane_d_mgn_set),
+            .s_lane_mgn_exit (lane_d_mgn_exit),
+            .s_lane_mgn_end  (lane_d_mgn_end),
+            .s_lane_mgn_value(lane_d_mgn_value),
+            .s_lane_mgn_step (lane_d_mgn_step),
+            .cfg_margin_gap  (cfg_margin_gap),
+            .s_func_ce       (s_func_d_ce[i]),
+            .s_func_addr     (s_func_d_addr[i*AW_D+:AW_D]),
+            .s_func_rdata    (s_func_d_rdata[i*DW_D+:DW_D]),
+            .s_func_margin   (s_func_d_margin[i*MGN_W+:MGN_W]),
+            .m_mem_ce        (m_mem_d_ce[i]),
+            .m_mem_addr      (m_mem_d_addr[i*AW_D+:AW_D]),
+            .m_mem_rdata     (m_mem_d_rdata[i*DW_D+:DW_D]),
+            .m_mem_margin    (m_mem_d_margin[i*MGN_W+:MGN_W]),
+            .mgn_busy        (inst_mgn_busy[BASE_D+i]),
+            .test_rd_valid   (test_rd_valid),
+            .test_rdata      (test_rdata),
+            .misr_step_end   (misr_step_end),
+            .misr_step       (misr_step)
         );
 
         smb_rom_misr #(
@@ -1463,8 +1596,12 @@ module smb_top #(
             .clear_fail (clear_fail),
             .rd_valid   (test_rd_valid),
             .rd_data    (test_rdata),
+            .step_end   (misr_step_end),
+            .step       (misr_step),
+            .sweep      (sweep),
             .exp_sig    (rom_exp_sig[i*`SMB_MISR_W+:`SMB_MISR_W]),
             .sig        (rom_sig[i*`SMB_MISR_W+:`SMB_MISR_W]),
+            .sig_step   (rom_sig_step[i*STEP_W+:STEP_W]),
             .dyn_fail   (inst_dyn_fail[BASE_D+i]),
             .fail_sticky(inst_fail[BASE_D+i]),
             .fail_vec   (fail_vec_d[i*DW_D+:DW_D]),
@@ -1480,6 +1617,8 @@ module smb_top #(
       assign s_func_d_rdata = {DW_D{1'b0}};
       assign m_mem_d_ce     = 1'b0;
       assign m_mem_d_addr   = {AW_D{1'b0}};
+      assign m_mem_d_margin = {MGN_W{1'b0}};
+      assign rom_sig_step   = {STEP_W{1'b0}};
       assign fail_vec_d     = {DW_D{1'b0}};
       assign rom_final_busy = {NUM_CTRL{1'b0}};
     end
@@ -1521,21 +1660,25 @@ module smb_top #(
       .fail_vec_b     (fail_vec_b),
       .fail_vec_c     (fail_vec_c),
       .fail_vec_d     (fail_vec_d),
+      .tag_a_step     (tag_a_step),
       .tag_a_pass     (tag_a_pass),
       .tag_a_bg       (tag_a_bg),
       .tag_a_instr    (tag_a_instr),
       .tag_a_op       (tag_a_op),
       .tag_a_addr     (tag_a_addr),
+      .tag_b_step     (tag_b_step),
       .tag_b_pass     (tag_b_pass),
       .tag_b_bg       (tag_b_bg),
       .tag_b_instr    (tag_b_instr),
       .tag_b_op       (tag_b_op),
       .tag_b_addr     (tag_b_addr),
+      .tag_c_step     (tag_c_step),
       .tag_c_pass     (tag_c_pass),
       .tag_c_bg       (tag_c_bg),
       .tag_c_instr    (tag_c_instr),
       .tag_c_op       (tag_c_op),
       .tag_c_addr     (tag_c_addr),
+      .sig_step       (rom_sig_step),
       .log_hold       (log_hold),
       .log_stopped    (log_stopped),
       .log_busy       (log_busy),
@@ -1565,6 +1708,43 @@ module smb_top #(
   end
 
   assign ra_final_busy = ra_busy_ctrl;
+
+  // ==========================================================================
+  // Margin sweep
+  // ==========================================================================
+  // Done of controller c waits while a collar that names it owns its margin
+  // pins, which covers the exit gap of every member.
+  always @(*) begin : margin_completion
+    integer k;
+    integer n;
+    for (n = 0; n < NUM_CTRL; n = n + 1) begin
+      ctrl_mgn_busy[n] = 1'b0;
+      for (k = 0; k < NI; k = k + 1) begin
+        if (inst_ctrl_sel[k*`SMB_CTRL_W+:`SMB_CTRL_W] == n[`SMB_CTRL_W-1:0]) begin
+          ctrl_mgn_busy[n] = ctrl_mgn_busy[n] | inst_mgn_busy[k];
+        end
+      end
+    end
+  end
+
+  smb_margin_fail #(
+      .NUM_CTRL(NUM_CTRL),
+      .NUM_A   (NUM_A),
+      .NUM_B   (NUM_B),
+      .NUM_C   (NUM_C),
+      .NUM_D   (NUM_D)
+  ) u_margin_fail (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .clear        (cmd_invoke),
+      .inst_dyn_fail(inst_dyn_fail),
+      .inst_ctrl_sel(inst_ctrl_sel),
+      .tag_a_step   (tag_a_step),
+      .tag_b_step   (tag_b_step),
+      .tag_c_step   (tag_c_step),
+      .sig_step     (rom_sig_step),
+      .step_fail    (inst_step_fail)
+  );
 
   // ==========================================================================
   // Fuse link

@@ -27,7 +27,10 @@
 #define SMB_SPARE_FAIL_HI       0x003Cu
 #define SMB_GROUP_CFG(g)        (0x0040u + 4u * (uint32_t)(g))
 #define SMB_INST_CFG(i)         (0x0080u + 4u * (uint32_t)(i))
+#define SMB_MARGIN_FAIL(w)      (0x0300u + 4u * (uint32_t)(w))
 #define SMB_TOPO(s)             (0x0400u + 4u * (uint32_t)(s))
+#define SMB_MARGIN(s)           (0x0410u + 4u * (uint32_t)(s))
+#define SMB_MARGIN_GAP          0x0420u
 #define SMB_UCODE(c, k)         (0x1000u + 0x100u * (uint32_t)(c) + 4u * (uint32_t)(k))
 
 #define SMB_ID_VALUE            0x534D4201u
@@ -87,6 +90,8 @@
 /* ECC-aware test of shapes A and B, ECC_CORRECT is refused without ECC */
 #define SMB_GCFG_ECC            (1u << 9)
 #define SMB_GCFG_ECC_CORRECT    (1u << 10)
+/* timing-margin sweep, bit k runs step k, refused with SMB_GCFG_TRANSPARENT */
+#define SMB_GCFG_MARGIN(mask)   (((uint32_t)(mask) & 0xFu) << 12)
 
 #define SMB_ICFG(group, weight) (1u | (((uint32_t)(group) & 0xFu) << 4) | \
                                  (((uint32_t)(weight) & 0xFFu) << 8))
@@ -95,6 +100,15 @@
     (((uint32_t)(row_bits) & 0xFu) | (((uint32_t)(col_bits) & 0xFu) << 4) |             \
      ((uint32_t)(twist) << 8) | ((uint32_t)(mirror) << 9) | ((uint32_t)(scr_row) << 10) | \
      ((uint32_t)(scr_col) << 11))
+
+/* MARGIN[s]: setting of step k, MARGIN_GAP: idle cycles after a change */
+#define SMB_MARGIN_STEP(k, v)   (((uint32_t)(v) & 0xFu) << (4 * (k)))
+#define SMB_MARGIN_GAP_MIN      1u
+#define SMB_MARGIN_GAP_MAX      4u
+#define SMB_MARGIN_GAP_RESET    4u
+
+/* MARGIN_FAIL[w]: step-fail bits of instance 8w+j */
+#define SMB_MARGIN_FAIL_INST(v, j) (((v) >> (4 * (j))) & 0xFu)
 
 #define SMB_SHAPE_A             0u
 #define SMB_SHAPE_B             1u
@@ -158,6 +172,9 @@
 #define SMB_OVERFLOW            0x0810u
 #define SMB_LOG_CMD             0x0814u
 #define SMB_LOG_ENTRY(k)        (0x0820u + 4u * (uint32_t)(k))
+
+/* step of a margin sweep, beat 2 bits 53:52 of a record */
+#define SMB_LOG_ENTRY5_STEP(v)  (((v) >> 20) & 0x3u)
 
 #define SMB_LOG_MODE_COUNT      0u
 #define SMB_LOG_MODE_STOP       1u

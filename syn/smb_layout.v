@@ -85,6 +85,8 @@ module smb_layout #(
     output wire [NUM_A*`SMB_A_SPARE_ROWS*`SMB_A_ROW_BITS-1:0] m_mem_a_rep_row,
     output wire [                  NUM_A*`SMB_A_SPARE_IO-1:0] m_mem_a_rep_col_en,
     output wire [  NUM_A*`SMB_A_SPARE_IO*`SMB_A_IO_IDX_W-1:0] m_mem_a_rep_col,
+    input  wire [                    NUM_A*`SMB_MARGIN_W-1:0] s_func_a_margin,
+    output wire [                    NUM_A*`SMB_MARGIN_W-1:0] m_mem_a_margin,
 
     // ------------------------------------------------------------------------
     // shape B, functional side and repair
@@ -99,20 +101,23 @@ module smb_layout #(
     output wire [                NUM_B*`SMB_B_SPARE_ROWS-1:0] m_mem_b_rep_row_en,
     output wire [NUM_B*`SMB_B_SPARE_ROWS*`SMB_B_ROW_BITS-1:0] m_mem_b_rep_row,
     output wire [                  NUM_B*`SMB_B_SPARE_IO-1:0] m_mem_b_rep_col_en,
-    output wire [  NUM_B*`SMB_B_SPARE_IO*`SMB_B_IO_IDX_W-1:0] m_mem_b_rep_col
+    output wire [  NUM_B*`SMB_B_SPARE_IO*`SMB_B_IO_IDX_W-1:0] m_mem_b_rep_col,
+    input  wire [                    NUM_B*`SMB_MARGIN_W-1:0] s_func_b_margin,
+    output wire [                    NUM_B*`SMB_MARGIN_W-1:0] m_mem_b_margin
 );
 
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam AW_A = `SMB_A_ADDR_W;
-  localparam AW_B = `SMB_B_ADDR_W;
-  localparam AW_C = `SMB_C_ADDR_W;
-  localparam AW_D = `SMB_D_ADDR_W;
-  localparam DW_C = `SMB_C_DATA_W;
-  localparam DW_D = `SMB_D_DATA_W;
-  localparam MW_A = `SMB_A_MACRO_W;
-  localparam MW_B = `SMB_B_MACRO_W;
+  localparam AW_A  = `SMB_A_ADDR_W;
+  localparam AW_B  = `SMB_B_ADDR_W;
+  localparam AW_C  = `SMB_C_ADDR_W;
+  localparam AW_D  = `SMB_D_ADDR_W;
+  localparam DW_C  = `SMB_C_DATA_W;
+  localparam DW_D  = `SMB_D_DATA_W;
+  localparam MW_A  = `SMB_A_MACRO_W;
+  localparam MW_B  = `SMB_B_MACRO_W;
+  localparam MGN_W = `SMB_MARGIN_W;
 
   localparam PORTS_C = `SMB_SLOTS(NUM_C);
   localparam PORTS_D = `SMB_SLOTS(NUM_D);
@@ -209,6 +214,8 @@ module smb_layout #(
       .m_mem_a_rep_row   (m_mem_a_rep_row),
       .m_mem_a_rep_col_en(m_mem_a_rep_col_en),
       .m_mem_a_rep_col   (m_mem_a_rep_col),
+      .s_func_a_margin   (s_func_a_margin),
+      .m_mem_a_margin    (m_mem_a_margin),
       .s_func_b_ce       (s_func_b_ce),
       .s_func_b_we       (s_func_b_we),
       .s_func_b_wmask    (s_func_b_wmask),
@@ -226,6 +233,8 @@ module smb_layout #(
       .m_mem_b_rep_row   (m_mem_b_rep_row),
       .m_mem_b_rep_col_en(m_mem_b_rep_col_en),
       .m_mem_b_rep_col   (m_mem_b_rep_col),
+      .s_func_b_margin   (s_func_b_margin),
+      .m_mem_b_margin    (m_mem_b_margin),
       .s_func_c_wen      ({PORTS_C{1'b0}}),
       .s_func_c_waddr    ({(PORTS_C * AW_C) {1'b0}}),
       .s_func_c_wmask    ({(PORTS_C * DW_C) {1'b0}}),
@@ -240,12 +249,16 @@ module smb_layout #(
       .m_mem_c_ren       (),
       .m_mem_c_raddr     (),
       .m_mem_c_rdata     ({(PORTS_C * DW_C) {1'b0}}),
+      .s_func_c_margin   ({(PORTS_C * MGN_W) {1'b0}}),
+      .m_mem_c_margin    (),
       .s_func_d_ce       ({PORTS_D{1'b0}}),
       .s_func_d_addr     ({(PORTS_D * AW_D) {1'b0}}),
       .s_func_d_rdata    (),
       .m_mem_d_ce        (),
       .m_mem_d_addr      (),
-      .m_mem_d_rdata     ({(PORTS_D * DW_D) {1'b0}})
+      .m_mem_d_rdata     ({(PORTS_D * DW_D) {1'b0}}),
+      .s_func_d_margin   ({(PORTS_D * MGN_W) {1'b0}}),
+      .m_mem_d_margin    ()
   );
 
   // ==========================================================================

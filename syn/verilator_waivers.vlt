@@ -19,6 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*smb_top.v" -match "Signal is not used: 'm_me
 // and the controllers drive them to zero.
 lint_off -rule UNUSEDSIGNAL -file "*smb_top.v" -match "Signal is not used: 'lane_c_*'"
 lint_off -rule UNUSEDSIGNAL -file "*smb_top.v" -match "Signal is not used: 'lane_d_addr'"
+lint_off -rule UNUSEDSIGNAL -file "*smb_top.v" -match "Signal is not used: 'lane_d_mgn_*'"
 
 // A controller reads the topology entry of a shape only in that shape's lane.
 lint_off -rule UNUSEDSIGNAL -file "*smb_controller.v" -match "Bits of signal are not used: 'cfg_topo'*"
@@ -27,6 +28,9 @@ lint_off -rule UNUSEDSIGNAL -file "*smb_controller.v" -match "Bits of signal are
 lint_off -rule UNUSEDSIGNAL -file "*smb_fail_tree.v" -match "Signal is not used: 'fail_vec_c'"
 lint_off -rule UNUSEDSIGNAL -file "*smb_fail_tree.v" -match "Signal is not used: 'fail_vec_d'"
 lint_off -rule UNUSEDSIGNAL -file "*smb_fail_tree.v" -match "Signal is not used: 'tag_c_*'"
+lint_off -rule UNUSEDSIGNAL -file "*smb_fail_tree.v" -match "Signal is not used: 'sig_step'"
+lint_off -rule UNUSEDSIGNAL -file "*smb_margin_fail.v" -match "Signal is not used: 'tag_c_step'"
+lint_off -rule UNUSEDSIGNAL -file "*smb_margin_fail.v" -match "Signal is not used: 'sig_step'"
 
 // ----------------------------------------------------------------------------
 // Fewer than three controllers
@@ -37,6 +41,11 @@ lint_off -rule UNUSEDSIGNAL -file "*smb_fail_tree.v" -match "Signal is not used:
 lint_off -rule UNUSEDSIGNAL -file "*smb_lane_select.v" -match "Bits of signal are not used: 'ctrl_sel'*"
 lint_off -rule UNUSEDSIGNAL -file "*smb_collar_rom.v" -match "Bits of signal are not used: 'ctrl_sel'*"
 lint_off -rule UNUSEDSIGNAL -file "*smb_rom_misr.v" -match "Bits of signal are not used: 'ctrl_sel'*"
+lint_off -rule UNUSEDSIGNAL -file "*smb_margin_pin.v" -match "Bits of signal are not used: 'ctrl_sel'*"
+
+// The step-fail bits of a ROM take the step of its signature compare, so
+// the controller select of a ROM is not read there either.
+lint_off -rule UNUSEDSIGNAL -file "*smb_margin_fail.v" -match "Bits of signal are not used: 'inst_ctrl_sel'*"
 
 // ----------------------------------------------------------------------------
 // Checkers

@@ -40,6 +40,7 @@ module tb_gate;
   localparam CB_D = `SMB_D_COL_BITS;
   localparam IW_A = `SMB_A_IO_IDX_W;
   localparam IW_B = `SMB_B_IO_IDX_W;
+  localparam MG_W = `SMB_MARGIN_W;
 
   // ==========================================================================
   // Test set-up
@@ -188,6 +189,7 @@ module tb_gate;
   wire [     NUM_A*SC_A-1:0] m_mem_a_rep_col_en;
   wire [NUM_A*SC_A*IW_A-1:0] m_mem_a_rep_col;
   wire [     NUM_A*DW_A-1:0] s_func_a_rdata;
+  wire [     NUM_A*MG_W-1:0] m_mem_a_margin;
 
   wire [          NUM_B-1:0] m_mem_b_ce;
   wire [          NUM_B-1:0] m_mem_b_we;
@@ -201,6 +203,7 @@ module tb_gate;
   wire [     NUM_B*SC_B-1:0] m_mem_b_rep_col_en;
   wire [NUM_B*SC_B*IW_B-1:0] m_mem_b_rep_col;
   wire [     NUM_B*DW_B-1:0] s_func_b_rdata;
+  wire [     NUM_B*MG_W-1:0] m_mem_b_margin;
 
   wire [          NUM_C-1:0] m_mem_c_wen;
   wire [     NUM_C*AW_C-1:0] m_mem_c_waddr;
@@ -210,11 +213,13 @@ module tb_gate;
   wire [     NUM_C*AW_C-1:0] m_mem_c_raddr;
   wire [     NUM_C*DW_C-1:0] m_mem_c_rdata;
   wire [     NUM_C*DW_C-1:0] s_func_c_rdata;
+  wire [     NUM_C*MG_W-1:0] m_mem_c_margin;
 
   wire [          NUM_D-1:0] m_mem_d_ce;
   wire [     NUM_D*AW_D-1:0] m_mem_d_addr;
   wire [     NUM_D*DW_D-1:0] m_mem_d_rdata;
   wire [     NUM_D*DW_D-1:0] s_func_d_rdata;
+  wire [     NUM_D*MG_W-1:0] m_mem_d_margin;
 
   // ==========================================================================
   // Design
@@ -291,6 +296,8 @@ module tb_gate;
       .m_mem_a_rep_row   (m_mem_a_rep_row),
       .m_mem_a_rep_col_en(m_mem_a_rep_col_en),
       .m_mem_a_rep_col   (m_mem_a_rep_col),
+      .s_func_a_margin   ({NUM_A * MG_W{1'b0}}),
+      .m_mem_a_margin    (m_mem_a_margin),
       .s_func_b_ce       ({NUM_B{1'b0}}),
       .s_func_b_we       ({NUM_B{1'b0}}),
       .s_func_b_wmask    ({NUM_B * DW_B{1'b0}}),
@@ -308,6 +315,8 @@ module tb_gate;
       .m_mem_b_rep_row   (m_mem_b_rep_row),
       .m_mem_b_rep_col_en(m_mem_b_rep_col_en),
       .m_mem_b_rep_col   (m_mem_b_rep_col),
+      .s_func_b_margin   ({NUM_B * MG_W{1'b0}}),
+      .m_mem_b_margin    (m_mem_b_margin),
       .s_func_c_wen      ({NUM_C{1'b0}}),
       .s_func_c_waddr    ({NUM_C * AW_C{1'b0}}),
       .s_func_c_wmask    ({NUM_C * DW_C{1'b0}}),
@@ -322,12 +331,16 @@ module tb_gate;
       .m_mem_c_ren       (m_mem_c_ren),
       .m_mem_c_raddr     (m_mem_c_raddr),
       .m_mem_c_rdata     (m_mem_c_rdata),
+      .s_func_c_margin   ({NUM_C * MG_W{1'b0}}),
+      .m_mem_c_margin    (m_mem_c_margin),
       .s_func_d_ce       ({NUM_D{1'b0}}),
       .s_func_d_addr     ({NUM_D * AW_D{1'b0}}),
       .s_func_d_rdata    (s_func_d_rdata),
       .m_mem_d_ce        (m_mem_d_ce),
       .m_mem_d_addr      (m_mem_d_addr),
-      .m_mem_d_rdata     (m_mem_d_rdata)
+      .m_mem_d_rdata     (m_mem_d_rdata),
+      .s_func_d_margin   ({NUM_D * MG_W{1'b0}}),
+      .m_mem_d_margin    (m_mem_d_margin)
   );
 
   // ==========================================================================

@@ -41,6 +41,7 @@ module tb_layout;
   localparam CB_B = `SMB_B_COL_BITS;
   localparam IW_A = `SMB_A_IO_IDX_W;
   localparam IW_B = `SMB_B_IO_IDX_W;
+  localparam MG_W = `SMB_MARGIN_W;
 
   // geometry of the layout build, checked against the defines at time 0
   localparam LAYOUT_DW_A = 32;
@@ -247,6 +248,7 @@ module tb_layout;
   wire [NUM_A*SR_A*RB_A-1:0] m_mem_a_rep_row;
   wire [     NUM_A*SC_A-1:0] m_mem_a_rep_col_en;
   wire [NUM_A*SC_A*IW_A-1:0] m_mem_a_rep_col;
+  wire [     NUM_A*MG_W-1:0] m_mem_a_margin;
 
   reg  [          NUM_B-1:0] s_func_b_ce;
   reg  [          NUM_B-1:0] s_func_b_we;
@@ -259,6 +261,7 @@ module tb_layout;
   wire [NUM_B*SR_B*RB_B-1:0] m_mem_b_rep_row;
   wire [     NUM_B*SC_B-1:0] m_mem_b_rep_col_en;
   wire [NUM_B*SC_B*IW_B-1:0] m_mem_b_rep_col;
+  wire [     NUM_B*MG_W-1:0] m_mem_b_margin;
 
   // ==========================================================================
   // Design
@@ -330,6 +333,8 @@ module tb_layout;
       .m_mem_a_rep_row   (m_mem_a_rep_row),
       .m_mem_a_rep_col_en(m_mem_a_rep_col_en),
       .m_mem_a_rep_col   (m_mem_a_rep_col),
+      .s_func_a_margin   ({NUM_A * MG_W{1'b0}}),
+      .m_mem_a_margin    (m_mem_a_margin),
       .s_func_b_ce       (s_func_b_ce),
       .s_func_b_we       (s_func_b_we),
       .s_func_b_wmask    (s_func_b_wmask),
@@ -340,7 +345,9 @@ module tb_layout;
       .m_mem_b_rep_row_en(m_mem_b_rep_row_en),
       .m_mem_b_rep_row   (m_mem_b_rep_row),
       .m_mem_b_rep_col_en(m_mem_b_rep_col_en),
-      .m_mem_b_rep_col   (m_mem_b_rep_col)
+      .m_mem_b_rep_col   (m_mem_b_rep_col),
+      .s_func_b_margin   ({NUM_B * MG_W{1'b0}}),
+      .m_mem_b_margin    (m_mem_b_margin)
   );
 
   gate_fuse #(

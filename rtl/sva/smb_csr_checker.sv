@@ -34,6 +34,8 @@ module smb_csr_checker #(
     input wire [            `SMB_NUM_GROUPS-1:0] cfg_group_tp,
     input wire [            `SMB_NUM_GROUPS-1:0] cfg_group_ecc,
     input wire [            `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr,
+    input wire [`SMB_NUM_GROUPS*`SMB_MARGIN_STEPS-1:0] cfg_group_margin,
+    input wire [             `SMB_MGN_GAP_W-1:0] cfg_margin_gap,
     input wire [                     GCFG_W-1:0] group_cfg,
     input wire                                   group_cfg_refused,
     input wire [                   NUM_CTRL-1:0] ucode_rd_en,
@@ -150,8 +152,16 @@ module smb_csr_checker #(
 
       a_ecc_correct_needs_ecc :
       assert property (!(cfg_group_ecc_corr[g] && !cfg_group_ecc[g]));
+
+      // a transparent group never sweeps
+      a_no_transparent_margin :
+      assert property (!(cfg_group_tp[g] &&
+                         cfg_group_margin[g*`SMB_MARGIN_STEPS+:`SMB_MARGIN_STEPS] != '0));
     end
   endgenerate
+
+  a_margin_gap_range :
+  assert property (cfg_margin_gap >= `SMB_MGN_GAP_MIN && cfg_margin_gap <= `SMB_MGN_GAP_MAX);
 
   // a refused GROUP_CFG write leaves every field of every group as it was
   a_group_cfg_refused_no_effect :
@@ -173,12 +183,13 @@ endmodule
 // ============================================================================
 bind smb_csr smb_csr_checker #(
     .NUM_CTRL  (NUM_CTRL),
-    .CFG_W     (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (4 + `SMB_CTRL_W + `SMB_PROG_W) +
+    .CFG_W     (`SMB_BUDGET_W + `SMB_NUM_GROUPS * (4 + `SMB_CTRL_W + `SMB_PROG_W + STEPS) +
                 NI * (1 + `SMB_GROUP_W + `SMB_WEIGHT_W) +
-                NUM_CTRL * (BG_COUNT_W + BG_LIST_W + LFSR_W) + `SMB_NUM_SHAPES * TOPO_W),
+                NUM_CTRL * (BG_COUNT_W + BG_LIST_W + LFSR_W) + `SMB_NUM_SHAPES * TOPO_W +
+                `SMB_NUM_SHAPES * `SMB_MARGIN_TABLE_W + `SMB_MGN_GAP_W),
     .TOPO_W    (TOPO_W),
     .BG_COUNT_W(BG_COUNT_W),
-    .GCFG_W    (`SMB_NUM_GROUPS * (3 + `SMB_CTRL_W + `SMB_PROG_W))
+    .GCFG_W    (`SMB_NUM_GROUPS * (3 + `SMB_CTRL_W + `SMB_PROG_W + STEPS))
 ) u_csr_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -207,7 +218,10 @@ bind smb_csr smb_csr_checker #(
       cfg_bg_count,
       cfg_bg_list,
       cfg_lfsr_seed,
-      cfg_topo
+      cfg_topo,
+      cfg_group_margin,
+      cfg_margin,
+      cfg_margin_gap
     }),
     .cfg_topo(cfg_topo),
     .cfg_bg_count(cfg_bg_count),
@@ -215,7 +229,16 @@ bind smb_csr smb_csr_checker #(
     .cfg_group_tp(cfg_group_tp),
     .cfg_group_ecc(cfg_group_ecc),
     .cfg_group_ecc_corr(cfg_group_ecc_corr),
-    .group_cfg({cfg_group_ctrl, cfg_group_prog, cfg_group_tp, cfg_group_ecc, cfg_group_ecc_corr}),
+    .cfg_group_margin(cfg_group_margin),
+    .cfg_margin_gap(cfg_margin_gap),
+    .group_cfg({
+      cfg_group_ctrl,
+      cfg_group_prog,
+      cfg_group_tp,
+      cfg_group_ecc,
+      cfg_group_ecc_corr,
+      cfg_group_margin
+    }),
     .group_cfg_refused(s_cmd_valid & s_cmd_ready & s_cmd_write & hit_gcfg & write_err),
     .ucode_rd_en(ucode_rd_en),
     .ucode_merge(u_ucode.pend_write_reg),

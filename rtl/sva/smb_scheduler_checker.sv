@@ -18,15 +18,18 @@ module smb_scheduler_checker #(
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_tp,
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc,
     input wire [                        `SMB_NUM_GROUPS-1:0] cfg_group_ecc_corr,
+    input wire [      `SMB_NUM_GROUPS*`SMB_MARGIN_STEPS-1:0] cfg_group_margin,
     input wire [                NUM_A+NUM_B+NUM_C+NUM_D-1:0] cfg_inst_en,
     input wire [ (NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_GROUP_W-1:0] cfg_inst_group,
     input wire [(NUM_A+NUM_B+NUM_C+NUM_D)*`SMB_WEIGHT_W-1:0] cfg_inst_weight,
     input wire                                               cmd_abort,
+    input wire                                               mgn_busy,
     input wire [                               NUM_CTRL-1:0] ctl_start,
     input wire [                  NUM_CTRL*`SMB_GROUP_W-1:0] ctl_group,
     input wire [                               NUM_CTRL-1:0] ctl_tp,
     input wire [                               NUM_CTRL-1:0] ctl_ecc,
     input wire [                               NUM_CTRL-1:0] ctl_ecc_corr,
+    input wire [             NUM_CTRL*`SMB_MARGIN_STEPS-1:0] ctl_margin,
     input wire [               NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
     input wire                                               ctl_abort,
     input wire [                               NUM_CTRL-1:0] ctl_busy,
@@ -56,6 +59,7 @@ module smb_scheduler_checker #(
   localparam CW = `SMB_CTRL_W;
   localparam NS = `SMB_NUM_SHAPES;
   localparam WW = `SMB_WEIGHT_W;
+  localparam MW = `SMB_MARGIN_STEPS;
 
   // ==========================================================================
   // Reference bookkeeping
@@ -221,10 +225,15 @@ module smb_scheduler_checker #(
           ctl_start[gc] |-> ctl_ecc[gc] == cfg_group_ecc[start_group] &&
                             ctl_ecc_corr[gc] == cfg_group_ecc_corr[start_group]);
 
+      a_start_margin :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctl_start[gc] |-> ctl_margin[gc*MW+:MW] == cfg_group_margin[start_group*MW+:MW]);
+
       // the start fields stay with the controller until its next start
       a_start_fields_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ctl_start[gc] || $stable({ctl_tp[gc], ctl_ecc[gc], ctl_ecc_corr[gc]}));
+          ctl_start[gc] || $stable({ctl_tp[gc], ctl_ecc[gc], ctl_ecc_corr[gc],
+                                    ctl_margin[gc*MW+:MW]}));
 
       a_done_reported :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -314,6 +323,11 @@ module smb_scheduler_checker #(
   a_done_rises_with_busy_fall :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(run_done) |-> $fell(run_busy));
 
+  // done waits for the margin exit gap of every collar
+  a_done_after_margin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(run_done) && $past(rst_n) |-> !$past(mgn_busy));
+
   a_busy_not_done :
   assert property (@(posedge clk) disable iff (!rst_n) run_busy |-> !run_done);
 
@@ -369,15 +383,18 @@ bind smb_scheduler smb_scheduler_checker #(
     .cfg_group_tp    (cfg_group_tp),
     .cfg_group_ecc   (cfg_group_ecc),
     .cfg_group_ecc_corr(cfg_group_ecc_corr),
+    .cfg_group_margin(cfg_group_margin),
     .cfg_inst_en     (cfg_inst_en),
     .cfg_inst_group  (cfg_inst_group),
     .cfg_inst_weight (cfg_inst_weight),
     .cmd_abort       (cmd_abort),
+    .mgn_busy        (mgn_busy),
     .ctl_start       (ctl_start),
     .ctl_group       (ctl_group),
     .ctl_tp          (ctl_tp),
     .ctl_ecc         (ctl_ecc),
     .ctl_ecc_corr    (ctl_ecc_corr),
+    .ctl_margin      (ctl_margin),
     .ctl_lane_en     (ctl_lane_en),
     .ctl_abort       (ctl_abort),
     .ctl_busy        (ctl_busy),
