@@ -199,6 +199,14 @@ void MacroModel::add_fault(const Fault& f) {
             check_cell(f.prow, f.pcol);
             cell_faults_[index(f.prow, f.pcol)].push_back(id);
             break;
+        case Fault::MarginRead:
+        case Fault::MarginWrite:
+            check_cell(f.prow, f.pcol);
+            if (f.threshold < 0 || f.threshold > 3)
+                throw std::out_of_range("add_fault: margin threshold " + std::to_string(f.threshold) +
+                                        " outside 0 to 3");
+            cell_faults_[index(f.prow, f.pcol)].push_back(id);
+            break;
         case Fault::BridgeAnd:
         case Fault::BridgeOr:
         case Fault::CouplingId:
@@ -244,6 +252,15 @@ void MacroModel::clear_faults() {
 }
 
 // ============================================================================
+// Margin pins
+// ============================================================================
+void MacroModel::set_margin(int setting) {
+    if (setting < 0 || setting > 15)
+        throw std::out_of_range("set_margin: setting " + std::to_string(setting) + " is not 4 bits");
+    margin_ = setting;
+}
+
+// ============================================================================
 // Cell access
 // ============================================================================
 bool MacroModel::cell(int prow, int pcol) const { return cells_[index(prow, pcol)] != 0; }
@@ -280,6 +297,15 @@ bool MacroModel::effective(int prow, int pcol, uint64_t cyc) {
         bool other = first ? stored(f.prow2, f.pcol2, cyc) : stored(f.prow, f.pcol, cyc);
         v = f.kind == Fault::BridgeAnd ? (v && other) : (v || other);
     }
+
+    // weak read at a stressed setting, after the bridges
+    for (int id : it->second) {
+        const Fault& f = faults_[id];
+        if (f.kind == Fault::MarginRead && read_level() >= f.threshold) {
+            v = !v;
+            break;
+        }
+    }
     return v;
 }
 
@@ -287,6 +313,11 @@ void MacroModel::store(int prow, int pcol, bool v, uint64_t cyc, bool from_write
     size_t idx = index(prow, pcol);
     if (!cell_faults_.empty()) {
         auto it = cell_faults_.find(idx);
+        // A write lost to the margin leaves the cell and its retention clock
+        // alone, so it is decided before the other faults act.
+        if (it != cell_faults_.end() && from_write)
+            for (int id : it->second)
+                if (faults_[id].kind == Fault::MarginWrite && write_level() >= faults_[id].threshold) return;
         if (it != cell_faults_.end())
             for (int id : it->second) {
                 const Fault& f = faults_[id];
@@ -448,4 +479,31 @@ Fault port_interaction_fault(const MacroModel& mem, uint32_t victim_addr, int bi
                                 " bit " + std::to_string(bit) + " has no such neighbour");
     f.value = value & 1;
     return f;
+}
+
+namespace {
+
+Fault margin_fault(Fault::Kind kind, const MacroModel& mem, uint32_t addr, bool spare, int bit,
+                   int threshold) {
+    if (bit < 0 || bit >= mem.macro_w())
+        throw std::out_of_range("margin fault: no macro bit " + std::to_string(bit));
+    if (spare && mem.spare_rows() == 0)
+        throw std::invalid_argument(std::string("margin fault: shape ") + shape_name(mem.shape()) +
+                                    " has no spare row");
+    if (threshold < 0 || threshold > 3)
+        throw std::out_of_range("margin fault: threshold " + std::to_string(threshold) + " outside 0 to 3");
+    Fault f = stuck_at_fault(mem, addr, spare, bit, 0);
+    f.kind = kind;
+    f.threshold = threshold;
+    return f;
+}
+
+}  // namespace
+
+Fault margin_read_fault(const MacroModel& mem, uint32_t addr, bool spare, int bit, int threshold) {
+    return margin_fault(Fault::MarginRead, mem, addr, spare, bit, threshold);
+}
+
+Fault margin_write_fault(const MacroModel& mem, uint32_t addr, bool spare, int bit, int threshold) {
+    return margin_fault(Fault::MarginWrite, mem, addr, spare, bit, threshold);
 }

@@ -66,6 +66,15 @@ Topo default_topo(Shape s);
 //               word holding victim (prow, pcol), makes that victim bit read
 //               `value`; the stored victim is unchanged, and a write of the
 //               other value does nothing (register file only)
+//   MarginRead  a read of cell (prow, pcol) returns the complement of its
+//               value while the read level of the margin setting is at or
+//               above `threshold`; the stored value is unchanged
+//   MarginWrite a write of cell (prow, pcol) is lost, and the cell keeps its
+//               value, while the write level is at or above `threshold`
+//
+// The margin setting is the 4-bit value at the margin pins. Bits 1:0 are the
+// read level and bits 3:2 the write level, each from 0 (nominal) to 3 (most
+// stressed). The macro decodes the pins, so this meaning is the testbench's.
 struct Fault {
     enum Kind {
         StuckAt,
@@ -78,7 +87,9 @@ struct Fault {
         ColDecode,
         Retention,
         PortInteraction,
-        DeadWrite
+        DeadWrite,
+        MarginRead,
+        MarginWrite
     } kind = StuckAt;
     int prow = 0, pcol = 0;
     int prow2 = 0, pcol2 = 0;
@@ -89,6 +100,7 @@ struct Fault {
     int col = 0, col2 = 0;
     uint64_t hold_cycles = 0;
     int transition = -1;
+    int threshold = 0;
 };
 
 // ----------------------------------------------------------------------------
@@ -124,6 +136,12 @@ class MacroModel {
     void add_fault(const Fault& f);
     void clear_faults();
     const std::vector<Fault>& faults() const { return faults_; }
+
+    // margin pins of the next operations
+    void set_margin(int setting);
+    int margin() const { return margin_; }
+    int read_level() const { return margin_ & 3; }
+    int write_level() const { return (margin_ >> 2) & 3; }
 
     // pin operations
     void write(uint64_t cyc, uint32_t addr, bool spare, const Bits& data, const Bits& mask);
@@ -180,6 +198,7 @@ class MacroModel {
     Topo topo_;
     uint64_t seed_;
     int rows_, mux_;
+    int margin_ = 0;
 
     std::vector<uint8_t> cells_;
 
@@ -207,5 +226,12 @@ Fault stuck_pin_fault(const MacroModel& mem, uint32_t addr, int bit, int pin);
 // (word line) or same column at prow+1 or prow-1 (bit line).
 Fault port_interaction_fault(const MacroModel& mem, uint32_t victim_addr, int bit, bool bit_line,
                              bool aggressor_higher, int value);
+
+// Margin faults on macro bit `bit` of word `addr`, placed like
+// stuck_at_fault: `spare` selects the spare row of the address, and bit
+// DATA_W+k is spare column k. `threshold` is the level (0 to 3) from which
+// the fault acts.
+Fault margin_read_fault(const MacroModel& mem, uint32_t addr, bool spare, int bit, int threshold);
+Fault margin_write_fault(const MacroModel& mem, uint32_t addr, bool spare, int bit, int threshold);
 
 #endif

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "Vsmb_top.h"
+#include "march_util.h"
 #include "mem_model.h"
 #include "runner.h"
 #include "tb.h"
@@ -365,6 +366,354 @@ SMB_TEST(memmodel_instance_contents, CFG_BOTH) {
     std::sort(seeds.begin(), seeds.end());
     ctx.check(distinct && std::adjacent_find(seeds.begin(), seeds.end()) == seeds.end(),
               "instances share a content seed");
+}
+
+// ============================================================================
+// Margin faults
+// ============================================================================
+SMB_TEST(memmodel_margin_levels, CFG_BOTH) {
+    MacroModel m(Shape::A, default_topo(Shape::A), 90);
+    ctx.check(m.margin() == 0 && m.read_level() == 0 && m.write_level() == 0,
+              "nominal setting after construction");
+    m.set_margin(0x6);
+    ctx.check(m.read_level() == 2 && m.write_level() == 1, "setting 0x6: read level %d, write level %d",
+              m.read_level(), m.write_level());
+    m.set_margin(0xD);
+    ctx.check(m.read_level() == 1 && m.write_level() == 3, "setting 0xd: read level %d, write level %d",
+              m.read_level(), m.write_level());
+
+    // placement follows stuck_at_fault: main cell, spare row, spare column
+    const Fault main_cell = margin_read_fault(m, 9, false, 1, 2);
+    ctx.check(main_cell.kind == Fault::MarginRead && main_cell.threshold == 2 && main_cell.prow == 1 &&
+                  main_cell.pcol == 14,
+              "main cell at (%d,%d)", main_cell.prow, main_cell.pcol);
+    const Fault spare_row = margin_write_fault(m, 0x0A, true, 5, 1);
+    ctx.check(spare_row.kind == Fault::MarginWrite && spare_row.prow == 1025 && spare_row.pcol == 5 * 8 + 5,
+              "spare row cell at (%d,%d)", spare_row.prow, spare_row.pcol);
+    const Fault spare_col = margin_read_fault(m, 9, false, 73, 3);
+    ctx.check(spare_col.prow == 1 && spare_col.pcol == 590, "spare column cell at (%d,%d)", spare_col.prow,
+              spare_col.pcol);
+
+    int refused = 0;
+    auto expect_refused = [&](auto&& action) {
+        try {
+            action();
+        } catch (const std::exception&) {
+            ++refused;
+        }
+    };
+    expect_refused([&] { m.set_margin(16); });
+    expect_refused([&] { m.set_margin(-1); });
+    expect_refused([&] { margin_read_fault(m, 0, false, 74, 1); });
+    expect_refused([&] { margin_write_fault(m, 0, false, 0, 4); });
+    expect_refused([&] {
+        MacroModel rf(Shape::C, default_topo(Shape::C), 91);
+        margin_read_fault(rf, 0, true, 0, 1);
+    });
+    expect_refused([&] {
+        Fault f = main_cell;
+        f.threshold = -1;
+        m.add_fault(f);
+    });
+    ctx.check(refused == 6, "%d of 6 bad settings and faults refused", refused);
+    ctx.check(m.faults().empty(), "a refused fault was kept");
+}
+
+// A weak read flips the bit at every read level from the threshold up,
+// whatever the write level, and leaves the cell as it is.
+SMB_TEST(memmodel_margin_read, CFG_BOTH) {
+    std::mt19937_64 random(ctx.seed);
+    int cases = 0;
+    for (Shape shape : {Shape::A, Shape::B, Shape::C, Shape::D}) {
+        for (int threshold = 0; threshold < 4; ++threshold) {
+            MacroModel m(shape, default_topo(shape), 100 + cases);
+            const uint32_t words = uint32_t(m.rows()) * uint32_t(m.mux());
+            const uint32_t addr = uint32_t(random() % words);
+            const bool spare = m.spare_rows() > 0 && (random() & 1u);
+            const int bit = int(random() % uint64_t(m.macro_w()));
+            m.add_fault(margin_read_fault(m, addr, spare, bit, threshold));
+            Bits word;
+            for (int w = 0; w < Bits::kWords; ++w) word.w[w] = random();
+            word = word.masked(m.macro_w());
+            if (shape == Shape::D)
+                word = m.peek(addr, false);
+            else
+                m.write(1, addr, spare, word, m.full_mask());
+
+            bool right = true;
+            for (int setting = 0; setting < 16; ++setting) {
+                m.set_margin(setting);
+                Bits expect = word;
+                if ((setting & 3) >= threshold) expect.set(bit, !word.get(bit));
+                const Bits seen = m.read(uint64_t(2 + setting), addr, spare);
+                right &= seen == expect && m.peek(addr, spare) == word;
+            }
+            ctx.check(right, "shape %s threshold %d word 0x%x%s bit %d: wrong read at some setting",
+                      shape_name(shape), threshold, addr, spare ? " (spare row)" : "", bit);
+            ++cases;
+        }
+    }
+
+    // a weak spare row cell shows through a row repair
+    MacroModel a(Shape::A, default_topo(Shape::A), 120);
+    a.add_fault(margin_read_fault(a, 0x02, true, 10, 1));
+    a.set_repair(0, true, 77);
+    const uint32_t repaired = (77u << 3) | 2u;
+    a.write(1, repaired, false, Bits(), a.full_mask());
+    a.set_margin(0x0);
+    ctx.check(a.read(2, repaired, false) == Bits(), "repaired row reads clean at the nominal setting");
+    a.set_margin(0x1);
+    ctx.check(a.read(3, repaired, false) == word_with({10}), "repaired row misses the weak spare cell");
+
+    // a weak spare column cell shows on the data bit repaired onto it
+    MacroModel b(Shape::B, default_topo(Shape::B), 121);
+    b.add_fault(margin_read_fault(b, 33, false, 145, 2));
+    b.set_repair_col(1, true, 40);
+    b.write(1, 33, false, Bits(), b.full_mask());
+    b.set_margin(0x2);
+    const Bits weak = b.read(2, 33, false);
+    ctx.check(weak.get(40) && weak.get(145) && weak.popcount() == 2,
+              "repaired bit 40 and spare pin 145 read %s", weak.to_hex(146).c_str());
+    b.set_repair_col(1, false, 40);
+    const Bits own = b.read(3, 33, false);
+    ctx.check(own.get(40) == b.peek(33, false).get(40) && own.get(145),
+              "weak spare cell still on bit 40, or gone from pin 145, once the repair is removed");
+
+    // the register file read port is weak in a paired cycle too
+    MacroModel rf(Shape::C, default_topo(Shape::C), 122);
+    rf.add_fault(margin_read_fault(rf, 200, false, 77, 3));
+    rf.poke(200, false, Bits());
+    rf.set_margin(0x3);
+    ctx.check(rf.read_concurrent(1, 200, 17, Bits::ones(128), rf.full_mask()) == word_with({77}),
+              "concurrent read at read level 3");
+    rf.set_margin(0xE);
+    ctx.check(rf.read_concurrent(2, 200, 17, Bits::ones(128), rf.full_mask()) == Bits(),
+              "concurrent read at read level 2");
+}
+
+// A weak write is lost from the threshold up, whatever the read level, while
+// the other bits of the word are written.
+SMB_TEST(memmodel_margin_write, CFG_BOTH) {
+    std::mt19937_64 random(ctx.seed);
+    int cases = 0;
+    for (Shape shape : {Shape::A, Shape::B, Shape::C}) {
+        for (int threshold = 0; threshold < 4; ++threshold) {
+            for (int level = 0; level < 4; ++level) {
+                MacroModel m(shape, default_topo(shape), 200 + cases);
+                const uint32_t words = uint32_t(m.rows()) * uint32_t(m.mux());
+                const uint32_t addr = uint32_t(random() % words);
+                const bool spare = m.spare_rows() > 0 && (random() & 1u);
+                const int bit = int(random() % uint64_t(m.macro_w()));
+                m.add_fault(margin_write_fault(m, addr, spare, bit, threshold));
+                Bits old;
+                for (int w = 0; w < Bits::kWords; ++w) old.w[w] = random();
+                old = old.masked(m.macro_w());
+                m.poke(addr, spare, old);
+
+                const Bits fresh = ~old & m.full_mask();
+                m.set_margin((level << 2) | int(random() & 3u));
+                m.write(1, addr, spare, fresh, m.full_mask());
+                Bits expect = fresh;
+                if (level >= threshold) expect.set(bit, old.get(bit));
+                m.set_margin(int(random() & 3u));
+                const Bits seen = m.read(2, addr, spare);
+                ctx.check(seen == expect, "shape %s threshold %d write level %d bit %d: wrong bits %s",
+                          shape_name(shape), threshold, level, bit, (seen ^ expect).to_hex(m.macro_w()).c_str());
+                ++cases;
+            }
+        }
+    }
+
+    // a lost write is no transition, so it couples nothing
+    for (int level : {0, 3}) {
+        MacroModel m(Shape::A, default_topo(Shape::A), 240);
+        Fault coupling;
+        coupling.kind = Fault::CouplingIn;
+        coupling.prow = 3;
+        coupling.pcol = 1;   // address 0x19 bit 0
+        coupling.prow2 = 2;
+        coupling.pcol2 = 0;  // address 0x10 bit 0
+        coupling.value = 1;
+        m.add_fault(coupling);
+        m.add_fault(margin_write_fault(m, 0x10, false, 0, 2));
+        m.write(1, 0x10, false, Bits(), m.full_mask());
+        m.write(2, 0x19, false, Bits(), m.full_mask());
+        m.set_margin(level << 2);
+        m.write(3, 0x10, false, word_with({0}), m.full_mask());
+        m.set_margin(0);
+        const bool written = m.read(4, 0x10, false).get(0);
+        const bool victim = m.read(5, 0x19, false).get(0);
+        ctx.check(written == (level < 2) && victim == (level < 2), "write level %d: aggressor %d, victim %d",
+                  level, int(written), int(victim));
+    }
+
+    // coupling is no write, so it still reaches a victim whose writes are lost
+    MacroModel v(Shape::A, default_topo(Shape::A), 242);
+    Fault inversion;
+    inversion.kind = Fault::CouplingIn;
+    inversion.prow = 3;
+    inversion.pcol = 1;
+    inversion.prow2 = 2;
+    inversion.pcol2 = 0;
+    inversion.value = 1;
+    v.add_fault(inversion);
+    v.add_fault(margin_write_fault(v, 0x19, false, 0, 0));
+    v.poke(0x10, false, Bits());
+    v.poke(0x19, false, Bits());
+    v.write(1, 0x19, false, word_with({0}), v.full_mask());
+    ctx.check(!v.read(2, 0x19, false).get(0), "write to the weak victim kept");
+    v.write(3, 0x10, false, word_with({0}), v.full_mask());
+    ctx.check(v.read(4, 0x19, false).get(0), "rising aggressor did not invert the weak victim");
+
+    // a lost write does not restart the retention clock
+    MacroModel r(Shape::A, default_topo(Shape::A), 241);
+    Fault retention;
+    retention.kind = Fault::Retention;
+    retention.prow = 2;
+    retention.pcol = 0;
+    retention.value = 0;
+    retention.hold_cycles = 100;
+    r.add_fault(retention);
+    r.add_fault(margin_write_fault(r, 0x10, false, 0, 3));
+    r.write(10, 0x10, false, word_with({0}), r.full_mask());
+    r.set_margin(0xC);
+    r.write(90, 0x10, false, word_with({0}), r.full_mask());
+    ctx.check(!r.read(110, 0x10, false).get(0), "cell did not decay 100 cycles after its last kept write");
+}
+
+// ============================================================================
+// Margin pins in the harness
+// ============================================================================
+// A functional read takes the margin input of its request cycle to the pins
+// with it, and the model reads at that setting.
+SMB_TEST(memmodel_margin_pins, CFG_BOTH) {
+    const int inst = tb.first_of(Shape::A);
+    for (int i = 0; i < 2000 && !tb.repair_ready(); ++i) tb.tick();
+    if (!ctx.check(tb.repair_ready(), "repair_ready did not rise")) return;
+
+    MacroModel& m = tb.mem(inst);
+    const uint32_t addr = 0x123;
+    m.add_fault(margin_read_fault(m, addr, false, 3, 2));
+    m.poke(addr, false, Bits());
+    tb.clear_monitors();
+
+    Tb::FuncReq read;
+    read.rd = true;
+    read.raddr = addr;
+    read.waddr = addr;
+    int previous = tb.margin(inst);
+    size_t expected_changes = 0;
+    for (int setting : {0x0, 0x1, 0x2, 0x3, 0xC, 0x7, 0x0}) {
+        tb.set_func_margin(inst, setting);
+        tb.func_request(inst, read);
+        const uint64_t request = tb.cycle();
+        tb.tick(4);
+        const bool weak = (tb.dut().s_func_a_rdata[0] >> 3) & 1u;
+        ctx.check(weak == ((setting & 3) >= 2), "setting 0x%x: functional read data bit 3 is %d", setting,
+                  int(weak));
+
+        const std::vector<PinOp>& ops = tb.pin_ops(inst);
+        const bool op_seen = !ops.empty() && ops.back().cycle == request + 1 && !ops.back().we &&
+                             ops.back().addr == addr && ops.back().func && ops.back().margin == setting;
+        ctx.check(op_seen, "setting 0x%x: no functional read at the pins in cycle %llu with that margin",
+                  setting, (unsigned long long)(request + 1));
+        ctx.check(tb.margin(inst) == setting && m.margin() == setting && tb.func_margin(inst) == setting,
+                  "setting 0x%x: pins 0x%x, model 0x%x, input 0x%x", setting, tb.margin(inst), m.margin(),
+                  tb.func_margin(inst));
+        if (setting != previous) {
+            ++expected_changes;
+            const std::vector<MarginChange>& changes = tb.margin_changes(inst);
+            const bool recorded =
+                !changes.empty() && changes.back().cycle == request + 1 && changes.back().value == setting;
+            ctx.check(recorded, "setting 0x%x: change not recorded in cycle %llu", setting,
+                      (unsigned long long)(request + 1));
+        }
+        previous = setting;
+    }
+    ctx.check(tb.margin_changes(inst).size() == expected_changes, "%zu margin changes recorded, %zu expected",
+              tb.margin_changes(inst).size(), expected_changes);
+    ctx.check(tb.func_mismatches() == 0 && tb.errors().empty(), "harness errors: %s",
+              tb.errors().empty() ? "none" : tb.errors()[0].c_str());
+}
+
+// Random functional margins from the first reset on, through the boot load
+// and with functional traffic: the pins follow the input one cycle later,
+// and the monitor, the change list and the operations agree.
+SMB_TEST(memmodel_margin_random_pins, CFG_BOTH) {
+    const uint64_t everyone = (tb.num_inst() >= 64) ? ~0ull : (1ull << tb.num_inst()) - 1;
+    tb.func_margin_random(everyone);
+    tb.func_traffic(everyone, 0.3);
+    tb.clear_monitors();
+
+    struct Seen {
+        bool known = false;
+        int last = 0;
+        std::vector<MarginChange> changes;
+        std::vector<std::pair<uint64_t, int>> ops;
+    };
+    std::vector<Seen> seen(tb.num_inst());
+    tb.set_margin_monitor([&](int inst, uint64_t cycle, bool op, int margin) {
+        Seen& s = seen[inst];
+        if (s.known && margin != s.last) s.changes.push_back({cycle, margin});
+        if (op) s.ops.push_back({cycle, margin});
+        s.known = true;
+        s.last = margin;
+    });
+    const uint64_t first = tb.cycle();
+    for (int i = 0; i < 3000 && !tb.repair_ready(); ++i) tb.tick();
+    tb.tick(300);
+    const uint64_t cycles = tb.cycle() - first;
+    tb.set_margin_monitor(nullptr);
+    tb.func_margin_random(0);
+    tb.func_traffic(0, 0.0);
+
+    for (int inst = 0; inst < tb.num_inst(); ++inst) {
+        const std::vector<MarginChange>& changes = tb.margin_changes(inst);
+        bool same = changes.size() == seen[inst].changes.size();
+        for (size_t k = 0; same && k < changes.size(); ++k)
+            same = changes[k].cycle == seen[inst].changes[k].cycle &&
+                   changes[k].value == seen[inst].changes[k].value;
+        ctx.check(same, "instance %d: %zu changes recorded, %zu seen by the monitor", inst, changes.size(),
+                  seen[inst].changes.size());
+        ctx.check(changes.size() > cycles / 2, "instance %d: only %zu margin changes in %llu random cycles",
+                  inst, changes.size(), (unsigned long long)cycles);
+
+        // every operation at the pins, test or functional, carries the pins of its cycle
+        std::vector<std::pair<uint64_t, int>> recorded;
+        for (const PinOp& op : tb.pin_ops(inst))
+            if (recorded.empty() || recorded.back().first != op.cycle)
+                recorded.push_back({op.cycle, op.margin});
+        ctx.check(recorded == seen[inst].ops && !recorded.empty(),
+                  "instance %d: %zu op cycles recorded, %zu seen by the monitor", inst, recorded.size(),
+                  seen[inst].ops.size());
+        ctx.check(tb.mem(inst).margin() == tb.margin(inst), "instance %d: model at 0x%x, pins 0x%x", inst,
+                  tb.mem(inst).margin(), tb.margin(inst));
+    }
+    ctx.check(tb.func_mismatches() == 0 && tb.errors().empty(), "harness errors: %s",
+              tb.errors().empty() ? "none" : tb.errors()[0].c_str());
+}
+
+// A group with MARGIN zero leaves the margin pins on the functional path in
+// test, so random margins change nothing of a March C+ run.
+SMB_TEST(memmodel_margin_zero_group_run, CFG_REDUCED) {
+    std::vector<int> everyone;
+    for (int inst = 0; inst < tb.num_inst(); ++inst) everyone.push_back(inst);
+    tb.func_margin_random((1ull << tb.num_inst()) - 1);
+
+    MarchRun run;
+    run.plan = march_group(1, 3, everyone, 3);
+    if (!march_run(tb, ctx, run)) return;
+    march_check(tb, ctx, run);
+    tb.func_margin_random(0);
+
+    for (int inst : everyone) {
+        bool moved = false;
+        for (const MarginChange& change : tb.margin_changes(inst))
+            moved |= change.cycle > run.s && change.cycle < run.end_cycle;
+        ctx.check(moved, "instance %d: margin pins never changed during the run", inst);
+    }
+    ctx.check(tb.func_mismatches() == 0 && tb.errors().empty(), "harness errors: %s",
+              tb.errors().empty() ? "none" : tb.errors()[0].c_str());
 }
 
 // ============================================================================
