@@ -111,7 +111,8 @@ std::string hex(uint64_t v) {
 // ============================================================================
 // Construction
 // ============================================================================
-Tb::Tb(const TbOptions& options) : options_(options), rng_(mix_seed(options.seed, 0xA5)) {
+Tb::Tb(const TbOptions& options)
+    : options_(options), rng_(mix_seed(options.seed, 0xA5)), margin_rng_(mix_seed(options.seed, 0x3C)) {
     // random initial state of every variable, as --x-initial unique expects
     context_ = std::make_unique<VerilatedContext>();
     context_->randReset(2);
@@ -150,6 +151,7 @@ Tb::Tb(const TbOptions& options) : options_(options), rng_(mix_seed(options.seed
         }
     }
     out_.dyn_fail.assign(NUM_INST, false);
+    shadow_group_cfg_.assign(16, 0);
     shadow_inst_cfg_.assign(NUM_INST, 0);
 
     bitmap_ = std::make_shared<BitmapSink>([this](const std::string& message) { error(message); });
@@ -269,6 +271,7 @@ void Tb::clear_monitors() {
         inst.dyn_fail_cycles.clear();
         inst.active_edges.clear();
         inst.restored_cycles.clear();
+        inst.margin_changes.clear();
     }
     done_rise_ = 0;
 }
@@ -336,6 +339,8 @@ void Tb::drive_func(Inst& inst, int index) {
     const ShapeGeom& g = shape_geom(inst.shape);
     const FuncReq& r = inst.req;
     int n = inst.local;
+    inst.prev_margin_driven = inst.margin_driven;
+    inst.margin_driven = inst.margin_random ? int(margin_rng_() & 15u) : inst.margin_setting;
     auto sram = [&](auto& ce, auto& we, auto& wmask, auto& addr, auto& wdata) {
         port_set_bit(ce, n, r.wr || r.rd);
         port_set_bit(we, n, r.wr);
@@ -348,11 +353,13 @@ void Tb::drive_func(Inst& inst, int index) {
             sram(top_->s_func_a_ce, top_->s_func_a_we, top_->s_func_a_wmask, top_->s_func_a_addr,
                  top_->s_func_a_wdata);
             port_set_bits(top_->m_mem_a_rdata, n * g.macro_w, g.macro_w, inst.rdata);
+            port_set_field(top_->s_func_a_margin, n * 4, 4, uint64_t(inst.margin_driven));
             break;
         case Shape::B:
             sram(top_->s_func_b_ce, top_->s_func_b_we, top_->s_func_b_wmask, top_->s_func_b_addr,
                  top_->s_func_b_wdata);
             port_set_bits(top_->m_mem_b_rdata, n * g.macro_w, g.macro_w, inst.rdata);
+            port_set_field(top_->s_func_b_margin, n * 4, 4, uint64_t(inst.margin_driven));
             break;
         case Shape::C:
             port_set_bit(top_->s_func_c_wen, n, r.wr);
@@ -362,13 +369,34 @@ void Tb::drive_func(Inst& inst, int index) {
             port_set_bit(top_->s_func_c_ren, n, r.rd);
             port_set_field(top_->s_func_c_raddr, n * g.addr_w, g.addr_w, r.raddr);
             port_set_bits(top_->m_mem_c_rdata, n * g.macro_w, g.macro_w, inst.rdata);
+            port_set_field(top_->s_func_c_margin, n * 4, 4, uint64_t(inst.margin_driven));
             break;
         default:
             port_set_bit(top_->s_func_d_ce, n, r.rd);
             port_set_field(top_->s_func_d_addr, n * g.addr_w, g.addr_w, r.raddr);
             port_set_bits(top_->m_mem_d_rdata, n * g.macro_w, g.macro_w, inst.rdata);
+            port_set_field(top_->s_func_d_margin, n * 4, 4, uint64_t(inst.margin_driven));
             break;
     }
+}
+
+// ============================================================================
+// Margin pins
+// ============================================================================
+void Tb::set_func_margin(int inst, int setting) {
+    if (setting < 0 || setting > 15)
+        throw std::out_of_range("set_func_margin: setting " + std::to_string(setting) + " is not 4 bits");
+    inst_.at(inst).margin_setting = setting;
+}
+
+void Tb::func_margin_random(uint64_t inst_mask) {
+    for (int i = 0; i < NUM_INST; ++i) inst_[i].margin_random = (inst_mask >> i) & 1u;
+}
+
+bool Tb::margin_member(int inst) const {
+    if (!((test_candidates() >> inst) & 1u)) return false;
+    int group = (shadow_inst_cfg_[inst] >> 4) & 15;
+    return ((shadow_group_cfg_[group] >> reg::GCFG_MARGIN_LO) & 15u) != 0;
 }
 
 // ============================================================================
@@ -503,6 +531,8 @@ void Tb::snoop_write(uint16_t addr, uint32_t data, uint8_t strb) {
     auto merge = [&](uint32_t& value) { value = (value & ~lanes) | (data & lanes); };
     uint16_t word = addr & 0xFFFC;
     if (word == reg::GROUP_ENABLE) merge(shadow_group_enable_);
+    for (int g = 0; g < int(shadow_group_cfg_.size()); ++g)
+        if (word == reg::group_cfg(g)) merge(shadow_group_cfg_[g]);
     if (word == reg::RA_CMD && (strb & 1u) && (data & reg::RA_CMD_CLEAR))
         for (Inst& inst : inst_) inst.ecc_table.clear();
     for (int i = 0; i < NUM_INST; ++i)
@@ -606,12 +636,14 @@ void Tb::sample_outputs() {
         sample_test_active(inst_[i], i);
         sample_pins(inst_[i], i);
         check_func_path(inst_[i], i);
+        check_margin_path(inst_[i], i);
     }
     levels_armed_ = checks_armed_;
 
     // a reset edge returns every register, and so the configuration, to zero
     if (internal_reset_low(cycle_)) {
         shadow_group_enable_ = 0;
+        for (uint32_t& cfg : shadow_group_cfg_) cfg = 0;
         for (uint32_t& cfg : shadow_inst_cfg_) cfg = 0;
         invoke_in_flight_ = false;
         ra_dirty_ = 0;
@@ -690,6 +722,12 @@ void Tb::sample_pins(Inst& inst, int index) {
             p.raddr = uint32_t(port_field(top_->m_mem_d_addr, n * g.addr_w, g.addr_w));
             break;
     }
+    switch (inst.shape) {
+        case Shape::A: p.margin = int(port_field(top_->m_mem_a_margin, n * 4, 4)); break;
+        case Shape::B: p.margin = int(port_field(top_->m_mem_b_margin, n * 4, 4)); break;
+        case Shape::C: p.margin = int(port_field(top_->m_mem_c_margin, n * 4, 4)); break;
+        default: p.margin = int(port_field(top_->m_mem_d_margin, n * 4, 4)); break;
+    }
     inst.pins = p;
 }
 
@@ -712,14 +750,16 @@ void Tb::check_func_path(Inst& inst, int index) {
     // record the operations at the pins
     if (checks_armed_) {
         if (p.rd) {
-            PinOp op{cycle_, false, p.spare, p.raddr, read_matches(), Bits(), Bits()};
+            PinOp op{cycle_, false, p.spare, p.raddr, read_matches(), Bits(), Bits(), p.margin};
             if (single_port) {
                 op.wdata = p.wdata;
                 op.wmask = p.wmask;
             }
             inst.ops.push_back(op);
         }
-        if (p.wr) inst.ops.push_back(PinOp{cycle_, true, p.spare, p.waddr, write_matches(), p.wdata, p.wmask});
+        if (p.wr)
+            inst.ops.push_back(
+                PinOp{cycle_, true, p.spare, p.waddr, write_matches(), p.wdata, p.wmask, p.margin});
     }
 
     bool idle = !p.wr && !p.rd;
@@ -779,6 +819,32 @@ void Tb::check_func_path(Inst& inst, int index) {
     inst.prev_repair_ready = out_.repair_ready;
 }
 
+// A collar that does not own its margin pins passes the functional margin
+// input through its macro input register, in reset, before repair_ready and
+// in scan mode too. Only a member of a sweep group can own them, and never
+// before the second cycle of mbist_test_active or after the collar takes
+// functional requests again, so its pins are checked only in a cycle that
+// follows one with mbist_test_active low.
+void Tb::check_margin_path(Inst& inst, int index) {
+    const PinSample& p = inst.pins;
+    if (!checks_armed_) return;
+
+    if (!inst.margin_seen || p.margin != inst.margin_changes_base) {
+        if (inst.margin_seen) inst.margin_changes.push_back({cycle_, p.margin});
+        inst.margin_changes_base = p.margin;
+        inst.margin_seen = true;
+    }
+    if (margin_monitor_) margin_monitor_(index, cycle_, p.wr || p.rd, p.margin);
+
+    if (cycle_ < 1 || !levels_armed_) return;
+    bool owned_possible = margin_member(index) && inst.prev_active && !internal_reset_low(cycle_ - 1);
+    if (owned_possible || p.margin == inst.prev_margin_driven) return;
+    ++func_mismatches_;
+    if (func_mismatches_ <= 5)
+        error("instance " + std::to_string(index) + " functional path: margin pins " + hex(uint64_t(p.margin)) +
+              ", functional margin of the previous cycle " + hex(uint64_t(inst.prev_margin_driven)));
+}
+
 // The macro acts at the edge that ends the cycle of its pin values. A
 // register file read and write in one cycle go through read_concurrent, read
 // first, so a port-interaction fault sees the write of the same cycle.
@@ -788,6 +854,7 @@ void Tb::apply_macro_ops() {
     for (Inst& inst : inst_) {
         const PinSample& p = inst.pins;
         int width = inst.model->macro_w();
+        inst.model->set_margin(p.margin);
         if (p.rd && p.wr && inst.shape == Shape::C)
             inst.rdata =
                 inst.model->read_concurrent(pin_cycle, p.raddr, p.waddr, p.wdata, p.wmask.masked(width))

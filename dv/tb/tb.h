@@ -62,6 +62,7 @@ constexpr uint16_t LOG_BASE      = 0x800;
 constexpr uint16_t REPAIR_BASE   = 0xA00;
 constexpr uint16_t ROM_BASE      = 0xC00;
 constexpr uint16_t ECC_BASE      = 0x500;
+constexpr uint16_t MARGIN_GAP    = 0x420;
 constexpr uint16_t RA_CMD        = REPAIR_BASE + 0x00;
 
 constexpr uint16_t group_cfg(int g) { return uint16_t(0x040 + 4 * g); }
@@ -73,6 +74,8 @@ constexpr uint16_t bg_list(int c) { return uint16_t(ctrl_base(c) + 0x8); }
 constexpr uint16_t ctrl_status(int c) { return uint16_t(ctrl_base(c) + 0xC); }
 constexpr uint16_t topo(int s) { return uint16_t(0x400 + 4 * s); }
 constexpr uint16_t ucode(int c, int k) { return uint16_t(0x1000 + 0x100 * c + 4 * k); }
+constexpr uint16_t margin(int s) { return uint16_t(0x410 + 4 * s); }
+constexpr uint16_t margin_fail(int w) { return uint16_t(0x300 + 4 * w); }
 
 // ECC block, four registers per instance of shape A or B
 constexpr uint16_t ecc_count(int i) { return uint16_t(ECC_BASE + 16 * i + 0x0); }
@@ -103,6 +106,8 @@ constexpr uint32_t ST_SPARE_FAIL     = 1u << 8;
 constexpr uint32_t GCFG_TRANSPARENT = 1u << 8;
 constexpr uint32_t GCFG_ECC         = 1u << 9;
 constexpr uint32_t GCFG_ECC_CORRECT = 1u << 10;
+constexpr int      GCFG_MARGIN_LO   = 12;
+constexpr uint32_t gcfg_margin(uint32_t mask) { return (mask & 15u) << GCFG_MARGIN_LO; }
 
 // RA_CMD
 constexpr uint32_t RA_CMD_CLEAR = 1u << 0;
@@ -156,6 +161,7 @@ struct TbOptions {
 // data bits of wmask and wdata. A test read that meets a functional read of
 // the same word in the previous cycle is marked functional as well, so tests
 // that count test operations keep functional traffic off those instances.
+// margin is the value of the margin pins in the cycle of the operation.
 struct PinOp {
     uint64_t cycle;
     bool we;
@@ -164,6 +170,13 @@ struct PinOp {
     bool func;
     Bits wdata;
     Bits wmask;
+    int margin = 0;
+};
+
+// a new value of the margin pins, first seen in `cycle`
+struct MarginChange {
+    uint64_t cycle;
+    int value;
 };
 
 class Vsmb_top;
@@ -247,6 +260,23 @@ class Tb {
     uint64_t done_rise_cycle() const { return done_rise_; }
     void clear_monitors();
 
+    // Margin pins. The functional margin input of each instance is 0 unless
+    // set, and the instances of func_margin_random() get a new random value
+    // every cycle (a mask of 0 stops it). Every model takes the margin pins
+    // of the cycle of its operations. margin_changes() lists the changes of
+    // the pins since clear_monitors(), not the value of the first cycle.
+    void set_func_margin(int inst, int setting);
+    void func_margin_random(uint64_t inst_mask);
+    int func_margin(int inst) const { return inst_[inst].margin_driven; }
+    int margin(int inst) const { return inst_[inst].pins.margin; }
+    const std::vector<MarginChange>& margin_changes(int inst) const { return inst_[inst].margin_changes; }
+    // called every checked cycle for every instance with the margin pins and
+    // whether an operation of either port is at the pins
+    using MarginMonitor = std::function<void(int inst, uint64_t cycle, bool op, int margin)>;
+    void set_margin_monitor(MarginMonitor monitor) { margin_monitor_ = std::move(monitor); }
+    // the instance is in an enabled group with MARGIN nonzero, as written over APB
+    bool margin_member(int inst) const;
+
     // functional traffic and the functional path check
     void func_traffic(uint64_t inst_mask, double p);
     uint64_t func_mismatches() const { return func_mismatches_; }
@@ -317,6 +347,7 @@ class Tb {
         bool wr = false, rd = false, spare = false;
         uint32_t waddr = 0, raddr = 0;
         Bits wmask, wdata;
+        int margin = 0;
     };
 
     struct Inst {
@@ -335,6 +366,12 @@ class Tb {
         Bits rdata;
         PinSample pins;
         EccTable ecc_table;
+        int margin_setting = 0;
+        bool margin_random = false;
+        int margin_driven = 0, prev_margin_driven = 0;
+        bool margin_seen = false;
+        int margin_changes_base = 0;
+        std::vector<MarginChange> margin_changes;
     };
 
     void drive_inputs();
@@ -343,6 +380,7 @@ class Tb {
     void sample_pins(Inst& inst, int index);
     void sample_test_active(Inst& inst, int index);
     void check_func_path(Inst& inst, int index);
+    void check_margin_path(Inst& inst, int index);
     void apply_macro_ops();
     void apb_drive();
     void apb_sample();
@@ -358,6 +396,8 @@ class Tb {
     std::unique_ptr<VerilatedFstC> trace_;
 #endif
     std::mt19937_64 rng_;
+    // own stream, so random margins leave the rest of the stimulus as it was
+    std::mt19937_64 margin_rng_;
     std::function<void()> clock_owner_;
 
     uint64_t cycle_ = 0;
@@ -382,11 +422,14 @@ class Tb {
 
     // configuration shadow from completed APB writes
     uint32_t shadow_group_enable_ = 0;
+    std::vector<uint32_t> shadow_group_cfg_;
     std::vector<uint32_t> shadow_inst_cfg_;
     uint64_t invoke_start_cycle_ = 0;
     bool invoke_seen_ = false;
     bool invoke_in_flight_ = false;
     uint64_t pending_request_mask_ = 0;
+
+    MarginMonitor margin_monitor_;
 
     std::vector<std::shared_ptr<PinAgent>> agents_;
     std::shared_ptr<BitmapSink> bitmap_;
