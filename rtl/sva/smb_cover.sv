@@ -8,7 +8,10 @@ module smb_cover #(
     parameter                       NUM_CTRL = `SMB_NUM_CTRL,
     parameter [`SMB_NUM_SHAPES-1:0] LANES    = {`SMB_NUM_SHAPES{1'b1}},
     parameter                       NAB      = `SMB_FULL_NUM_A + `SMB_FULL_NUM_B,
-    parameter                       NUM_A    = `SMB_FULL_NUM_A
+    parameter                       NUM_A    = `SMB_FULL_NUM_A,
+    parameter                       NUM_B    = `SMB_FULL_NUM_B,
+    parameter                       NUM_C    = `SMB_FULL_NUM_C,
+    parameter                       NUM_D    = `SMB_FULL_NUM_D
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -207,6 +210,96 @@ module smb_cover #(
 `undef SMB_ECC_PROBE
 
   // ==========================================================================
+  // Timing-margin sweep
+  // ==========================================================================
+  // Each collar's gap is rebuilt from its ports: an owned change of the
+  // margin pins and the MARGIN_GAP-1 cycles after it.
+  localparam NUM_INST = NUM_A + NUM_B + NUM_C + NUM_D;
+  localparam ND_SLOTS = (NUM_D > 0) ? NUM_D : 1;
+  localparam CTRL_SLOTS = 1 << `SMB_CTRL_W;
+
+  logic [CTRL_SLOTS-1:0] ctrl_abort;
+  logic [CTRL_SLOTS-1:0] ctrl_held;
+  logic [  NUM_CTRL-1:0] sweep_steps_1;
+  logic [  NUM_CTRL-1:0] sweep_steps_2;
+  logic [  NUM_CTRL-1:0] sweep_steps_3;
+  logic [  NUM_CTRL-1:0] sweep_steps_4;
+  logic [  NUM_INST-1:0] gap_abort;
+  logic [  NUM_INST-1:0] gap_held;
+  logic [  ND_SLOTS-1:0] rom_step_mismatch;
+
+  for (genvar c = 0; c < CTRL_SLOTS; c++) begin : g_sweep_probe
+    if (c < NUM_CTRL) begin : g_built
+      wire [`SMB_MARGIN_STEPS-1:0] mask = g_ctrl[c].u_controller.start_margin;
+      wire                         start = g_ctrl[c].u_controller.start;
+
+      assign ctrl_abort[c]    = g_ctrl[c].u_controller.abort;
+      assign ctrl_held[c]     = g_ctrl[c].u_controller.hold_pin | g_ctrl[c].u_controller.sw_hold;
+      assign sweep_steps_1[c] = start && $countones(mask) == 1;
+      assign sweep_steps_2[c] = start && $countones(mask) == 2;
+      assign sweep_steps_3[c] = start && $countones(mask) == 3;
+      assign sweep_steps_4[c] = start && $countones(mask) == 4;
+    end else begin : g_absent
+      assign ctrl_abort[c] = 1'b0;
+      assign ctrl_held[c]  = 1'b0;
+    end
+  end
+
+`define SMB_GAP_PROBE(collar) \
+      assign owned = collar.mgn_busy; \
+      assign pins  = collar.m_mem_margin; \
+      assign gap   = collar.cfg_margin_gap; \
+      assign ctrl  = collar.ctrl_sel;
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_gap_probe
+    wire                      owned;
+    wire [ `SMB_MARGIN_W-1:0] pins;
+    wire [`SMB_MGN_GAP_W-1:0] gap;
+    wire [   `SMB_CTRL_W-1:0] ctrl;
+    wire                      change;
+    wire                      in_gap;
+    reg  [ `SMB_MARGIN_W-1:0] pins_prev_reg;
+    reg  [`SMB_MGN_GAP_W-1:0] gap_left_reg;
+
+    if (i < NUM_A) begin : g_a
+      `SMB_GAP_PROBE(g_collar_a[i].u_collar)
+    end else if (i < NUM_A + NUM_B) begin : g_b
+      `SMB_GAP_PROBE(g_collar_b[i-NUM_A].u_collar)
+    end else if (i < NUM_A + NUM_B + NUM_C) begin : g_c
+      `SMB_GAP_PROBE(g_collar_c[i-NUM_A-NUM_B].u_collar)
+    end else begin : g_d
+      `SMB_GAP_PROBE(g_shape_d.g_collar_d[i-NUM_A-NUM_B-NUM_C].u_collar)
+    end
+
+    always @(posedge clk) begin
+      pins_prev_reg <= pins;
+      if (!rst_n) begin
+        gap_left_reg <= {`SMB_MGN_GAP_W{1'b0}};
+      end else if (change) begin
+        gap_left_reg <= gap - 1'b1;
+      end else if (gap_left_reg != {`SMB_MGN_GAP_W{1'b0}}) begin
+        gap_left_reg <= gap_left_reg - 1'b1;
+      end
+    end
+
+    assign change       = owned && pins != pins_prev_reg;
+    assign in_gap       = change || gap_left_reg != {`SMB_MGN_GAP_W{1'b0}};
+    assign gap_abort[i] = in_gap && ctrl_abort[ctrl];
+    assign gap_held[i]  = in_gap && ctrl_held[ctrl];
+  end
+
+`undef SMB_GAP_PROBE
+
+  if (NUM_D > 0) begin : g_rom_probe
+    for (genvar i = 0; i < NUM_D; i++) begin : g_rom
+      assign rom_step_mismatch[i] = g_shape_d.g_collar_d[i].u_misr.dyn_fail &
+          g_shape_d.g_collar_d[i].u_misr.sweep;
+    end
+  end else begin : g_no_rom_probe
+    assign rom_step_mismatch = 1'b0;
+  end
+
+  // ==========================================================================
   // Slice results
   // ==========================================================================
   reg ra_unrepairable;
@@ -309,6 +402,30 @@ module smb_cover #(
 
   c_ecc_block_read :
   cover property (@(posedge clk) rst_n && ecc_blk_read);
+
+  // ==========================================================================
+  // Timing-margin sweep
+  // ==========================================================================
+  c_margin_steps_1 :
+  cover property (@(posedge clk) rst_n && |sweep_steps_1);
+
+  c_margin_steps_2 :
+  cover property (@(posedge clk) rst_n && |sweep_steps_2);
+
+  c_margin_steps_3 :
+  cover property (@(posedge clk) rst_n && |sweep_steps_3);
+
+  c_margin_steps_4 :
+  cover property (@(posedge clk) rst_n && |sweep_steps_4);
+
+  c_margin_abort_in_gap :
+  cover property (@(posedge clk) rst_n && |gap_abort);
+
+  c_margin_hold_in_gap :
+  cover property (@(posedge clk) rst_n && |gap_held);
+
+  c_margin_rom_step_mismatch :
+  cover property (@(posedge clk) rst_n && |rom_step_mismatch);
 
   // ==========================================================================
   // Scheduling and run control
@@ -466,7 +583,10 @@ bind smb_top smb_cover #(
     .NUM_CTRL(NUM_CTRL),
     .LANES   (LANES),
     .NAB     (NAB),
-    .NUM_A   (NUM_A)
+    .NUM_A   (NUM_A),
+    .NUM_B   (NUM_B),
+    .NUM_C   (NUM_C),
+    .NUM_D   (NUM_D)
 ) u_cover (
     .clk              (clk),
     .rst_n            (rst_n_sync),

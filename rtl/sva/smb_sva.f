@@ -14,3 +14,4 @@ rtl/sva/smb_two_port_checker.sv
 rtl/sva/smb_lane_ecc_checker.sv
 rtl/sva/smb_link_checker.sv
 rtl/sva/smb_lock_checker.sv
+rtl/sva/smb_margin_checker.sv
