@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <iterator>
 #include <map>
 
 // ============================================================================
@@ -21,7 +22,7 @@ RecordBeats record_beats(const LogRecord& record) {
              (static_cast<uint64_t>(record.addr & 0x1FFF) << 21) |
              (record.bits.field(0, 30) << 34);
   beats[1] = record.bits.field(30, 64);
-  beats[2] = record.bits.field(94, 52);
+  beats[2] = record.bits.field(94, 52) | (static_cast<uint64_t>(record.step & 0x3) << 52);
   return beats;
 }
 
@@ -48,14 +49,16 @@ LogRecord decode_beats(const RecordBeats& beats) {
   record.bits.set_field(0, 30, beats[0] >> 34);
   record.bits.set_field(30, 64, beats[1]);
   record.bits.set_field(94, 52, beats[2] & ((1ull << 52) - 1));
+  record.step = static_cast<int>((beats[2] >> 52) & 0x3);
   return record;
 }
 
 std::string record_text(const LogRecord& record) {
-  char text[160];
-  std::snprintf(text, sizeof text, "inst %d ctrl %d pass %d bg %d instr %d op %d addr 0x%x bits ",
-                record.inst, record.ctrl, record.pass, record.bg, record.instr, record.op,
-                record.addr);
+  char text[176];
+  std::snprintf(text, sizeof text,
+                "inst %d ctrl %d step %d pass %d bg %d instr %d op %d addr 0x%x bits ",
+                record.inst, record.ctrl, record.step, record.pass, record.bg, record.instr,
+                record.op, record.addr);
   return text + record.bits.to_hex(146);
 }
 
@@ -83,7 +86,18 @@ bool place_fails(int inst, int ctrl, Shape shape, const LaneResult& lane,
   }
 
   for (const ModelFail& fail : lane.fails) {
+    // the ROM has no comparator, so its fails are signature compares
     auto found = index_of.find(fail.offset);
+    uint64_t distance = 0;
+    if (shape == Shape::D) {
+      found = index_of.lower_bound(fail.offset);
+      if (found == index_of.begin()) {
+        found = index_of.end();
+      } else {
+        found = std::prev(found);
+        distance = fail.offset - found->first;
+      }
+    }
     if (found == index_of.end() || found->second >= op_cycles.size()) {
       if (why)
         *why = "inst " + std::to_string(inst) + ": failing read at model offset " +
@@ -98,18 +112,21 @@ bool place_fails(int inst, int ctrl, Shape shape, const LaneResult& lane,
     record.instr = fail.instr;
     record.op = fail.op;
     record.addr = fail.addr;
+    record.step = fail.step;
     record.bits = fail.failing_bits;
-    record.read_cycle = op_cycles[found->second];
+    record.read_cycle = op_cycles[found->second] + distance;
     record.cycle = record.read_cycle + kFailDelay;
     out.push_back(record);
   }
   return true;
 }
 
-LogRecord signature_record(int inst, int ctrl, uint64_t sig, uint64_t exp_sig, uint64_t end_cycle) {
+LogRecord signature_record(int inst, int ctrl, uint64_t sig, uint64_t exp_sig, uint64_t end_cycle,
+                           int step) {
   LogRecord record;
   record.inst = inst;
   record.ctrl = ctrl;
+  record.step = step;
   record.pass = 1;
   record.bg = 0;
   record.instr = kSigInstr;

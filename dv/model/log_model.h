@@ -40,6 +40,7 @@ struct LogRecord {
   int      instr = 0;
   int      op    = 0;
   uint32_t addr  = 0;
+  int      step  = 0;               // margin step, beat 2 bits 53:52
   Bits     bits;                    // compare difference, or SIG ^ EXP_SIG
   uint64_t read_cycle = 0;          // read at the pins, or end cycle e + 1 for a signature
   uint64_t cycle = 0;               // dyn_fail pulse, the cycle it meets the fail tree
@@ -60,12 +61,15 @@ std::string beats_text(const RecordBeats& beats);
 // ----------------------------------------------------------------------------
 // The k-th visible operation of the lane is the k-th test operation at the
 // pins, so op_cycles[k] is its pin cycle. Returns false, with the reason in
-// why, when a failing read has no pin cycle.
+// why, when a failing read has no pin cycle. A signature fail of a ROM sweep
+// keeps its model distance to the last read before it.
 bool place_fails(int inst, int ctrl, Shape shape, const LaneResult& lane,
                  const std::vector<uint64_t>& op_cycles, std::vector<LogRecord>& out,
                  std::string* why);
 
-LogRecord signature_record(int inst, int ctrl, uint64_t sig, uint64_t exp_sig, uint64_t end_cycle);
+// `end_cycle` is e of section 19, or the step's END x of section 25.7
+LogRecord signature_record(int inst, int ctrl, uint64_t sig, uint64_t exp_sig, uint64_t end_cycle,
+                           int step = 0);
 
 struct LogConfig {
   LogMode mode = LogMode::Count;

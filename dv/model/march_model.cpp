@@ -453,6 +453,16 @@ void check_cfg(const LaneCfg& cfg) {
       throw std::invalid_argument("background kind out of range");
   if (cfg.topo.row_bits < 1 || cfg.topo.row_bits > shape_full_row_bits(cfg.shape))
     throw std::invalid_argument("row bits out of range");
+  if (cfg.margin < 0 || cfg.margin > 0xF) throw std::invalid_argument("margin mask out of range");
+  if (cfg.margin && (cfg.margin_gap < kMarginGapMin || cfg.margin_gap > kMarginGapMax))
+    throw std::invalid_argument("margin gap out of range");
+  // GROUP_CFG refuses the pair
+  if (cfg.margin && cfg.transparent)
+    throw std::invalid_argument("a transparent group cannot sweep the margin");
+}
+
+uint64_t rom_misr_step(uint64_t misr, uint64_t data) {
+  return (misr << 1) ^ ((misr >> 63) ? 0x1Bull : 0ull) ^ data;
 }
 
 // ----------------------------------------------------------------------------
@@ -832,6 +842,12 @@ bool LaneResult::spare_fail() const {
   return false;
 }
 
+unsigned LaneResult::margin_fail() const {
+  unsigned bits = 0;
+  for (const ModelFail& fail : fails) bits |= 1u << fail.step;
+  return bits;
+}
+
 std::vector<uint64_t> LaneResult::dyn_offsets() const {
   std::vector<uint64_t> offsets;
   for (const ModelFail& fail : fails) offsets.push_back(fail.dyn_offset());
@@ -866,108 +882,162 @@ LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uin
   // nothing from the abort's edge on reaches the pins or the macro
   const uint64_t abort = cfg.abort_offset;
   uint64_t last_start = 0;
+  const bool sweep = cfg.margin != 0;
+  const std::vector<int> sweep_steps = margin_steps(cfg.margin);
 
-  for (const PassGeom& pass : lane_passes(cfg.shape, cfg.topo)) {
-    const int pass_index = pass.spare ? 0 : 1;
-    auto visit = [&](const PassGeom& geom, int pc, InstrKind kind, const Instr& instr, int bg,
-                     uint32_t lfsr, uint64_t first, uint64_t cost) {
-      ModelStep step;
-      step.start = freeze.pin_cycle(first);
-      step.pass = pass_index;
-      step.bg = bg;
-      step.instr = pc;
-      step.kind = kind;
-      last_start = step.start;
-      if (kind != InstrKind::Element) {
-        step.cost = freeze.pin_cycle(first + cost) - step.start;
+  for (size_t ordinal = 0; ordinal < sweep_steps.size(); ++ordinal) {
+    MarginSpan span;
+    span.step = sweep_steps[ordinal];
+    span.setting = sweep ? margin_setting(cfg.margin_table, span.step) : -1;
+    span.start = freeze.pin_of(time);
+    // a step that the abort never lets start leaves the pins alone
+    const bool started = span.start < abort;
+    if (sweep && mem && started) mem->set_margin(span.setting);
+    uint64_t misr = 0;
+    // index into result.steps of the step's main-pass END, when it was kept
+    size_t end_index = SIZE_MAX;
+
+    for (const PassGeom& pass : lane_passes(cfg.shape, cfg.topo)) {
+      const int pass_index = pass.spare ? 0 : 1;
+      auto visit = [&](const PassGeom& geom, int pc, InstrKind kind, const Instr& instr, int bg,
+                       uint32_t lfsr, uint64_t first, uint64_t cost) {
+        ModelStep step;
+        step.start = freeze.pin_cycle(first);
+        step.pass = pass_index;
+        step.bg = bg;
+        step.instr = pc;
+        step.kind = kind;
+        step.step = span.step;
+        last_start = step.start;
+        if (kind != InstrKind::Element) {
+          step.cost = freeze.pin_cycle(first + cost) - step.start;
+          if (step.start < abort) {
+            if (kind == InstrKind::End && pass_index == 1) end_index = result.steps.size();
+            result.steps.push_back(step);
+          }
+          return;
+        }
+
+        const int kind_code = cfg.bg_kind[bg];
+        // section 8.3: only the register file lane issues concurrent reads
+        const bool concurrent = instr.conc && cfg.shape == Shape::C;
+
+        // compares a read (plain or concurrent) and records its fail
+        auto compare = [&](const ModelOp& op, const Bits& seen) {
+          Bits diff = (seen ^ op.data) & full_mask;
+          if (code_words && diff.any()) diff = standard_ecc_read(cfg, op, diff, result);
+          if (diff.popcount() == 0) return;
+          ModelFail fail;
+          fail.offset = op.offset;
+          fail.failing_bits = diff;
+          // a main read with data-bit and spare-bit mismatches is a main fail only
+          fail.spare_fail = geom.spare || (diff & data_mask).popcount() == 0;
+          fail.pass = op.pass;
+          fail.bg = op.bg;
+          fail.instr = op.instr;
+          fail.op = op.op;
+          fail.addr = op.addr;
+          fail.step = op.step;
+          result.fails.push_back(fail);
+        };
+
+        uint64_t unfrozen = first;
+        for (uint32_t k = 0; k < geom.words; ++k) {
+          const uint32_t index = instr.down ? geom.words - 1 - k : k;
+          const uint32_t addr = order_address(geom, instr.order, index);
+          const Bits background =
+              pin_word(cfg.shape, cfg.topo, geom, addr, kind_code, lfsr, false);
+
+          // the next word of the element's order, k + 1, with its own background
+          const bool has_next = concurrent && k + 1 < geom.words;
+          uint32_t next_addr = 0;
+          Bits next_expected;
+          if (has_next) {
+            const uint32_t next_index = instr.down ? geom.words - 2 - k : k + 1;
+            next_addr = order_address(geom, instr.order, next_index);
+            next_expected =
+                pin_word(cfg.shape, cfg.topo, geom, next_addr, kind_code, lfsr, instr.cpol);
+          }
+
+          for (int j = 0; j < instr.nops; ++j, ++unfrozen) {
+            ModelOp op;
+            op.offset = freeze.pin_cycle(unfrozen);
+            op.we = instr.write[j];
+            op.spare = geom.spare;
+            op.addr = addr;
+            op.data = instr.invert[j] ? (background ^ full_mask) : background;
+            if (code_words) op.data = ecc_encoded(op.data, code_words);
+            op.pass = pass_index;
+            op.bg = bg;
+            op.instr = pc;
+            op.op = j;
+            op.step = span.step;
+            if (op.offset >= abort) continue;
+
+            // the concurrent read shares the write's slot and is listed first
+            const bool paired = op.we && has_next;
+            ModelOp read_op;
+            if (paired) {
+              read_op = op;
+              read_op.we = false;
+              read_op.addr = next_addr;
+              read_op.data = next_expected;
+              read_op.concurrent = true;
+              result.ops.push_back(read_op);
+            }
+            result.ops.push_back(op);
+
+            if (!mem || !op_visible(cfg.shape, op)) continue;
+            const uint64_t cycle = cfg.base_cycle + op.offset;
+            if (op.we) {
+              // read port first, so the read sees the word before the write
+              if (paired)
+                compare(read_op,
+                        mem->read_concurrent(cycle, next_addr, addr, op.data, full_mask));
+              mem->write(cycle, addr, geom.spare, op.data, full_mask);
+            } else if (compares) {
+              compare(op, mem->read(cycle, addr, geom.spare));
+            } else {
+              misr = rom_misr_step(misr, mem->read(cycle, addr, geom.spare).w[0]);
+            }
+          }
+        }
+        step.cost = freeze.pin_cycle(unfrozen) - step.start;
         if (step.start < abort) result.steps.push_back(step);
-        return;
-      }
-
-      const int kind_code = cfg.bg_kind[bg];
-      // section 8.3: only the register file lane issues concurrent reads
-      const bool concurrent = instr.conc && cfg.shape == Shape::C;
-
-      // compares a read (plain or concurrent) and records its fail
-      auto compare = [&](const ModelOp& op, const Bits& seen) {
-        Bits diff = (seen ^ op.data) & full_mask;
-        if (code_words && diff.any()) diff = standard_ecc_read(cfg, op, diff, result);
-        if (diff.popcount() == 0) return;
-        ModelFail fail;
-        fail.offset = op.offset;
-        fail.failing_bits = diff;
-        // a main read with data-bit and spare-bit mismatches is a main fail only
-        fail.spare_fail = geom.spare || (diff & data_mask).popcount() == 0;
-        fail.pass = op.pass;
-        fail.bg = op.bg;
-        fail.instr = op.instr;
-        fail.op = op.op;
-        fail.addr = op.addr;
-        result.fails.push_back(fail);
       };
+      time += walker.walk(pass, time, visit);
+    }
 
-      uint64_t unfrozen = first;
-      for (uint32_t k = 0; k < geom.words; ++k) {
-        const uint32_t index = instr.down ? geom.words - 1 - k : k;
-        const uint32_t addr = order_address(geom, instr.order, index);
-        const Bits background = pin_word(cfg.shape, cfg.topo, geom, addr, kind_code, lfsr, false);
-
-        // the next word of the element's order, k + 1, with its own background
-        const bool has_next = concurrent && k + 1 < geom.words;
-        uint32_t next_addr = 0;
-        Bits next_expected;
-        if (has_next) {
-          const uint32_t next_index = instr.down ? geom.words - 2 - k : k + 1;
-          next_addr = order_address(geom, instr.order, next_index);
-          next_expected =
-              pin_word(cfg.shape, cfg.topo, geom, next_addr, kind_code, lfsr, instr.cpol);
-        }
-
-        for (int j = 0; j < instr.nops; ++j, ++unfrozen) {
-          ModelOp op;
-          op.offset = freeze.pin_cycle(unfrozen);
-          op.we = instr.write[j];
-          op.spare = geom.spare;
-          op.addr = addr;
-          op.data = instr.invert[j] ? (background ^ full_mask) : background;
-          if (code_words) op.data = ecc_encoded(op.data, code_words);
-          op.pass = pass_index;
-          op.bg = bg;
-          op.instr = pc;
-          op.op = j;
-          if (op.offset >= abort) continue;
-
-          // the concurrent read shares the write's slot and is listed first
-          const bool paired = op.we && has_next;
-          ModelOp read_op;
-          if (paired) {
-            read_op = op;
-            read_op.we = false;
-            read_op.addr = next_addr;
-            read_op.data = next_expected;
-            read_op.concurrent = true;
-            result.ops.push_back(read_op);
-          }
-          result.ops.push_back(op);
-
-          if (!mem || !op_visible(cfg.shape, op)) continue;
-          const uint64_t cycle = cfg.base_cycle + op.offset;
-          if (op.we) {
-            // read port first, so the read sees the word before the write
-            if (paired)
-              compare(read_op, mem->read_concurrent(cycle, next_addr, addr, op.data, full_mask));
-            mem->write(cycle, addr, geom.spare, op.data, full_mask);
-          } else if (compares) {
-            compare(op, mem->read(cycle, addr, geom.spare));
-          } else {
-            mem->read(cycle, addr, geom.spare);
-          }
-        }
+    // The END of every step but the last carries the change and takes the
+    // G - 1 cycles that follow it.
+    span.end = last_start;
+    span.ended = span.end < abort;
+    span.signature = misr;
+    const bool switches = ordinal + 1 < sweep_steps.size();
+    if (switches) {
+      const uint64_t gap = static_cast<uint64_t>(cfg.margin_gap) - 1;
+      if (end_index != SIZE_MAX) {
+        ModelStep& end_step = result.steps[end_index];
+        end_step.cost = freeze.pin_cycle(time + gap) - end_step.start;
       }
-      step.cost = freeze.pin_cycle(unfrozen) - step.start;
-      if (step.start < abort) result.steps.push_back(step);
-    };
-    time += walker.walk(pass, time, visit);
+      time += gap;
+    }
+    if (started) result.spans.push_back(span);
+
+    // section 25.7: compared in cycle x + 3, the fail pulses in x + 4
+    if (sweep && cfg.sig_check && !compares && mem && span.ended && misr != cfg.exp_sig) {
+      ModelFail fail;
+      fail.offset = span.end + 1;
+      fail.failing_bits = Bits(misr ^ cfg.exp_sig);
+      fail.spare_fail = false;
+      fail.pass = 1;
+      fail.bg = 0;
+      fail.instr = kUcodeDepth - 1;
+      fail.op = kMaxOps - 1;
+      fail.addr = (1u << shape_addr_width(cfg.shape)) - 1;
+      fail.step = span.step;
+      result.fails.push_back(fail);
+    }
   }
 
   result.cost = time;
@@ -997,9 +1067,31 @@ uint64_t lane_cost(const LaneCfg& given) {
   uint64_t total = 0;
   auto ignore = [](const PassGeom&, int, InstrKind, const Instr&, int, uint32_t, uint64_t,
                    uint64_t) {};
-  for (const PassGeom& pass : lane_passes(cfg.shape, cfg.topo))
-    total += walker.walk(pass, total, ignore);
+  const std::vector<int> sweep_steps = margin_steps(cfg.margin);
+  for (size_t ordinal = 0; ordinal < sweep_steps.size(); ++ordinal) {
+    if (ordinal > 0) total += static_cast<uint64_t>(cfg.margin_gap) - 1;
+    for (const PassGeom& pass : lane_passes(cfg.shape, cfg.topo))
+      total += walker.walk(pass, total, ignore);
+  }
   return total;
+}
+
+// ----------------------------------------------------------------------------
+// Timing-margin sweep
+// ----------------------------------------------------------------------------
+std::vector<int> margin_steps(int mask) {
+  std::vector<int> steps;
+  for (int k = 0; k < kMarginSteps; ++k)
+    if ((mask >> k) & 1) steps.push_back(k);
+  if (steps.empty()) steps.push_back(0);
+  return steps;
+}
+
+int margin_setting(uint32_t table, int step) { return static_cast<int>((table >> (4 * step)) & 0xF); }
+
+uint64_t margin_sweep_cost(uint64_t run_cost, int mask, int gap) {
+  const uint64_t count = margin_steps(mask).size();
+  return count * run_cost + (count - 1) * (static_cast<uint64_t>(gap) - 1);
 }
 
 uint64_t march_cp_closed_form(uint64_t words, int backgrounds) {

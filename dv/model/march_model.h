@@ -37,6 +37,12 @@ constexpr int kDoneDelay   = 8;
 constexpr int kRaFinalMax  = 96;
 constexpr int kFetchWindow = 8;
 
+// timing-margin sweep (section 25)
+constexpr int kMarginSteps  = 4;
+constexpr int kMarginGapMin = 1;
+constexpr int kMarginGapMax = 4;
+constexpr int kMarginGapReset = 4;
+
 struct Instr {
   InstrKind kind   = InstrKind::End;
   bool      mark   = false;
@@ -145,6 +151,16 @@ struct LaneCfg {
   bool     ecc = false;
   bool     ecc_correct = false;
   EccTable ecc_table;
+  // Timing-margin sweep (section 25). Every set bit k of `margin` runs the
+  // whole program once at setting margin_table[4k+3:4k], in ascending order.
+  int      margin = 0;              // GROUP_CFG.MARGIN
+  uint32_t margin_table = 0;        // MARGIN[s] of the lane's shape
+  int      margin_gap = kMarginGapReset;
+  // ROM lane of a sweep: compare each step's signature with exp_sig and
+  // report a mismatch as a fail of that step. Without a sweep the compare
+  // belongs to the group's end and stays with the caller.
+  bool     sig_check = false;
+  uint64_t exp_sig = 0;
 };
 
 struct ModelOp {
@@ -165,6 +181,7 @@ struct ModelOp {
   // transparent read carries its pattern word, and a write the value written
   // over the data bits only.
   bool     predict = false;
+  int      step = 0;                // margin step k, 0 without a sweep
 };
 
 struct ModelFail {
@@ -178,6 +195,9 @@ struct ModelFail {
   uint32_t addr;
   // a transparent ECC read fail: failing_bits holds syndrome s_w at 8w+7:8w
   bool     syndromes = false;
+  int      step = 0;                // margin step k of the read or of the compare
+  // A ROM signature fail of a sweep has offset x + 1 for the step's END in
+  // cycle x, so dyn_offset() gives x + 4 (section 25.7).
   uint64_t dyn_offset() const { return offset + kFailDelay; }
 };
 
@@ -190,13 +210,26 @@ struct ModelStep {
   int      instr;
   InstrKind kind;
   bool     predict = false;         // transparent prediction pass
+  int      step = 0;                // margin step k
+};
+
+// One run of the program inside a sweep, or the single run without one.
+// Offsets are pin cycles relative to s, frozen cycles included. The entry
+// change of a sweep is G cycles before s and never frozen in the model.
+struct MarginSpan {
+  int      step = 0;                // bit index k of MARGIN
+  int      setting = -1;            // value on the margin pins, -1 without a sweep
+  uint64_t start = 0;               // first cycle of the step's first instruction
+  uint64_t end = 0;                 // its main-pass END, which carries the next change
+  bool     ended = false;           // the END was at the pins before an abort
+  uint64_t signature = 0;           // ROM lane with a macro: MISR of the step's reads
 };
 
 struct LaneResult {
   std::vector<ModelOp>   ops;
   std::vector<ModelFail> fails;
   std::vector<ModelStep> steps;
-  uint64_t cost = 0;                // unfrozen cost C
+  uint64_t cost = 0;                // unfrozen cost C, of every step and gap in a sweep
   uint64_t end_offset = 0;          // cycle of the main-pass END, frozen cycles included
   // transparent lanes: the rule check, the two signatures and the passes
   bool     transparent = false;     // ran as a transparent lane
@@ -210,11 +243,14 @@ struct LaneResult {
   bool     aborted = false;         // stopped by abort_offset (at once or at a restore point)
   uint64_t stop_offset = 0;         // last cycle of an aborted lane (its last op or restore point)
   EccResult ecc;                    // counts, capture and the tolerated-cell table after the run
+  std::vector<MarginSpan> spans;    // one per step started, in order
   // An aborted lane has the cost up to its stop and ends at stop_offset, and a
   // lane that broke a rule ends at error_offset.
   bool inst_fail() const;
   bool spare_fail() const;
   std::vector<uint64_t> dyn_offsets() const;
+  // MARGIN_FAIL bits of the instance, bit k for a fail at step k
+  unsigned margin_fail() const;
 };
 
 // `frozen_cycles` are pin cycles (relative to s) with no operation because of a
@@ -226,6 +262,16 @@ LaneResult run_lane(const LaneCfg& cfg, MacroModel* mem,
 // section 22.6 for a transparent lane (up to the break of a rule); abort_offset
 // is ignored
 uint64_t lane_cost(const LaneCfg& cfg);
+
+// ----------------------------------------------------------------------------
+// Timing-margin sweep
+// ----------------------------------------------------------------------------
+// step indices of a MARGIN mask in ascending order, {0} for a mask of zero
+std::vector<int> margin_steps(int mask);
+int margin_setting(uint32_t table, int step);
+
+// cost of S runs of cost C with the step-switch gaps, S x C + (S - 1) x (G - 1)
+uint64_t margin_sweep_cost(uint64_t run_cost, int mask, int gap);
 
 // built-in March C+ in closed form
 uint64_t march_cp_closed_form(uint64_t words, int backgrounds);

@@ -8,6 +8,7 @@
 #include <tuple>
 #include <vector>
 
+#include "../model/log_model.h"
 #include "../model/march_model.h"
 #include "mem_model.h"
 #include "runner.h"
@@ -1547,4 +1548,430 @@ SMB_TEST(model_transparent_abort, CFG_BOTH) {
   ctx.check(cut.aborted && before_abort && cut.ops.back().offset == 19 && cut.stop_offset == 19,
             "standard lane aborted at 20: %zu ops, stop %llu", cut.ops.size(),
             static_cast<unsigned long long>(cut.stop_offset));
+}
+
+// ============================================================================
+// Timing-margin sweep (section 25)
+// ============================================================================
+namespace {
+
+uint64_t as_ull(uint64_t value) { return value; }
+
+// the lane programs the sweep checks run on: March C+ with two backgrounds,
+// the two-port program, the ROM read and a user program with a leading PAUSE
+std::vector<LaneCfg> sweep_lanes(Shape shape, const Topo& topo) {
+  std::vector<LaneCfg> lanes;
+  LaneCfg march = march_lane(shape, topo, 2);
+  march.bg_kind[1] = 1;
+  lanes.push_back(march);
+  LaneCfg two_port;
+  two_port.shape = shape;
+  two_port.topo = topo;
+  two_port.program = two_port_program();
+  two_port.solid_only = true;
+  lanes.push_back(two_port);
+  LaneCfg rom = march_lane(shape, topo, 1);
+  rom.program = rom_read_program();
+  lanes.push_back(rom);
+  LaneCfg user = march_lane(shape, topo, 2);
+  user.program = {encode_pause(5), encode_element(AddrOrder::RowFast, false, parse_ops("w1"), true),
+                  encode_element(AddrOrder::ColumnFast, true, parse_ops("r1,w0")), encode_loop(),
+                  encode_end()};
+  lanes.push_back(user);
+  return lanes;
+}
+
+LaneCfg with_sweep(LaneCfg cfg, int mask, uint32_t table, int gap) {
+  cfg.margin = mask;
+  cfg.margin_table = table;
+  cfg.margin_gap = gap;
+  return cfg;
+}
+
+bool same_op(const ModelOp& a, const ModelOp& b, uint64_t shift) {
+  return a.offset == b.offset + shift && a.we == b.we && a.spare == b.spare && a.addr == b.addr &&
+         a.data == b.data && a.pass == b.pass && a.bg == b.bg && a.instr == b.instr &&
+         a.op == b.op && a.concurrent == b.concurrent;
+}
+
+bool same_fail(const ModelFail& a, const ModelFail& b, uint64_t shift) {
+  return a.offset == b.offset + shift && a.failing_bits == b.failing_bits &&
+         a.spare_fail == b.spare_fail && a.pass == b.pass && a.bg == b.bg &&
+         a.instr == b.instr && a.op == b.op && a.addr == b.addr;
+}
+
+// steps of a sweep whose fails are not empty, as a mask
+unsigned failing_steps(const LaneResult& result) { return result.margin_fail(); }
+
+// A margin fault's threshold that fails exactly one step of `cfg`, found by
+// trying every level, or -1. The model decides, so the test does not depend on
+// which side of the threshold is the weak one.
+int single_step_threshold(const LaneCfg& cfg, const MacroModel& fresh, Fault fault) {
+  for (int value = 0; value <= 4; ++value) {
+    fault.value = value;
+    MacroModel mem = fresh;
+    mem.add_fault(fault);
+    const unsigned steps = failing_steps(run_lane(cfg, &mem));
+    if (steps != 0 && (steps & (steps - 1)) == 0) return value;
+  }
+  return -1;
+}
+
+int lowest_bit(unsigned mask) {
+  int bit = 0;
+  while (mask && !((mask >> bit) & 1u)) ++bit;
+  return bit;
+}
+
+}  // namespace
+
+SMB_TEST(model_margin_cycle_formula, CFG_BOTH) {
+  // the worked example of section 25.5: e = s + 28,688, done in s + 28,696
+  LaneCfg example = march_lane(Shape::C, default_topo(Shape::C), 1);
+  ctx.check(lane_cost(example) == 7170, "March C+ on shape C costs %llu",
+            as_ull(lane_cost(example)));
+  example = with_sweep(example, 0xF, 0x4321, 4);
+  const LaneResult example_run = run_lane(example, nullptr);
+  ctx.check(example_run.end_offset == 28688 && example_run.cost == 28689 &&
+                lane_cost(example) == 28689,
+            "MARGIN 1111 with G 4: END at s + %llu, cost %llu, walk %llu",
+            as_ull(example_run.end_offset), as_ull(example_run.cost), as_ull(lane_cost(example)));
+
+  const uint32_t table = 0xB7E2;
+  for (Shape shape : {Shape::A, Shape::B, Shape::C, Shape::D}) {
+    for (const LaneCfg& plain_cfg : sweep_lanes(shape, plain_topo(shape, 1))) {
+      const LaneResult plain = run_lane(plain_cfg, nullptr);
+      const uint64_t run_cost = plain.cost;
+      for (int mask : {0x1, 0x2, 0x5, 0xA, 0xE, 0xF}) {
+        for (int gap = 1; gap <= 4; ++gap) {
+          const LaneCfg cfg = with_sweep(plain_cfg, mask, table, gap);
+          const LaneResult swept = run_lane(cfg, nullptr);
+          const std::vector<int> steps = margin_steps(mask);
+          const uint64_t count = steps.size();
+          const uint64_t pitch = run_cost + gap - 1;
+          const uint64_t formula = count * run_cost + (count - 1) * (gap - 1);
+          const std::string where = std::string(shape_name(shape)) + " program " +
+                                    instr_text(decode_instr(plain_cfg.program[0])) + " mask " +
+                                    std::to_string(mask) + " G " + std::to_string(gap);
+          if (!ctx.check(swept.cost == formula && margin_sweep_cost(run_cost, mask, gap) == formula &&
+                             lane_cost(cfg) == formula && swept.end_offset == formula - 1,
+                         "%s: cost %llu, walk %llu, END %llu, formula %llu", where.c_str(),
+                         as_ull(swept.cost), as_ull(lane_cost(cfg)), as_ull(swept.end_offset),
+                         as_ull(formula)))
+            continue;
+
+          // one span per step in ascending order, each a plain run moved on
+          bool spans = swept.spans.size() == count;
+          for (size_t j = 0; spans && j < count; ++j) {
+            const MarginSpan& span = swept.spans[j];
+            spans = span.step == steps[j] && span.setting == margin_setting(table, steps[j]) &&
+                    span.start == j * pitch && span.end == j * pitch + run_cost - 1 && span.ended;
+          }
+          ctx.check(spans, "%s: spans differ from the step pitch %llu", where.c_str(),
+                    as_ull(pitch));
+
+          bool ops = swept.ops.size() == count * plain.ops.size();
+          for (size_t k = 0; ops && k < swept.ops.size(); ++k) {
+            const size_t j = k / plain.ops.size();
+            ops = same_op(swept.ops[k], plain.ops[k % plain.ops.size()], j * pitch) &&
+                  swept.ops[k].step == steps[j];
+          }
+          ctx.check(ops, "%s: ops are not the plain ops moved by the pitch and tagged",
+                    where.c_str());
+
+          // the switching END holds G cycles, every other instruction its own cost
+          bool costs = swept.steps.size() == count * plain.steps.size();
+          for (size_t k = 0; costs && k < swept.steps.size(); ++k) {
+            const size_t j = k / plain.steps.size();
+            const ModelStep& want = plain.steps[k % plain.steps.size()];
+            const ModelStep& seen = swept.steps[k];
+            const bool switching = want.kind == InstrKind::End && want.pass == 1 && j + 1 < count;
+            costs = seen.start == want.start + j * pitch && seen.instr == want.instr &&
+                    seen.step == steps[j] &&
+                    seen.cost == (switching ? static_cast<uint64_t>(gap) : want.cost);
+          }
+          ctx.check(costs, "%s: instruction starts or costs differ", where.c_str());
+
+          // section 25.4: the first op of the next step is G cycles plus the
+          // program's own lead after the END that changed the pins
+          const uint64_t lead = plain.ops.front().offset;
+          for (size_t j = 0; j + 1 < count && ops; ++j) {
+            const ModelOp& next = swept.ops[(j + 1) * plain.ops.size()];
+            ctx.check(next.offset - swept.spans[j].end == static_cast<uint64_t>(gap) + lead,
+                      "%s: first op of step %d %llu cycles after the change", where.c_str(),
+                      steps[j + 1], as_ull(next.offset - swept.spans[j].end));
+          }
+        }
+      }
+    }
+  }
+
+  // frozen cycles in a step gap delay the next step, and a program that
+  // starts with a PAUSE keeps G + c idle cycles after the change
+  LaneCfg user = sweep_lanes(Shape::C, plain_topo(Shape::C, 1)).back();
+  const uint64_t run_cost = lane_cost(user);
+  user = with_sweep(user, 0x3, 0x0051, 3);
+  const LaneResult open = run_lane(user, nullptr);
+  const uint64_t change = open.spans[0].end;
+  const LaneResult frozen = run_lane(user, nullptr, {change + 1, change + 2});
+  ctx.check(open.spans[1].start == run_cost + 2 && frozen.spans[1].start == run_cost + 4 &&
+                frozen.end_offset == open.end_offset + 2 && frozen.cost == open.cost,
+            "gap freeze: step 1 from %llu (open %llu), END %llu (open %llu)",
+            as_ull(frozen.spans[1].start), as_ull(open.spans[1].start),
+            as_ull(frozen.end_offset), as_ull(open.end_offset));
+  size_t first_of_step = 0;
+  while (first_of_step < open.ops.size() && open.ops[first_of_step].step != 1) ++first_of_step;
+  ctx.check(first_of_step < open.ops.size() &&
+                open.ops[first_of_step].offset - change == 3 + 5,
+            "leading PAUSE 5 with G 3: first op %llu cycles after the change",
+            as_ull(open.ops[first_of_step].offset - change));
+
+  // MARGIN zero is the run of a group without a sweep, whatever the table and gap
+  for (Shape shape : {Shape::A, Shape::B, Shape::C, Shape::D}) {
+    const Topo topo = plain_topo(shape, 2);
+    MacroModel fresh(shape, topo, 91);
+    if (shape != Shape::D) fresh.add_fault(stuck_at_fault(fresh, 5, false, 1, 0));
+    for (const LaneCfg& cfg : sweep_lanes(shape, topo)) {
+      MacroModel plain_mem = fresh;
+      MacroModel zero_mem = fresh;
+      const LaneResult plain = run_lane(cfg, &plain_mem, {7, 30});
+      LaneCfg zero = with_sweep(cfg, 0, 0xFFFF, 0);
+      zero.sig_check = true;
+      zero.exp_sig = 1;
+      const LaneResult swept = run_lane(zero, &zero_mem, {7, 30});
+      bool same = plain.ops.size() == swept.ops.size() && plain.fails.size() == swept.fails.size() &&
+                  plain.steps.size() == swept.steps.size() && plain.cost == swept.cost &&
+                  plain.end_offset == swept.end_offset && swept.spans.size() == 1 &&
+                  swept.spans[0].setting == -1 && swept.spans[0].step == 0;
+      for (size_t k = 0; same && k < plain.ops.size(); ++k)
+        same = same_op(swept.ops[k], plain.ops[k], 0) && swept.ops[k].step == 0;
+      for (size_t k = 0; same && k < plain.fails.size(); ++k)
+        same = same_fail(swept.fails[k], plain.fails[k], 0) && swept.fails[k].step == 0;
+      for (size_t k = 0; same && k < plain.steps.size(); ++k)
+        same = swept.steps[k].start == plain.steps[k].start &&
+               swept.steps[k].cost == plain.steps[k].cost;
+      ctx.check(same && (shape == Shape::D || !plain.fails.empty()) &&
+                    swept.margin_fail() == (plain.fails.empty() ? 0u : 1u),
+                "%s %s: MARGIN zero differs from a plain run", shape_name(shape),
+                instr_text(decode_instr(cfg.program[0])).c_str());
+    }
+  }
+}
+
+SMB_TEST(model_margin_step_tags, CFG_BOTH) {
+  // a stuck cell fails in every step, as the plain run does, tagged with the step
+  const Topo topo_c = plain_topo(Shape::C, 1);
+  MacroModel stuck_fresh(Shape::C, topo_c, 41);
+  stuck_fresh.add_fault(stuck_at_fault(stuck_fresh, 3, false, 7, 1));
+  const LaneCfg plain_cfg = march_lane(Shape::C, topo_c, 1);
+  MacroModel plain_mem = stuck_fresh;
+  const LaneResult plain = run_lane(plain_cfg, &plain_mem);
+  MacroModel swept_mem = stuck_fresh;
+  const LaneResult swept = run_lane(with_sweep(plain_cfg, 0xB, 0x1234, 2), &swept_mem);
+  const uint64_t pitch = plain.cost + 1;
+  bool tagged = !plain.fails.empty() && swept.fails.size() == 3 * plain.fails.size();
+  const int order[3] = {0, 1, 3};
+  for (size_t k = 0; tagged && k < swept.fails.size(); ++k) {
+    const size_t j = k / plain.fails.size();
+    tagged = same_fail(swept.fails[k], plain.fails[k % plain.fails.size()], j * pitch) &&
+             swept.fails[k].step == order[j];
+  }
+  ctx.check(tagged && swept.margin_fail() == 0xB,
+            "stuck cell under MARGIN 1011: %zu fails (plain %zu), MARGIN_FAIL 0x%x", swept.fails.size(),
+            plain.fails.size(), swept.margin_fail());
+  bool op_tags = true;
+  for (const ModelOp& op : swept.ops)
+    op_tags &= op.step == order[std::min<uint64_t>(op.offset / pitch, 2)];
+  for (const ModelStep& step : swept.steps)
+    op_tags &= step.step == order[std::min<uint64_t>(step.start / pitch, 2)];
+  ctx.check(op_tags, "op or instruction tags do not follow the step of their cycle");
+
+  // A read margin fault on shape A and a write margin fault on shape B, with
+  // one level per step. The threshold that fails one step fails it alone,
+  // and nowhere else the plain run of the same setting would not.
+  struct Weak {
+    Shape shape;
+    Fault::Kind kind;
+    uint32_t table;
+    bool spare;
+  };
+  const std::vector<Weak> weak = {{Shape::A, Fault::MarginRead, 0x3210, false},
+                                  {Shape::B, Fault::MarginWrite, 0xC840, false},
+                                  {Shape::C, Fault::MarginRead, 0x3210, false},
+                                  {Shape::A, Fault::MarginRead, 0x3210, true},
+                                  {Shape::B, Fault::MarginWrite, 0xC840, true}};
+  for (const Weak& test : weak) {
+    const Topo topo = plain_topo(test.shape, 2);
+    MacroModel fresh(test.shape, topo, 43);
+    const LaneCfg cfg = with_sweep(march_lane(test.shape, topo, 1), 0xF, test.table, 3);
+    Fault fault = stuck_at_fault(fresh, test.spare ? 2 : 6, test.spare, 4, 0);
+    fault.kind = test.kind;
+    const int threshold = single_step_threshold(cfg, fresh, fault);
+    const char* kind = test.kind == Fault::MarginRead ? "read" : "write";
+    if (!ctx.check(threshold >= 0, "%s margin fault on shape %s%s: no threshold fails one step",
+                   kind, shape_name(test.shape), test.spare ? " spare row" : ""))
+      continue;
+    fault.value = threshold;
+    MacroModel mem = fresh;
+    mem.add_fault(fault);
+    const LaneResult result = run_lane(cfg, &mem);
+    const int step = lowest_bit(result.margin_fail());
+
+    // the same fault under a lone step at that setting fails, and under the
+    // setting of another step it does not
+    for (int other = 0; other < kMarginSteps; ++other) {
+      MacroModel lone = fresh;
+      lone.add_fault(fault);
+      const LaneResult single = run_lane(with_sweep(cfg, 1 << other, test.table, 3), &lone);
+      ctx.check(single.fails.empty() == (other != step),
+                "%s margin fault on shape %s: MARGIN %x alone gives %zu fails", kind,
+                shape_name(test.shape), 1 << other, single.fails.size());
+    }
+    bool own_step = true;
+    for (const ModelFail& fail : result.fails)
+      own_step &= fail.step == step && fail.spare_fail == test.spare && fail.pass == (test.spare ? 0 : 1);
+    ctx.check(own_step, "%s margin fault on shape %s: fails outside step %d or of the wrong class",
+              kind, shape_name(test.shape), step);
+  }
+
+  // records carry the step in beat 2 bits 53:52, and place_fails keeps it
+  for (int step = 0; step < kMarginSteps; ++step) {
+    LogRecord record;
+    record.inst = 9;
+    record.ctrl = 2;
+    record.step = step;
+    record.addr = 0x123;
+    record.bits = Bits::ones(146);
+    const RecordBeats beats = record_beats(record);
+    const LogRecord back = decode_beats(beats);
+    ctx.check(((beats[2] >> 52) & 3u) == static_cast<uint64_t>(step) && (beats[2] >> 54) == 0 &&
+                  (beats[2] & ((1ull << 52) - 1)) == (1ull << 52) - 1 && back.step == step &&
+                  back.bits == record.bits,
+              "step %d record beat 2 %016llx", step, as_ull(beats[2]));
+  }
+  std::vector<uint64_t> cycles;
+  for (const ModelOp& op : swept.ops) cycles.push_back(1000 + op.offset);
+  std::vector<LogRecord> records;
+  std::string why;
+  ctx.check(place_fails(6, 1, Shape::C, swept, cycles, records, &why) &&
+                records.size() == swept.fails.size(),
+            "place_fails: %s", why.c_str());
+  bool placed = true;
+  for (size_t k = 0; placed && k < records.size(); ++k)
+    placed = records[k].step == swept.fails[k].step &&
+             records[k].read_cycle == 1000 + swept.fails[k].offset;
+  ctx.check(placed, "placed records lose the step or the cycle");
+}
+
+SMB_TEST(model_margin_rom_misr, CFG_BOTH) {
+  const Topo topo = plain_topo(Shape::D, 1);
+  const uint64_t seed = 47;
+  const MacroModel fresh(Shape::D, topo, seed);
+  LaneCfg plain_cfg = march_lane(Shape::D, topo, 1);
+  plain_cfg.program = rom_read_program();
+  const LaneResult plain = run_lane(plain_cfg, nullptr);
+  const uint64_t golden = rom_expected_signature(plain, seed);
+
+  // fault-free: every step reads the golden signature and compares clean
+  LaneCfg cfg = with_sweep(plain_cfg, 0x7, 0x0321, 2);
+  cfg.sig_check = true;
+  cfg.exp_sig = golden;
+  MacroModel clean_mem = fresh;
+  const LaneResult clean = run_lane(cfg, &clean_mem);
+  bool golden_steps = clean.spans.size() == 3;
+  for (const MarginSpan& span : clean.spans) golden_steps &= span.signature == golden;
+  ctx.check(golden_steps && clean.fails.empty(), "fault-free sweep: %zu spans, %zu fails",
+            clean.spans.size(), clean.fails.size());
+
+  // a read margin fault on one word fails the signature of one step only
+  Fault weak = stuck_at_fault(fresh, 5, false, 9, 0);
+  weak.kind = Fault::MarginRead;
+  const int threshold = single_step_threshold(cfg, fresh, weak);
+  if (ctx.check(threshold >= 0, "no threshold fails one ROM step")) {
+    weak.value = threshold;
+    MacroModel mem = fresh;
+    mem.add_fault(weak);
+    const LaneResult result = run_lane(cfg, &mem);
+    const int step = lowest_bit(result.margin_fail());
+    const MarginSpan* bad = nullptr;
+    bool others_golden = true;
+    for (const MarginSpan& span : result.spans) {
+      if (span.step == step)
+        bad = &span;
+      else
+        others_golden &= span.signature == golden;
+    }
+    // the bad step's MISR over its own reads, from a lone run at its setting
+    MacroModel lone = fresh;
+    lone.add_fault(weak);
+    LaneCfg lone_cfg = with_sweep(plain_cfg, 1 << step, cfg.margin_table, 2);
+    const LaneResult single = run_lane(lone_cfg, &lone);
+    if (ctx.check(bad && result.fails.size() == 1 && others_golden,
+                  "ROM margin fault: %zu fails, other steps golden %d", result.fails.size(),
+                  others_golden)) {
+      const ModelFail& fail = result.fails[0];
+      ctx.check(fail.step == step && fail.offset == bad->end + 1 &&
+                    fail.dyn_offset() == bad->end + kSigDynDelay &&
+                    fail.failing_bits == Bits(bad->signature ^ golden) &&
+                    bad->signature == single.spans[0].signature && bad->signature != golden &&
+                    fail.instr == kSigInstr && fail.op == kSigOp && fail.addr == kSigAddr &&
+                    fail.pass == 1 && fail.bg == 0 && !fail.spare_fail,
+                "signature fail: step %d offset %llu, END of the step %llu", fail.step,
+                as_ull(fail.offset), as_ull(bad->end));
+
+      // its record holds the step and the fixed tag
+      std::vector<uint64_t> cycles;
+      for (const ModelOp& op : result.ops) cycles.push_back(500 + op.offset);
+      std::vector<LogRecord> records;
+      std::string why;
+      const bool placed = place_fails(8, 3, Shape::D, result, cycles, records, &why);
+      const LogRecord want = signature_record(8, 3, bad->signature, golden, 500 + bad->end, step);
+      ctx.check(placed && records.size() == 1 && record_beats(records[0]) == record_beats(want) &&
+                    records[0].cycle == want.cycle,
+                "signature record: %s", placed ? record_text(records[0]).c_str() : why.c_str());
+    }
+  }
+
+  // without a sweep the compare stays with the group's end
+  MacroModel stuck = fresh;
+  stuck.add_fault(stuck_pin_fault(stuck, 2, 0, static_cast<int>(~MacroModel::rom_word(seed, 2) & 1)));
+  LaneCfg no_sweep = plain_cfg;
+  no_sweep.sig_check = true;
+  no_sweep.exp_sig = golden;
+  MacroModel stuck_plain = stuck;
+  const LaneResult alone = run_lane(no_sweep, &stuck_plain);
+  MacroModel stuck_copy = stuck;
+  const uint64_t whole = misr_signature(rom_reads(alone, stuck_copy, {}, 0));
+  ctx.check(alone.fails.empty() && alone.spans.size() == 1 && alone.spans[0].signature == whole &&
+                whole != golden,
+            "ROM without a sweep: %zu fails, signature %016llx", alone.fails.size(),
+            as_ull(alone.spans[0].signature));
+
+  // an abort skips the compare of the step it interrupts, and March C+ on
+  // the ROM lane drops its writes and keeps the reads of each step
+  LaneCfg march = with_sweep(march_lane(Shape::D, topo, 1), 0xF, 0, 1);
+  const uint64_t march_golden = rom_expected_signature(run_lane(march_lane(Shape::D, topo, 1), nullptr), seed);
+  march.sig_check = true;
+  march.exp_sig = march_golden;
+  const uint64_t march_cost = lane_cost(march_lane(Shape::D, topo, 1));
+  for (uint64_t abort : {march_cost - 1, march_cost, 2 * march_cost + 5}) {
+    march.abort_offset = abort;
+    MacroModel mem = stuck;
+    const LaneResult cut = run_lane(march, &mem);
+    size_t ended = 0;
+    for (const MarginSpan& span : cut.spans) ended += span.ended ? 1 : 0;
+    const size_t want_ended = abort / march_cost;
+    bool steps = cut.fails.size() == want_ended && cut.aborted;
+    for (size_t k = 0; steps && k < cut.fails.size(); ++k) steps = cut.fails[k].step == static_cast<int>(k);
+    ctx.check(steps && ended == want_ended,
+              "abort at %llu: %zu signature fails, %zu steps ended, %zu expected", as_ull(abort),
+              cut.fails.size(), ended, want_ended);
+  }
+  MacroModel fault_free = fresh;
+  march.abort_offset = UINT64_MAX;
+  const LaneResult full = run_lane(march, &fault_free);
+  bool march_steps = full.spans.size() == 4 && full.fails.empty();
+  for (const MarginSpan& span : full.spans) march_steps &= span.signature == march_golden;
+  ctx.check(march_steps, "March C+ on the ROM lane: %zu spans, %zu fails", full.spans.size(),
+            full.fails.size());
 }
