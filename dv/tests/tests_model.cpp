@@ -1607,8 +1607,8 @@ unsigned failing_steps(const LaneResult& result) { return result.margin_fail(); 
 // trying every level, or -1. The model decides, so the test does not depend on
 // which side of the threshold is the weak one.
 int single_step_threshold(const LaneCfg& cfg, const MacroModel& fresh, Fault fault) {
-  for (int value = 0; value <= 4; ++value) {
-    fault.value = value;
+  for (int value = 0; value <= 3; ++value) {
+    fault.threshold = value;
     MacroModel mem = fresh;
     mem.add_fault(fault);
     const unsigned steps = failing_steps(run_lane(cfg, &mem));
@@ -1804,14 +1804,15 @@ SMB_TEST(model_margin_step_tags, CFG_BOTH) {
     const Topo topo = plain_topo(test.shape, 2);
     MacroModel fresh(test.shape, topo, 43);
     const LaneCfg cfg = with_sweep(march_lane(test.shape, topo, 1), 0xF, test.table, 3);
-    Fault fault = stuck_at_fault(fresh, test.spare ? 2 : 6, test.spare, 4, 0);
-    fault.kind = test.kind;
+    const uint32_t addr = test.spare ? 2 : 6;
+    Fault fault = test.kind == Fault::MarginRead ? margin_read_fault(fresh, addr, test.spare, 4, 0)
+                                                 : margin_write_fault(fresh, addr, test.spare, 4, 0);
     const int threshold = single_step_threshold(cfg, fresh, fault);
     const char* kind = test.kind == Fault::MarginRead ? "read" : "write";
     if (!ctx.check(threshold >= 0, "%s margin fault on shape %s%s: no threshold fails one step",
                    kind, shape_name(test.shape), test.spare ? " spare row" : ""))
       continue;
-    fault.value = threshold;
+    fault.threshold = threshold;
     MacroModel mem = fresh;
     mem.add_fault(fault);
     const LaneResult result = run_lane(cfg, &mem);
@@ -1884,11 +1885,10 @@ SMB_TEST(model_margin_rom_misr, CFG_BOTH) {
             clean.spans.size(), clean.fails.size());
 
   // a read margin fault on one word fails the signature of one step only
-  Fault weak = stuck_at_fault(fresh, 5, false, 9, 0);
-  weak.kind = Fault::MarginRead;
+  Fault weak = margin_read_fault(fresh, 5, false, 9, 0);
   const int threshold = single_step_threshold(cfg, fresh, weak);
   if (ctx.check(threshold >= 0, "no threshold fails one ROM step")) {
-    weak.value = threshold;
+    weak.threshold = threshold;
     MacroModel mem = fresh;
     mem.add_fault(weak);
     const LaneResult result = run_lane(cfg, &mem);
