@@ -17,7 +17,7 @@ namespace {
 constexpr uint64_t kReadyWait  = 20000;
 constexpr uint64_t kAbortQuiet = 3;
 constexpr uint64_t kAbortMax   = 16;
-constexpr int      kFunctional = 0xD;
+constexpr int      kFunctional = 0xB;   // no step of freeze_run uses it
 
 void tick_to(Tb& tb, uint64_t cycle) {
   while (tb.cycle() < cycle) tb.tick();
