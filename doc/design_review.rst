@@ -267,6 +267,29 @@ No.   Failing case                                 Severity  Fix                
 77    Every chip boot sends two frames, because    Minor     A request that reaches the primary before a     ``ring_boot_one_broadcast``
       the requests of the secondaries arrive                 broadcast's first word is served by it.
       during the primary's boot load.
+78    An abort inside a step gap, counted from     Serious   Each collar counts idle cycles at its pins      ``margin_abort_in_gap``,
+      the lane's last operation, hands the                   since its own last change. On an abort the      ``margin_abort_at_last_op``, margin
+      instance back one or two cycles after the              functional value is driven on the next idle     checker ``a_gap_idle``
+      pins changed again, so the first                       cycle and requests are taken MARGIN_GAP idle
+      functional access follows a change with                cycles after that change (interface 25.4).
+      no gap.
+79    A group without a sweep that holds the       Serious   A group with MARGIN zero never owns the         ``margin_zero_functional_pipeline``, margin
+      entry value of the margin pins sends the               margin pins, so they stay on the functional     checker ``a_pins_functional``, harness
+      functional value to the pins with the                  path in test and out of it.                     functional path check
+      first functional chip enable at
+      hand-back.
+80    A hold that stops the gap count never lets   Serious   Gap cycles are idle cycles at the pins,         ``margin_abort_held_in_gap``,
+      a held, aborted controller finish its exit             held or not, so the collars of a held           ``margin_hold_in_gap``
+      gap, so done never rises.                              controller count the exit gap and the group
+                                                             aborts.
+81    Done is not tied to hand-back, so with a     Serious   Group done and the aborted done wait for        ``margin_rf_write_at_done``,
+      long gap a functional write issued on done             every member collar's exit gap. MARGIN_GAP      ``margin_cycle_counts``
+      is dropped by a collar still in its exit               is limited to 1 to 4, so the exit gap ends
+      gap.                                                   inside the done delay.
+82    Pin checkers that fire on legal traffic,     Minor     The checker applies while the collar owns       ``margin_register_rules``,
+      a MARGIN_GAP above the element gap target,             the pins. MARGIN_GAP values outside 1 to 4      ``margin_user_leading_pause``, margin
+      and two conflicting exact counts for a                 are refused. A step gap and a boundary          checker in every sweep test
+      PAUSE at a program boundary.                           PAUSE add (interface 25.4).
 ====  ===========================================  ========  ==============================================  ============================================
 
 Row 25 was found by reading the RTL against the specification after the plan
@@ -304,3 +327,10 @@ image broadcast, made before it was built. Its budget checks (the
 no-progress limit against the primary's boot load, a broadcast under way
 and the chain walks of the poll, and the 11-bit word count of a 1,024-word
 image) are worked in section 24.8 of the interface specification.
+
+Rows 78 to 82 come from a review of the same kind of the plan for the
+timing-margin stress modes, made before they were built. Its budget check
+(a gap of at most 4 cycles between the last element of one step and the
+first of the next, inside the element gap target, and an exit gap inside the
+done delay of 8 cycles) is worked in section 25.5 of the interface
+specification.
