@@ -218,8 +218,9 @@ SMB_TEST(apb_refused_unmapped, CFG_BOTH) {
     unmapped(tb, ctx, 0x0180, "gap after INST_CFG");
     unmapped(tb, ctx, uint16_t(reg::ctrl_base(0) + 0x10), "controller block gap");
     unmapped(tb, ctx, uint16_t(reg::ctrl_base(3) + 0x3C), "end of controller block 3");
-    unmapped(tb, ctx, 0x0300, "after the controller blocks");
-    unmapped(tb, ctx, reg::topo(4), "TOPO past shape D");
+    unmapped(tb, ctx, 0x0320, "after the MARGIN_FAIL registers");
+    unmapped(tb, ctx, 0x03FC, "before the TOPO registers");
+    unmapped(tb, ctx, 0x0424, "after MARGIN_GAP");
     unmapped(tb, ctx, 0x0480, "gap after the TOPO registers");
     unmapped(tb, ctx, 0x04FC, "gap before the ECC block");
     unmapped(tb, ctx, 0x1400, "UCODE past controller 3");

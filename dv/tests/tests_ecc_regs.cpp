@@ -93,9 +93,10 @@ SMB_TEST(ecc_reg_group_cfg_fields, CFG_REDUCED) {
     refused(tb, ctx, addr, base | tp | correct, 0xF, "ECC_CORRECT without ECC over a clear group");
   }
 
-  // reserved bits read as zero
+  // Reserved bits read as zero. MARGIN stays clear, because MARGIN with
+  // TRANSPARENT is refused.
   const uint16_t addr = reg::group_cfg(5);
-  accepted(tb, ctx, addr, 0xFFFFFFCFu, 0xF, 0x703u, "reserved bits set");
+  accepted(tb, ctx, addr, 0xFFFF0FCFu, 0xF, 0x703u, "reserved bits set");
 
   // Both fields lie in byte lane 1, so a strobe either writes both or keeps both.
   accepted(tb, ctx, addr, reg::group_cfg_value(1, 2) | ecc | correct, 0xF,
