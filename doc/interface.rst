@@ -2738,11 +2738,11 @@ exit         the main-pass END of the last step is at the pins in cycle e and
              returns the pins to the functional value; the collar takes
              functional requests whose operation reaches the pins in cycle
              e+G or later
-abort        the collar leaves test in the cycle after the abort's edge and
-             loads no operation at the next edge, so the pins return to the
-             functional value 2 cycles after the abort's edge, in an idle
-             cycle; the collar takes functional requests whose operation
-             reaches the pins G cycles after that change or later
+abort        the pins return to the functional value in the cycle after
+             the collar leaves test, at most 3 cycles after the abort's
+             edge; no operation is at the pins in that cycle, and the collar
+             takes functional requests whose operation reaches the pins G
+             cycles after that change or later
 ===========  ================================================================
 
 The change at a step switch is tied to the main-pass END, not to the first
@@ -2762,7 +2762,7 @@ which may change in any cycle, with or without a functional operation.
 An abort inside a gap, held or not, follows the abort rule. A held
 controller aborts at once (section 11.4), and its collars count their exit
 gap while held. The scheduler's done after an abort waits for the exit gap
-of every collar, which ends at most 2 + 4 cycles after the abort's edge,
+of every collar, which ends at most 3 + 4 cycles after the abort's edge,
 so the limits of section 11.4 are unchanged. A normal group done also waits
 for the exit gap of every member collar. It ends in cycle e+G-1 at the
 latest, inside the done delay of 8 cycles.
@@ -2773,8 +2773,9 @@ continues with exactly the next slot, and the next operation runs at the
 setting of its own step.
 
 ``mbist_test_active[i]`` stays high until the collar takes functional
-requests again, so after an abort of a sweep it falls G cycles after the
-exit change.
+requests again (section 22.8). After an abort of a sweep it falls G-1
+cycles after the exit change, in the cycle whose functional request reaches
+the pins G cycles after the change.
 
 25.5 Cycle count and bound
 --------------------------
