@@ -17,6 +17,8 @@ module smb_top_checker #(
     input wire [                               NUM_CTRL-1:0] ctl_start,
     input wire [                   NUM_CTRL*`SMB_PROG_W-1:0] ctl_prog,
     input wire [                               NUM_CTRL-1:0] ctl_tp,
+    input wire [              NUM_CTRL*`SMB_MARGIN_STEPS-1:0] ctl_margin,
+    input wire [                        `SMB_MGN_GAP_W-1:0] cfg_margin_gap,
     input wire [                               NUM_CTRL-1:0] ctl_defer,
     input wire [               NUM_CTRL*`SMB_NUM_SHAPES-1:0] ctl_lane_en,
     input wire                                                ctl_abort,
@@ -107,6 +109,20 @@ module smb_top_checker #(
   // address, issue and macro input registers). The specification leaves
   // this latency open, so it is taken from the controller pipeline.
   localparam START_LATENCY = 7;
+
+  // lane cost of a sweep: the entry gap, every step and the gap slots that
+  // follow each step switch's END
+  function automatic [31:0] sweep_cost(input [31:0] cost, input [3:0] mask, input [2:0] gap);
+    reg [31:0] steps;
+    begin
+      steps = {31'd0, mask[0]} + {31'd0, mask[1]} + {31'd0, mask[2]} + {31'd0, mask[3]};
+      if (steps == 32'd0) begin
+        sweep_cost = cost;
+      end else begin
+        sweep_cost = {29'd0, gap} + steps * cost + (steps - 32'd1) * ({29'd0, gap} - 32'd1);
+      end
+    end
+  endfunction
 
   // Shapes A and B run a spare pass ahead of the main pass under either
   // built-in program. Its words are 2 x 2^COL_BITS for A and 2^COL_BITS for B.
@@ -314,6 +330,7 @@ module smb_top_checker #(
       wire [  31:0] words_b = main_words(cfg_row_bits[`SMB_SHAPE_B*4+:4], `SMB_B_COL_BITS);
       wire [  31:0] words_c = main_words(cfg_row_bits[`SMB_SHAPE_C*4+:4], `SMB_C_COL_BITS);
       wire          tp = ctl_tp[gc];
+      wire [   3:0] margin = ctl_margin[gc*4+:4];
 
       assign cost_a = tp ? tp_lane_cost(prog, backgrounds, words_a) :
                       pass_cost(prog, backgrounds, SPARE_WORDS_A) +
@@ -326,12 +343,17 @@ module smb_top_checker #(
       assign cost_d = pass_cost(prog, backgrounds, main_words(
                           cfg_row_bits[`SMB_SHAPE_D*4+:4], `SMB_D_COL_BITS));
 
+      wire [  31:0] sweep_a = sweep_cost(cost_a, margin, cfg_margin_gap);
+      wire [  31:0] sweep_b = sweep_cost(cost_b, margin, cfg_margin_gap);
+      wire [  31:0] sweep_c = sweep_cost(cost_c, margin, cfg_margin_gap);
+      wire [  31:0] sweep_d = sweep_cost(cost_d, margin, cfg_margin_gap);
+
       always @(*) begin
         lane_max = 32'd0;
-        if (lanes[`SMB_SHAPE_A] && cost_a > lane_max) lane_max = cost_a;
-        if (lanes[`SMB_SHAPE_B] && cost_b > lane_max) lane_max = cost_b;
-        if (lanes[`SMB_SHAPE_C] && cost_c > lane_max) lane_max = cost_c;
-        if (lanes[`SMB_SHAPE_D] && cost_d > lane_max) lane_max = cost_d;
+        if (lanes[`SMB_SHAPE_A] && sweep_a > lane_max) lane_max = sweep_a;
+        if (lanes[`SMB_SHAPE_B] && sweep_b > lane_max) lane_max = sweep_b;
+        if (lanes[`SMB_SHAPE_C] && sweep_c > lane_max) lane_max = sweep_c;
+        if (lanes[`SMB_SHAPE_D] && sweep_d > lane_max) lane_max = sweep_d;
       end
 
       // Only built-in programs open the window, because the bound of a user
@@ -458,6 +480,8 @@ bind smb_top smb_top_checker #(
     .ctl_start     (ctl_start),
     .ctl_prog      (ctl_prog),
     .ctl_tp        (ctl_tp),
+    .ctl_margin    (ctl_margin),
+    .cfg_margin_gap(cfg_margin_gap),
     .ctl_defer     (ctrl_defer),
     .ctl_lane_en   (ctl_lane_en),
     .ctl_abort     (ctl_abort),
