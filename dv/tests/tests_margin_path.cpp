@@ -173,9 +173,10 @@ SMB_TEST(margin_rf_write_at_done, CFG_REDUCED) {
 SMB_TEST(margin_zero_functional_pipeline, CFG_REDUCED) {
   ctx.check(wait_repair_ready(tb, kReadyWait), "repair_ready low");
   std::mt19937_64 random(ctx.seed * 0x5851F42D4C957F2Dull + 23);
+  // faults on shape C only, so no RA slice has work and the count is exact
   for (int inst = 0; inst < tb.num_inst(); ++inst) {
     tb.mem(inst).clear_faults();
-    if (tb.shape_of(inst) != Shape::D)
+    if (tb.shape_of(inst) == Shape::C)
       tb.mem(inst).add_fault(stuck_pin_fault(tb.mem(inst), static_cast<uint32_t>(random() % 16),
                                              static_cast<int>(random() % 64),
                                              static_cast<int>(random() & 1)));
