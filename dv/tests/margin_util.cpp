@@ -108,6 +108,7 @@ void margin_program(Tb& tb, TestCtx& ctx, const MarginRun& run) {
 
 void margin_invoke(Tb& tb, TestCtx& ctx, MarginRun& run) {
   run.partial = false;
+  run.abort_edge = UINT64_MAX;
   run.op_cycles.clear();
   run.expect.clear();
   run.records.clear();
@@ -364,6 +365,7 @@ void margin_check_pins(Tb& tb, TestCtx& ctx, const MarginRun& run, bool exact) {
     // Entry, one change per step END that reached the pins and the exit, at
     // the model's cycles. An aborted member leaves its exit to the caller.
     std::vector<MarginChange> want;
+    std::vector<MarginChange> maybe;
     const std::vector<MarginSpan>& spans = result.spans;
     const std::vector<int> steps = margin_steps(run.sweep.mask);
     if (!spans.empty()) want.push_back({run.s - gap, spans.front().setting});
@@ -371,11 +373,21 @@ void margin_check_pins(Tb& tb, TestCtx& ctx, const MarginRun& run, bool exact) {
       if (!spans[j].ended) break;
       const bool last = j + 1 == steps.size();
       if (last && run.partial) break;
-      want.push_back({run.s + spans[j].end, last ? functional : margin_setting(table, steps[j + 1])});
+      const uint64_t cycle = run.s + spans[j].end;
+      const MarginChange change = {cycle, last ? functional : margin_setting(table, steps[j + 1])};
+      if (run.partial && cycle > run.abort_edge) {
+        if (cycle < run.abort_edge + 3) maybe.push_back(change);
+        break;
+      }
+      want.push_back(change);
     }
     want = merged(want, functional);
     std::vector<MarginChange> own = seen;
     if (run.partial && !own.empty() && own.back().value == functional) own.pop_back();
+    if (!maybe.empty() && own.size() > want.size()) {
+      want.push_back(maybe.front());
+      want = merged(want, functional);
+    }
 
     if (exact) {
       ctx.check(own.size() == want.size() &&
@@ -393,16 +405,17 @@ void margin_check_pins(Tb& tb, TestCtx& ctx, const MarginRun& run, bool exact) {
                 changes_text(want).c_str());
     }
 
-    // mbist_test_active falls only once a functional op can reach the pins
+    // mbist_test_active falls once a functional op can reach the pins, and
+    // by the cycle mbist_done rises
     if (run.partial || seen.empty()) continue;
     const uint64_t exit = seen.back().cycle;
     uint64_t fall = 0;
     for (const auto& edge : tb.test_active_edges(inst))
       if (!edge.second) fall = edge.first;
-    ctx.check(fall + 1 >= exit + gap && fall <= run.end_cycle + kDoneDelay,
-              "inst %d: mbist_test_active fell in cycle %llu, exit change in %llu with G %llu, done "
-              "in %llu", inst, as_ull(fall), as_ull(exit), as_ull(gap),
-              as_ull(run.end_cycle + kDoneDelay));
+    ctx.check(fall + 1 >= exit + gap && fall <= tb.done_rise_cycle(),
+              "inst %d: mbist_test_active fell in cycle %llu, exit change in %llu with G %llu, "
+              "mbist_done in %llu", inst, as_ull(fall), as_ull(exit), as_ull(gap),
+              as_ull(tb.done_rise_cycle()));
   }
 }
 

@@ -49,6 +49,9 @@ struct MarginExpect {
 struct MarginRun : MarchRun {
   MarginSweep sweep;
   bool     partial = false;         // aborted: the pins show a prefix of the program
+  // Edge of an abort's write. A step END in the two cycles after it may or
+  // may not reach the pins, like an op in flight.
+  uint64_t abort_edge = UINT64_MAX;
   std::map<int, std::vector<uint64_t>> op_cycles;
   std::map<int, MarginExpect> expect;
   std::vector<LogRecord> records;   // every fail of the run, placed at the pins

@@ -182,9 +182,19 @@ SMB_TEST(margin_weak_spares, CFG_REDUCED) {
   if (ctx.failures()) return;
 
   if (!margin_run(tb, ctx, run)) return;
-  check_single_steps(ctx, run, steps);
-  for (int inst : {a + 0, b + 0, a + 1, b + 1})
-    ctx.check(run.expect.at(inst).spare_fail, "inst %d: the model has no spare fail", inst);
+
+  // the weak spares fail at their own step, the main-array faults at every step
+  for (const auto& entry : steps) {
+    unsigned spare_steps = 0;
+    for (const ModelFail& fail : run.result.at(entry.first).fails)
+      if (fail.spare_fail) spare_steps |= 1u << fail.step;
+    ctx.check(entry.second >= 0 && spare_steps == 1u << entry.second,
+              "inst %d: model spare fails in steps %s, the weak spare was chosen for step %d",
+              entry.first, margin_mask_text(spare_steps).c_str(), entry.second);
+    ctx.check(run.expect.at(entry.first).margin_fail == static_cast<unsigned>(run.sweep.mask),
+              "inst %d: model fails steps %s", entry.first,
+              margin_mask_text(run.expect.at(entry.first).margin_fail).c_str());
+  }
   margin_check(tb, ctx, run);
 
   expect.feed_run(tb, run);

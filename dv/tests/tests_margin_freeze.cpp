@@ -120,6 +120,7 @@ void check_abort(Tb& tb, TestCtx& ctx, MarginRun& run, uint64_t edge) {
   tb.tick(40);
 
   run.partial = true;
+  run.abort_edge = edge;
   margin_evaluate(tb, ctx, run);
   const uint64_t gap = static_cast<uint64_t>(run.sweep.gap);
   for (int inst : run.plan.members) {
@@ -143,6 +144,18 @@ void check_abort(Tb& tb, TestCtx& ctx, MarginRun& run, uint64_t edge) {
                    "inst %d: margin pins not back on the functional value after the abort", inst))
       continue;
     const uint64_t exit = changes.back().cycle;
+    uint64_t fall = 0;
+    for (const auto& active : tb.test_active_edges(inst))
+      if (!active.second) fall = active.first;
+    margin_check_quiet(tb, ctx, inst, run.sweep.gap, run.invoke_cycle);
+    ctx.check(fall + 1 >= exit + gap && fall <= tb.done_rise_cycle(),
+              "inst %d: mbist_test_active fell in cycle %llu, exit change in %llu, G %llu, "
+              "mbist_done in %llu", inst, as_ull(fall), as_ull(exit), as_ull(gap),
+              as_ull(tb.done_rise_cycle()));
+
+    // A lane that ended its sweep before the abort left on its own. The
+    // others leave in the first cycle after the edge without an op.
+    if (exit < edge) continue;
     bool busy_before = true;
     for (uint64_t cycle = edge + 1; cycle < exit; ++cycle) {
       bool op = false;
@@ -152,13 +165,9 @@ void check_abort(Tb& tb, TestCtx& ctx, MarginRun& run, uint64_t edge) {
     ctx.check(exit > last && exit <= edge + kAbortQuiet && busy_before,
               "inst %d: exit change in cycle %llu, last test op %llu, abort edge %llu", inst,
               as_ull(exit), as_ull(last), as_ull(edge));
-    margin_check_quiet(tb, ctx, inst, run.sweep.gap, run.invoke_cycle);
-    uint64_t fall = 0;
-    for (const auto& active : tb.test_active_edges(inst))
-      if (!active.second) fall = active.first;
-    ctx.check(fall + 1 >= exit + gap && fall <= exit + gap,
-              "inst %d: mbist_test_active fell in cycle %llu, exit change in %llu, G %llu", inst,
-              as_ull(fall), as_ull(exit), as_ull(gap));
+    ctx.check(fall <= exit + gap, "inst %d: mbist_test_active fell in cycle %llu, %llu cycles after "
+              "the exit change of the abort (G %llu)", inst, as_ull(fall), as_ull(fall - exit),
+              as_ull(gap));
     ctx.check(tb.done_rise_cycle() + 1 >= exit + gap,
               "mbist_done in cycle %llu before the exit gap of inst %d (change in %llu, G %llu)",
               as_ull(tb.done_rise_cycle()), inst, as_ull(exit), as_ull(gap));
