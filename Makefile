@@ -42,6 +42,12 @@ all: lint elab test
 VERILATOR_LINT := verilator --lint-only --quiet -Wall $(INCLUDES) --top-module $(TOP) $(WAIVERS)
 SLANG_LINT     := slang -q -Wextra -Werror $(INCLUDES) --top $(TOP)
 
+# --lint-only stops before scheduling, where Verilator finds block-level
+# combinational loops, so the loop check runs the code generator as the
+# coverage build does and writes its output under $(BUILD)/lint.
+VERILATOR_LOOPS := verilator --cc --quiet -O2 --assert --coverage-line -Wno-fatal -Werror-UNOPTFLAT \
+                   $(INCLUDES) --top-module $(TOP) $(WAIVERS)
+
 lint:
 	$(VERILATOR_LINT) -f $(TILE_F)
 	$(VERILATOR_LINT) -f $(REDUCED_F)
@@ -55,6 +61,9 @@ lint:
 	$(SLANG_LINT) -f $(TILE_F) -f $(SVA_F)
 	$(SLANG_LINT) -f $(REDUCED_F) -f $(SVA_F)
 	$(SLANG_LINT) -f $(LAYOUT_F) -f $(SVA_F)
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR_LOOPS) --Mdir $(BUILD)/lint/loops_tile -f $(TILE_F) -f $(SVA_F)
+	$(VERILATOR_LOOPS) --Mdir $(BUILD)/lint/loops_reduced -f $(REDUCED_F) -f $(SVA_F)
 
 # ----------------------------------------------------------------------------
 # Elaboration
