@@ -154,15 +154,10 @@ void check_abort(Tb& tb, TestCtx& ctx, MarginRun& run, uint64_t edge) {
               as_ull(tb.done_rise_cycle()));
 
     // A lane that ended its sweep before the abort left on its own. The
-    // others leave in the first cycle after the edge without an op.
+    // others leave in the cycle after the collar leaves test, at most 3
+    // cycles after the edge and after the last test op.
     if (exit < edge) continue;
-    bool busy_before = true;
-    for (uint64_t cycle = edge + 1; cycle < exit; ++cycle) {
-      bool op = false;
-      for (const PinOp& pin : pins) op |= pin.cycle == cycle;
-      busy_before &= op;
-    }
-    ctx.check(exit > last && exit <= edge + kAbortQuiet && busy_before,
+    ctx.check(exit > last && exit <= edge + kAbortQuiet,
               "inst %d: exit change in cycle %llu, last test op %llu, abort edge %llu", inst,
               as_ull(exit), as_ull(last), as_ull(edge));
     ctx.check(fall <= exit + gap, "inst %d: mbist_test_active fell in cycle %llu, %llu cycles after "
