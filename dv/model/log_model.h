@@ -67,7 +67,7 @@ bool place_fails(int inst, int ctrl, Shape shape, const LaneResult& lane,
                  const std::vector<uint64_t>& op_cycles, std::vector<LogRecord>& out,
                  std::string* why);
 
-// `end_cycle` is e of section 19, or the step's END x of section 25.7
+// `end_cycle` is the group's end cycle, or in a sweep the END of the step
 LogRecord signature_record(int inst, int ctrl, uint64_t sig, uint64_t exp_sig, uint64_t end_cycle,
                            int step = 0);
 

@@ -1024,7 +1024,7 @@ LaneResult run_lane(const LaneCfg& given, MacroModel* mem, const std::vector<uin
     }
     if (started) result.spans.push_back(span);
 
-    // section 25.7: compared in cycle x + 3, the fail pulses in x + 4
+    // compared in cycle x + 3, so the fail pulses in x + 4
     if (sweep && cfg.sig_check && !compares && mem && span.ended && misr != cfg.exp_sig) {
       ModelFail fail;
       fail.offset = span.end + 1;

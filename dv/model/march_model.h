@@ -37,7 +37,7 @@ constexpr int kDoneDelay   = 8;
 constexpr int kRaFinalMax  = 96;
 constexpr int kFetchWindow = 8;
 
-// timing-margin sweep (section 25)
+// timing-margin sweep
 constexpr int kMarginSteps  = 4;
 constexpr int kMarginGapMin = 1;
 constexpr int kMarginGapMax = 4;
@@ -151,7 +151,7 @@ struct LaneCfg {
   bool     ecc = false;
   bool     ecc_correct = false;
   EccTable ecc_table;
-  // Timing-margin sweep (section 25). Every set bit k of `margin` runs the
+  // Timing-margin sweep. Every set bit k of `margin` runs the
   // whole program once at setting margin_table[4k+3:4k], in ascending order.
   int      margin = 0;              // GROUP_CFG.MARGIN
   uint32_t margin_table = 0;        // MARGIN[s] of the lane's shape
@@ -197,7 +197,7 @@ struct ModelFail {
   bool     syndromes = false;
   int      step = 0;                // margin step k of the read or of the compare
   // A ROM signature fail of a sweep has offset x + 1 for the step's END in
-  // cycle x, so dyn_offset() gives x + 4 (section 25.7).
+  // cycle x, so dyn_offset() gives x + 4.
   uint64_t dyn_offset() const { return offset + kFailDelay; }
 };
 

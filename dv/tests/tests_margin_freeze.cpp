@@ -110,7 +110,8 @@ uint64_t abort_at(Tb& tb, TestCtx& ctx, uint64_t edge) {
   return seen;
 }
 
-// Section 11.4 and 25.4 after an abort whose write acted at `edge`.
+// Abort timing and the exit of the margin pins, for an abort whose write
+// acted at `edge`.
 void check_abort(Tb& tb, TestCtx& ctx, MarginRun& run, uint64_t edge) {
   const uint64_t limit = edge + 4 * kAbortMax;
   while (!tb.done() && tb.cycle() < limit) tb.tick();

@@ -1551,7 +1551,7 @@ SMB_TEST(model_transparent_abort, CFG_BOTH) {
 }
 
 // ============================================================================
-// Timing-margin sweep (section 25)
+// Timing-margin sweep
 // ============================================================================
 namespace {
 
@@ -1626,7 +1626,7 @@ int lowest_bit(unsigned mask) {
 }  // namespace
 
 SMB_TEST(model_margin_cycle_formula, CFG_BOTH) {
-  // the worked example of section 25.5: e = s + 28,688, done in s + 28,696
+  // the worked example of the count: e = s + 28,688, done in s + 28,696
   LaneCfg example = march_lane(Shape::C, default_topo(Shape::C), 1);
   ctx.check(lane_cost(example) == 7170, "March C+ on shape C costs %llu",
             as_ull(lane_cost(example)));
@@ -1692,7 +1692,7 @@ SMB_TEST(model_margin_cycle_formula, CFG_BOTH) {
           }
           ctx.check(costs, "%s: instruction starts or costs differ", where.c_str());
 
-          // section 25.4: the first op of the next step is G cycles plus the
+          // the first op of the next step is G cycles plus the
           // program's own lead after the END that changed the pins
           const uint64_t lead = plain.ops.front().offset;
           for (size_t j = 0; j + 1 < count && ops; ++j) {
