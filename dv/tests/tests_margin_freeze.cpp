@@ -364,12 +364,18 @@ SMB_TEST(margin_stop_resume, CFG_REDUCED) {
             "%zu stops, the model stops %zu times over %zu diagnosis fails", stops.size(),
             model_stops.size(), outcome.logged.size());
 
-  // a stop near a step's end: the freeze of its lane takes a gap with it
-  size_t in_gap = 0;
+  // A step of March C+ starts with an op G cycles after its change, so a
+  // later first op means a stop froze the gap.
+  size_t frozen_gaps = 0;
   const std::vector<MarginChange>& changes = tb.margin_changes(a);
-  for (uint64_t stop : stops)
-    for (const MarginChange& change : changes)
-      in_gap += stop >= change.cycle && stop < change.cycle + 8 ? 1 : 0;
-  ctx.note("%zu stops, %zu of them within 8 cycles after a margin change", stops.size(), in_gap);
+  const std::vector<PinOp> pins = march_test_ops(tb, a);
+  for (size_t k = 1; k + 1 < changes.size(); ++k) {
+    const auto next = std::find_if(pins.begin(), pins.end(), [&](const PinOp& op) {
+      return op.cycle > changes[k].cycle;
+    });
+    if (next != pins.end() && next->cycle > changes[k].cycle + run.sweep.gap) ++frozen_gaps;
+  }
+  ctx.check(frozen_gaps > 0, "no stop froze a step gap of inst %d (%zu stops)", a, stops.size());
+  ctx.note("%zu stops, %zu step gaps frozen", stops.size(), frozen_gaps);
   check_functional_after(tb, ctx);
 }
