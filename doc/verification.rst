@@ -285,6 +285,27 @@ Tests                                             Cases
                                                   reads and refused writes, clears at invoke
                                                   and RA_CMD.CLEAR, capture replacement and
                                                   count saturation
+``margin_sweep_every_shape``,                     four-step sweeps on every shape with read and
+``margin_weak_spares``,                           write margin faults that fail at one step
+``margin_rom_step_signature``,                    only, a weak spare row and spare column, a
+``margin_stream_records``                         ROM signature failing at one step, records
+                                                  with their step in the log and the bitmap
+                                                  stream, MARGIN_FAIL against the model
+``margin_cycle_counts``,                          exact counts with gaps 1 to 4 on every shape
+``margin_user_leading_pause``                     and in a mixed group, and a user program
+                                                  with a leading PAUSE
+``margin_hold_in_gap``, ``margin_stop_resume``,   holds, log stops and aborts (held and not
+``margin_abort_in_gap``,                          held) at random cycles of a step gap and at a
+``margin_abort_at_last_op``,                      step's last operation, with the exit gap and
+``margin_abort_held_in_gap``                      the functional path afterwards
+``margin_rf_write_at_done``,                      a functional write issued as done rises,
+``margin_zero_functional_pipeline``,              MARGIN zero with the functional margin
+``margin_register_rules``,                        changing every cycle, the register refusals
+``margin_reset_in_step``                          and locks, and a clk reset inside a step
+``model_margin_*``, ``memmodel_margin_*``         self-checks of the step loop, its count and
+                                                  per-step signatures in the interpreter, and
+                                                  of the margin faults and pins of the macro
+                                                  model and harness
 ``march_cp_smoke_shape_a``                        one built-in March C+ group end to end
 ``fuse_image_*``, ``fuse_model_*``,               self-checks of the fuse image encoder, the
 ``memmodel_*``, ``model_*``,                      fuse array agent, the macro fault models and
@@ -320,6 +341,20 @@ synchronized reset leave them to its neighbours. The lock checker requires
 that a secondary locks only on a poll while ready, answers every poll and
 collect word once, never takes RA_CMD while locked, and unlocks at every
 release word, frame start and collect word.
+
+For the timing-margin sweep the margin checker requires, at every collar,
+that an owned margin pin change falls in an idle cycle and is followed by
+MARGIN_GAP idle cycles of either side, and that the pins equal the
+functional input of the previous cycle whenever the collar does not own
+them. The collar checker adds the same rules from the collar's own count
+and that no functional operation reaches the pins while the collar owns
+them. The controller checker requires markers only on idle slots of a
+sweep's active lanes, ascending steps, each set marker with its own setting,
+exactly MARGIN_GAP - 1 idle slots after every change when nothing freezes,
+and no marker or nonzero step tag in a group with MARGIN zero. The top
+checker's group bound and exact count of the built-in programs include the
+entry gap, the steps and the step gaps. The harness extends its functional
+path check to the margin pins.
 
 3 Mutants
 =========
@@ -662,6 +697,13 @@ Cover point                    Checker              Hit when
 ``c_scan_transparent``         ``smb_cover``        scan mode with isolation transparency
 ``c_scan_fake_word``           ``smb_cover``        scan mode with isolation fake word
 ``c_apb_error``                ``smb_cover``        an APB transfer ends with PSLVERR
+``c_margin_steps_1``           ``smb_cover``        a sweep of one step starts
+``c_margin_steps_2``           ``smb_cover``        a sweep of two steps starts
+``c_margin_steps_3``           ``smb_cover``        a sweep of three steps starts
+``c_margin_steps_4``           ``smb_cover``        a sweep of four steps starts
+``c_margin_abort_in_gap``      ``smb_cover``        an abort arrives inside a collar's gap
+``c_margin_hold_in_gap``       ``smb_cover``        a hold arrives inside a collar's gap
+``c_margin_rom_step_mismatch``  ``smb_cover``        a ROM signature mismatches at a step end
 =============================  ===================  ==============================================
 
 The covered blocks and branches are given per file in the following table,
