@@ -85,6 +85,13 @@ SMB_TEST(margin_register_rules, CFG_REDUCED) {
   check_refused(tb, ctx, cfg, transparent | margin_reg::gcfg_mask(0x3), "GROUP_CFG");
   check_accepted(tb, ctx, cfg, margin, margin, "GROUP_CFG");
   check_refused(tb, ctx, cfg, margin | reg::GCFG_TRANSPARENT, "GROUP_CFG");
+  // byte 0 alone keeps MARGIN
+  const uint32_t ctrl_two = reg::group_cfg_value(2, reg::PROG_USER);
+  bool lane0_err = false;
+  tb.apb_write(cfg, ctrl_two, &lane0_err, 0x1);
+  ctx.check(!lane0_err && apb_read_ok(tb, ctx, cfg, "GROUP_CFG") == (ctrl_two | margin_reg::gcfg_mask(0x5)),
+            "GROUP_CFG byte 0 write: PSLVERR %d, read 0x%08x", lane0_err, tb.apb_last_rdata());
+  check_accepted(tb, ctx, cfg, margin, margin, "GROUP_CFG");
   // byte 1 alone holds both fields
   bool err = false;
   tb.apb_write(cfg, reg::GCFG_TRANSPARENT | margin_reg::gcfg_mask(0x8), &err, 0x2);
@@ -106,6 +113,12 @@ SMB_TEST(margin_register_rules, CFG_REDUCED) {
   margin_check(tb, ctx, run);
   ctx.check(run.expect.at(c).margin_fail == 0x9, "model steps %s for a stuck cell",
             margin_mask_text(run.expect.at(c).margin_fail).c_str());
+
+  // the tables and the gap read back beside nonzero step-fail bits
+  ctx.check(apb_read_ok(tb, ctx, margin_reg::GAP, "MARGIN_GAP") == 2, "MARGIN_GAP 0x%08x after the sweep",
+            tb.apb_last_rdata());
+  ctx.check(apb_read_ok(tb, ctx, margin_reg::table(2), "MARGIN") == 0x7531u, "MARGIN[2] 0x%08x after the sweep",
+            tb.apb_last_rdata());
 
   margin_program(tb, ctx, run);
   bool invoke_err = false;
