@@ -6,7 +6,8 @@
 module smb_log_checker #(
     parameter NUM_CTRL     = `SMB_NUM_CTRL,
     parameter NUM_INST     = 48,
-    parameter TREE_LATENCY = 2
+    parameter TREE_LATENCY = 2,
+    parameter REC_W        = 182
 ) (
     input wire                        clk,
     input wire                        rst_n,
@@ -49,6 +50,9 @@ module smb_log_checker #(
 
   // the write follows the tree, and the record is in the log one edge later
   initial assert (TREE_LATENCY + 1 <= RECORD_LATENCY_MAX);
+
+  // the stored record ends with the step field of beat 2
+  initial assert (REC_W == `SMB_REC_STEP_HI + 1);
 
   // ==========================================================================
   // Reference from the tree input
@@ -247,7 +251,8 @@ endmodule
 bind smb_diag_log smb_log_checker #(
     .NUM_CTRL    (NC),
     .NUM_INST    (NI),
-    .TREE_LATENCY(TREE_LATENCY)
+    .TREE_LATENCY(TREE_LATENCY),
+    .REC_W       (REC_W)
 ) u_log_checker (
     .clk         (clk),
     .rst_n       (rst_n),
