@@ -383,7 +383,7 @@ Every register that a run reads is locked from the rising edge at which an
 invoke is accepted until the cycle in which ``mbist_done`` rises. A write to
 a locked register is refused. The locked registers are BUDGET, GROUP_ENABLE,
 GROUP_CFG, INST_CFG, every controller register except STATUS, TOPO, the
-microcode, LOG_MODE, DIAG_INST, STOP_COUNT and EXP_SIG. HOLD and CMD are never locked. STATUS.BUSY and ``mbist_busy``
+microcode, LOG_MODE, DIAG_INST, STOP_COUNT, EXP_SIG, MARGIN and MARGIN_GAP. HOLD and CMD are never locked. STATUS.BUSY and ``mbist_busy``
 show the lock.
 
 7 Register map

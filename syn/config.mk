@@ -55,7 +55,7 @@ export SYNTH_ARGS           = -noabc
 # minutes, but the RA slices then lose the optimization across their
 # submodules and their worst setup slack falls by 20 to 80 ps.
 
-# The diagnostic log holds 32 records of 180 bits (5,760 bits). The platform
+# The diagnostic log holds 32 records of 182 bits (5,824 bits). The platform
 # has no RAM macro of that shape, so the log stays in flops, and the limit on
 # arrays kept as flops is raised just above it.
 export SYNTH_MEMORY_MAX_BITS = 6144

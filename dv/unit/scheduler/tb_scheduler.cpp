@@ -209,6 +209,9 @@ class Harness {
     t.cmd_abort = abort;
     t.repair_ready = repair_ready;
     t.log_busy = log_busy;
+    // no margin sweep in these runs
+    t.mgn_busy = 0;
+    t.cfg_group_margin = 0;
     unsigned busy = 0, done = 0, error = 0, defer = 0;
     for (int c = 0; c < kCtrls; ++c) {
       const FakeController& f = ctrl[c];
