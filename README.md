@@ -11,7 +11,9 @@ ECC-aware tests write and expect the tile's SECDED code words, classify
 every read as its decoder would and can leave single cells to the ECC.
 Several tiles can share one fuse array: a primary tile broadcasts the image
 around a ring of tiles, each applying its own records, and programs one
-image with the results of every tile on the ring. It
+image with the results of every tile on the ring. Timing-margin sweeps run a
+group's program once per programmed setting of the macros' margin pins and
+report the setting of every fail. It
 is controlled through an APB4 slave and an IEEE 1149.1 TAP. It is written in Verilog-2005 and tested with a
 C++ Verilator harness.
 
@@ -59,9 +61,10 @@ build gave the same figures at both commits. The known issues of section 8
 are limits of the design or measured misses. None of them is data
 corruption or a hang.
 
-Three features were added after the release, each with its RTL, tests and
+Five features were added after the release, each with its RTL, tests and
 documents: simultaneous two-port access of the register files, the
-transparent in-field test and the ECC-aware test. The current measured
+transparent in-field test, the ECC-aware test, the fuse image broadcast and
+the timing-margin stress modes. The current measured
 results of the tree are given in the following table.
 
 | Check | Result | Commit | Measured by |
@@ -101,7 +104,8 @@ The features of the release are given in the following table.
 | Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
 | Simultaneous two-port access of the register files: elements with concurrent reads (CONC, CPOL) and the built-in two-port program (PROG 3) | built after the release |
 | Transparent in-field test (GROUP_CFG.TRANSPARENT): prediction and test passes, program rule check, 64-bit signature per SRAM and register file instance, deferred abort, test-active and restored outputs | built after the release |
-| Fuse image broadcast to a ring of tiles (`fuse_role`, `tile_id`, link ports, FUSE_TILES, FUSE_LINK): primary boot and broadcast, secondary request, load, retries and give-up, bypass of a secondary in reset, programming of every tile's records by poll and collection | built after the release; not yet routed or synthesized as a full tile (section 8) |
+| Fuse image broadcast to a ring of tiles (`fuse_role`, `tile_id`, link ports, FUSE_TILES, FUSE_LINK): primary boot and broadcast, secondary request, load, retries and give-up, bypass of a secondary in reset, programming of every tile's records by poll and collection | built after the release |
+| Timing-margin stress modes (GROUP_CFG.MARGIN, MARGIN_A to MARGIN_D, MARGIN_GAP, MARGIN_FAIL, margin pins `m_mem_*_margin` and inputs `s_func_*_margin`): a group's program once per set step at the shape's table setting, entry, step and exit gaps counted in idle cycles at the pins, step field in log and bitmap records, per-step ROM signatures, step-fail bits | built after the release |
 | ECC-aware test of shapes A and B (GROUP_CFG.ECC, ECC_CORRECT): (72,64) code words written and expected, syndrome and class of every read, tolerated-cell table of four cells per instance, correctable and uncorrectable counts and first-error capture in an ECC register block, syndrome checks of transparent groups | built after the release |
 
 ## 3 Folders
@@ -131,7 +135,10 @@ cover point, and fails when blocks or branches are under 90% or a cover
 point is never hit. Verilator's line points are statement blocks, not
 source lines (section 5 of the verification plan). The test summary still
 closes the output.
-`make lint` runs Verilator `-Wall` and slang on the three builds, `make elab` runs
+`make lint` runs Verilator `-Wall` and slang on the three builds, and
+Verilator's code generator on the tile and the reduced build with the
+coverage options, which fails on any block-level combinational loop
+(UNOPTFLAT) that `--lint-only` cannot see. `make elab` runs
 the Yosys elaboration checks, `make formal` the SymbiYosys proofs and
 `make mutants` the mutant table.
 `bash .ci/run` installs what is missing (OpenOCD and ccache among it) and
@@ -355,6 +362,9 @@ pass at 7b0bb5c too. The results are given in the following table.
 | Fuse broadcast programming: the RA results of every tile after faulty March runs programmed through poll and collection, equal to the model after a reset of every tile; every failure reason reported with no fuse word written before the checks pass, and every lock released | met for tile order, repeated and missing tiles, busy and allocating secondaries and a retry without reset, TOO_LARGE, ABORT, COUNT and TIMEOUT; 322 words with WORDS read back on a ring of four full tiles | `make test` (`ring_program_*`) |
 | Short resets of one tile at random points of a broadcast, a poll and a collection | every tile ends with the model's repair, or the programming ends with a link error, the header unwritten and a successful programming afterwards; a register read in the first cycle after each reset | `make test` (`ring_reset_*`) |
 | Fuse link: no word lost, repeated or changed with both ends out of reset, and progress within a bound | proved at clock ratios up to 4:1 in both directions (6 PDR tasks, unbounded); words exactly once and in order on a ring of three link units under random resets, bypass and route delays | `make formal` (`fuse_link`), `make test` (`tb_link`) |
+| Timing-margin sweep: each margin fault is found at exactly the steps the model gives, on every shape, with the model's log and bitmap records (step field), MARGIN_FAIL, INST_FAIL, SPARE_FAIL and RA result; weak spare rows and columns never allocated; a ROM signature compared and restarted at every step | met on the reduced build | `make test` (`margin_sweep_every_shape`, `margin_weak_spares`, `margin_rom_step_signature`, `margin_stream_records`) |
+| Sweep cycle count: entry gap, then S x C + (S - 1) x (G - 1) cycles to the last END, done 8 cycles later | exact for MARGIN_GAP 1 to 4 on every shape, in a mixed group and with a leading PAUSE | `make test` (`margin_cycle_counts`, `margin_user_leading_pause`, checker `a_builtin_exact`) |
+| Margin pins change only in idle cycles, MARGIN_GAP idle cycles follow every change, and the pins are the plain pipeline when not owned | no checker fired; holds, log stops and aborts (held and not) inside gaps and at a step's last operation, a functional write issued at done, a clk reset inside a step, MARGIN zero with the functional margin changing every cycle | `make test` (margin and collar checkers, `margin_hold_in_gap`, `margin_stop_resume`, `margin_abort_*`, `margin_rf_write_at_done`, `margin_reset_in_step`, `margin_zero_functional_pipeline`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 837,193 cells, 114,653.7 um2, worst setup slack +105.7 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at f025662; reduced build: 258,750 cells, +132.3 ps at WC, +36.2 ps at BC, no failing endpoint, at f025662; both unplaced with ideal clocks (4b92323: +107.0 ps and +172.2 ps at WC; 1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at f025662: 0 unrouted nets, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC with the parasitics of the routed wires, 83,965 cells (section 6) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, I/O set order and pair matrices, scheduler budget and spacing, TAP crossing, fuse link order and bounds | 18 of 18 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing and the fuse link), the longest in 631 s (`bash .ci/run` at efd77cb on a loaded machine) | `make formal` |
@@ -398,5 +408,9 @@ table.
 | An image of more than 255 words can be programmed only on a ring of full tiles | A reduced tile has six repairable instances, so 16 reduced tiles give at most 194 words. `ring_program_words_over_255` programs 322 words on a ring of four full tiles in `tb_full`. |
 | TOO_LARGE, COUNT and TIMEOUT of a ring programming are reached in the tests through a stuck link bit | A ring of reduced tiles cannot hold more than 511 records, and a working ring never loses a record. |
 | The link skew rule between tiles is an integration constraint | The block constrains only its own link ports (section 24.2 of the interface specification gives the rule for the chip's routes). |
+| A margin step switch changes the pins at the step's main-pass END, not in the first idle cycle after its last operation | A lane knows that a step has ended only when it executes END. The idle cycles of a trailing LOOP or PAUSE come before the change, and a step gap and a PAUSE at a program boundary add (section 25.4 of the interface specification). |
+| After an abort of a sweep the margin pins return one cycle after the collar leaves test, at most 3 cycles after the abort's edge, even when the pins were already idle earlier | A collar sees an abort only as its test select falling. The architecture asked for the first idle cycle after the abort; the specification states the rule the RTL keeps, and the gap is counted from that change. |
+| A ROM step whose END is fewer than 3 cycles after the previous step's END overwrites the parked signature of that step | Only a user program with no element on the ROM lane has such a short step. An abort in the 3 cycles after a step's END skips that step's compare. |
+| The exactly-MARGIN_GAP rule at a step switch is checked at the lane bus, not at the macro pins | The collar ports show neither the END marker nor the freeze. The controller checker checks the G - 1 idle slots after every change, and the margin checker checks at least MARGIN_GAP idle cycles at the pins. |
 | A reset pulse too short to reach the synchronized reset switches a secondary's bypass without resetting its link logic | The framing catches the words it disturbs (section 24.3 of the interface specification). |
 | `tb_controller` and `tb_ra` do not take the runner's `--seed` | They use fixed generator seeds and, in `tb_ra`, seeds by map index. `tb_ra --target-seeds` widens its fault maps. |
