@@ -427,6 +427,23 @@ poll state. The proof passes by k-induction (smtbmc with yices, depth 3). A
 control copy that sets the flag at the poll start fails the same proof. The
 miter was written for this run and is not kept in the repository.
 
+The timing-margin sweep's share is M090 to M101 (seed 71, since a88ca95,
+drawn from every RTL line that the sweep and the split of the fuse
+controller's sequence blocks added or changed). Eleven are killed by the
+tests their rows name. M096 and M097 survived the first run of
+``margin_register_rules``, which wrote GROUP_CFG only whole or by byte 1
+and read the margin registers only while every step-fail bit was clear. The
+test now writes byte 0 alone over a nonzero MARGIN and reads MARGIN_GAP back
+beside a set step-fail bit, and kills both. M095 changes a tie-off that is
+built only without ROMs, in the layout build, where nothing reads it. Yosys
+(``read_slang`` of ``rtl/smb_layout.f``, ``proc``, ``flatten``,
+``opt_clean -purge``) writes byte-identical RTLIL for the product and the
+mutant, and a control copy that drives ``m_mem_d_ce`` high gives a
+different netlist. The step loop moved the statements of M002 and M017 past
+other lines of the same text, so their rows now give the new lines, and the
+split of the fuse sequence blocks moved M038, M039, M042 and M080 to M089
+(M086's text is now written with one space).
+
 M075 is the second waiver. The changed tie-off is built in the register
 file collar of the tile and reduced builds, where it is unconnected and eqy
 proves the flattened ``smb_collar_rf`` unchanged, and in the SRAM collars
