@@ -98,6 +98,10 @@ SMB_TEST(margin_register_rules, CFG_REDUCED) {
   ctx.check(err && apb_read_ok(tb, ctx, cfg, "GROUP_CFG") == margin,
             "GROUP_CFG byte write of MARGIN and TRANSPARENT: PSLVERR %d", err);
   check_accepted(tb, ctx, cfg, transparent, transparent, "GROUP_CFG");
+  // byte 0 alone over a transparent group is no sweep
+  tb.apb_write(cfg, ctrl_two, &lane0_err, 0x1);
+  ctx.check(!lane0_err && apb_read_ok(tb, ctx, cfg, "GROUP_CFG") == (ctrl_two | reg::GCFG_TRANSPARENT),
+            "GROUP_CFG byte 0 write over TRANSPARENT: PSLVERR %d, read 0x%08x", lane0_err, tb.apb_last_rdata());
   check_accepted(tb, ctx, cfg, margin_reg::gcfg_mask(0xF), margin_reg::gcfg_mask(0xF), "GROUP_CFG");
   check_accepted(tb, ctx, cfg, 0, 0, "GROUP_CFG");
 
