@@ -72,7 +72,8 @@ results of the tree are given in the following table.
 | Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 1,587 s on 8 cores shared with a layout run and a full-tile synthesis, 663 tests passed and 0 failed, 708 of 715 (99.0%) blocks, 875 of 880 (99.4%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | 7b0bb5c | `bash .ci/run` |
 | The same on an idle machine | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed | c439e1f | `bash .ci/run` |
 | Full tile at 533 MHz | 837,193 cells, 114,653.7 um2, setup +105.7 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | f025662 | `make synth` |
-| Reduced build at 533 MHz and its netlist from X in Icarus | 258,750 cells, 35,991.6 um2, setup +132.3 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | f025662 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
+| Reduced build at 533 MHz and its netlist from X in Icarus, with the timing-margin sweep | 267,209 cells, 36,846.6 um2, setup +68.1 ps at WC (APB select to the CSR), hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 0231f1a | `make synth SMB_CONFIG=reduced`, `make gatesim` |
+| The same with the fuse image broadcast, before the sweep | 259,426 cells, 35,909.2 um2, setup +80.0 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles | c661ed4 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
 | Layout of one controller with eight collars | every net routed, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC, 83,965 cells; routed netlist pass in 8,673 cycles, every control output known from cycle 3 on | f025662 | `make pnr`, `make gatesim GATE_CONFIG=layout` |
 
 The synthesis and layout runs are of f025662, whose RTL (`rtl/*.v`) is
@@ -241,11 +242,31 @@ the RA slice is 55% and 33%. The 40 RA slices are 33% of the tile. The
 controllers and the log hold their microcode stores (64 x 32 bits each) and
 the 32 x 180-bit record store in flops, about 15,000 cells per store, so
 those two units are much smaller in the layout build, which maps the arrays
-onto register file macros. The reduced build maps to 258,750 cells and
+onto register file macros. The reduced build maps to 267,209 cells and
+36,846.6 um2 at 0231f1a (the timing-margin sweep), 259,426 cells and
+35,909.2 um2 at c661ed4 (the fuse image broadcast), 258,750 cells and
 35,991.6 um2 at f025662, 257,625 cells and 35,853.9 um2 at 9df0b41, 236,915 cells and 33,041.4 um2 at 5eab3e9, 212,167
 cells and 29,807.6 um2 at a082034, and 210,190 cells and 29,550 um2 at
 dd04aeb (`make synth SMB_CONFIG=reduced`). A flat mapping moves the counts
 of unchanged units by a few percent from run to run.
+
+The timing-margin sweep adds 7,783 cells (2.6%) to the reduced build. Its
+share of each unit of the reduced build is given in the following table
+(`make synth SMB_CONFIG=reduced` at c661ed4, before the sweep, and at
+0231f1a, with it; one instance of each unit).
+
+| Unit | Cells before | Cells with the sweep | Area with the sweep (um2) |
+|---|---|---|---|
+| `smb_controller` | 23,935 | 24,872 | 3,492.1 |
+| `smb_csr` (with `smb_csr_margin`) | 6,389 | 7,460 | 982.1 |
+| `smb_scheduler` | 9,049 | 9,495 | 1,167.9 |
+| `smb_diag_log` | 37,484 | 37,884 | 5,262.2 |
+| `smb_collar_sram` (shape A) | 6,046 | 6,188 | 887.7 |
+| `smb_collar_sram` (shape B) | 9,495 | 9,737 | 1,396.1 |
+| `smb_collar_rf` (shape C) | 5,320 | 5,435 | 858.3 |
+| `smb_collar_rom` (shape D) | 129 | 286 | 32.3 |
+| `smb_rom_misr` (shape D) | 922 | 1,109 | 167.0 |
+| `smb_margin_fail` | 0 | 237 | 31.0 |
 
 ## 6 Layout build
 
