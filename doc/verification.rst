@@ -433,8 +433,9 @@ controller's sequence blocks added or changed). Eleven are killed by the
 tests their rows name. M096 and M097 survived the first run of
 ``margin_register_rules``, which wrote GROUP_CFG only whole or by byte 1
 and read the margin registers only while every step-fail bit was clear. The
-test now writes byte 0 alone over a nonzero MARGIN and reads MARGIN_GAP back
-beside a set step-fail bit, and kills both. M095 changes a tie-off that is
+test now writes byte 0 alone over a nonzero MARGIN and over a transparent
+group, which kills M096, and reads MARGIN_GAP back beside a set step-fail
+bit, which kills M097. M095 changes a tie-off that is
 built only without ROMs, in the layout build, where nothing reads it. Yosys
 (``read_slang`` of ``rtl/smb_layout.f``, ``proc``, ``flatten``,
 ``opt_clean -purge``) writes byte-identical RTLIL for the product and the
