@@ -71,15 +71,17 @@ results of the tree are given in the following table.
 |---|---|---|---|
 | Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 1,587 s on 8 cores shared with a layout run and a full-tile synthesis, 663 tests passed and 0 failed, 708 of 715 (99.0%) blocks, 875 of 880 (99.4%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | 7b0bb5c | `bash .ci/run` |
 | The same on an idle machine | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed | c439e1f | `bash .ci/run` |
-| Full tile at 533 MHz | 837,193 cells, 114,653.7 um2, setup +105.7 ps at WC (APB select to the CSR instance weight registers), hold +36.2 ps at BC, no failing endpoint | f025662 | `make synth` |
+| Full tile at 533 MHz, with the fuse image broadcast | 816,974 cells, 110,704.7 um2, setup +125.9 ps at WC (APB select to the CSR group enable), hold +36.2 ps at BC, no failing endpoint | c661ed4 | `make synth` |
+| Full tile at 533 MHz, with the timing-margin sweep | not measured: the run on 0231f1a was stopped in its first hour to free the machine for the CI run (section 8) | | `make synth` |
 | Reduced build at 533 MHz and its netlist from X in Icarus, with the timing-margin sweep | 267,209 cells, 36,846.6 um2, setup +68.1 ps at WC (APB select to the CSR), hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 0231f1a | `make synth SMB_CONFIG=reduced`, `make gatesim` |
 | The same with the fuse image broadcast, before the sweep | 259,426 cells, 35,909.2 um2, setup +80.0 ps at WC, hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles | c661ed4 | `make synth SMB_CONFIG=reduced`, `make gatesim` |
 | Layout of one controller with eight collars | every net routed, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC, 83,965 cells; routed netlist pass in 8,673 cycles, every control output known from cycle 3 on | f025662 | `make pnr`, `make gatesim GATE_CONFIG=layout` |
 
-The synthesis and layout runs are of f025662, whose RTL (`rtl/*.v`) is
-that of the final commit. Later commits change only a bound checker, the
-collar testbench, a mutant row and the documents. The `.ci/run` figures
-were taken on clean clones with an empty HOME.
+The layout run is of f025662, the RTL of the ECC-aware test. The syntheses
+of c661ed4 have the RTL of the fuse image broadcast, and those of 0231f1a
+the RTL (`rtl/*.v`) of the final commit, which adds the timing-margin sweep
+and the split of the fuse controller's sequence blocks. The `.ci/run`
+figures were taken on clean clones with an empty HOME.
 
 ## 2 Features
 
@@ -105,7 +107,7 @@ The features of the release are given in the following table.
 | Repair chain, soft repair, fuse image boot load and programming with read-back and retries | built |
 | Simultaneous two-port access of the register files: elements with concurrent reads (CONC, CPOL) and the built-in two-port program (PROG 3) | built after the release |
 | Transparent in-field test (GROUP_CFG.TRANSPARENT): prediction and test passes, program rule check, 64-bit signature per SRAM and register file instance, deferred abort, test-active and restored outputs | built after the release |
-| Fuse image broadcast to a ring of tiles (`fuse_role`, `tile_id`, link ports, FUSE_TILES, FUSE_LINK): primary boot and broadcast, secondary request, load, retries and give-up, bypass of a secondary in reset, programming of every tile's records by poll and collection | built after the release |
+| Fuse image broadcast to a ring of tiles (`fuse_role`, `tile_id`, link ports, FUSE_TILES, FUSE_LINK): primary boot and broadcast, secondary request, load, retries and give-up, bypass of a secondary in reset, programming of every tile's records by poll and collection | built after the release; the full tile synthesized, the layout not yet routed (section 8) |
 | Timing-margin stress modes (GROUP_CFG.MARGIN, MARGIN_A to MARGIN_D, MARGIN_GAP, MARGIN_FAIL, margin pins `m_mem_*_margin` and inputs `s_func_*_margin`): a group's program once per set step at the shape's table setting, entry, step and exit gaps counted in idle cycles at the pins, step field in log and bitmap records, per-step ROM signatures, step-fail bits | built after the release |
 | ECC-aware test of shapes A and B (GROUP_CFG.ECC, ECC_CORRECT): (72,64) code words written and expected, syndrome and class of every read, tolerated-cell table of four cells per instance, correctable and uncorrectable counts and first-error capture in an ECC register block, syndrome checks of transparent groups | built after the release |
 
@@ -202,8 +204,10 @@ pins cycle by cycle, with every fail cycle, log record and RA result.
 flat netlist. Flops and macros are placed by their names, and every other
 cell is given to the unit of the first named cell that it drives, so logic
 at a unit boundary counts with the unit whose registers it feeds. The full
-tile maps to 837,193 cells and 114,653.7 um2 at f025662, with the ECC-aware
-test, against 707,702 cells and 96,922.7 um2 at 5eab3e9 (the transparent
+tile maps to 816,974 cells and 110,704.7 um2 at c661ed4, with the fuse
+image broadcast and the registered tolerated bit index of the comparator,
+against 837,193 cells and 114,653.7 um2 at f025662, with the ECC-aware
+test, 707,702 cells and 96,922.7 um2 at 5eab3e9 (the transparent
 test), 595,461 cells and 81,830.9 um2 at a082034 (the two-port access) and
 593,918 cells and 81,745 um2 at dd04aeb (the release). The ECC-aware test
 grows the SRAM collars by about 55% on shape A and 67% on shape B. The
@@ -386,7 +390,7 @@ pass at 7b0bb5c too. The results are given in the following table.
 | Timing-margin sweep: each margin fault is found at exactly the steps the model gives, on every shape, with the model's log and bitmap records (step field), MARGIN_FAIL, INST_FAIL, SPARE_FAIL and RA result; weak spare rows and columns never allocated; a ROM signature compared and restarted at every step | met on the reduced build | `make test` (`margin_sweep_every_shape`, `margin_weak_spares`, `margin_rom_step_signature`, `margin_stream_records`) |
 | Sweep cycle count: entry gap, then S x C + (S - 1) x (G - 1) cycles to the last END, done 8 cycles later | exact for MARGIN_GAP 1 to 4 on every shape, in a mixed group and with a leading PAUSE | `make test` (`margin_cycle_counts`, `margin_user_leading_pause`, checker `a_builtin_exact`) |
 | Margin pins change only in idle cycles, MARGIN_GAP idle cycles follow every change, and the pins are the plain pipeline when not owned | no checker fired; holds, log stops and aborts (held and not) inside gaps and at a step's last operation, a functional write issued at done, a clk reset inside a step, MARGIN zero with the functional margin changing every cycle | `make test` (margin and collar checkers, `margin_hold_in_gap`, `margin_stop_resume`, `margin_abort_*`, `margin_rf_write_at_done`, `margin_reset_in_step`, `margin_zero_functional_pipeline`) |
-| 533 MHz (1.876 ns) at the slow corner | full tile: 837,193 cells, 114,653.7 um2, worst setup slack +105.7 ps at WC (APB select to the CSR instance weight registers) and worst hold slack +36.2 ps at BC, no failing endpoint, at f025662; reduced build: 258,750 cells, +132.3 ps at WC, +36.2 ps at BC, no failing endpoint, at f025662; both unplaced with ideal clocks (4b92323: +107.0 ps and +172.2 ps at WC; 1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
+| 533 MHz (1.876 ns) at the slow corner | full tile: 816,974 cells, 110,704.7 um2, worst setup slack +125.9 ps at WC (APB select to the CSR group enable) and worst hold slack +36.2 ps at BC, no failing endpoint, at c661ed4 (the fuse broadcast, before the margin sweep); reduced build: 267,209 cells, +68.1 ps at WC, +36.2 ps at BC, no failing endpoint, at 0231f1a (with the margin sweep); both unplaced with ideal clocks (c661ed4 reduced: +80.0 ps at WC; f025662: +105.7 ps and +132.3 ps at WC; 4b92323: +107.0 ps and +172.2 ps at WC; 1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at f025662: 0 unrouted nets, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC with the parasitics of the routed wires, 83,965 cells (section 6) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, I/O set order and pair matrices, scheduler budget and spacing, TAP crossing, fuse link order and bounds | 18 of 18 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing and the fuse link), the longest in 631 s (`bash .ci/run` at efd77cb on a loaded machine) | `make formal` |
 | Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
@@ -429,6 +433,7 @@ table.
 | An image of more than 255 words can be programmed only on a ring of full tiles | A reduced tile has six repairable instances, so 16 reduced tiles give at most 194 words. `ring_program_words_over_255` programs 322 words on a ring of four full tiles in `tb_full`. |
 | TOO_LARGE, COUNT and TIMEOUT of a ring programming are reached in the tests through a stuck link bit | A ring of reduced tiles cannot hold more than 511 records, and a working ring never loses a record. |
 | The link skew rule between tiles is an integration constraint | The block constrains only its own link ports (section 24.2 of the interface specification gives the rule for the chip's routes). |
+| The full tile has not been synthesized with the timing-margin sweep | `make synth` on 0231f1a, the final RTL, was stopped after its first hour, before the flat ABC mapping, because the machine was shared with a layout run, another full-tile synthesis and the CI run, and the mapping alone took 3 hours there at c661ed4. The reduced build with the sweep meets 533 MHz (+68.1 ps at WC). |
 | A margin step switch changes the pins at the step's main-pass END, not in the first idle cycle after its last operation | A lane knows that a step has ended only when it executes END. The idle cycles of a trailing LOOP or PAUSE come before the change, and a step gap and a PAUSE at a program boundary add (section 25.4 of the interface specification). |
 | After an abort of a sweep the margin pins return one cycle after the collar leaves test, at most 3 cycles after the abort's edge, even when the pins were already idle earlier | A collar sees an abort only as its test select falling. The architecture asked for the first idle cycle after the abort; the specification states the rule the RTL keeps, and the gap is counted from that change. |
 | A ROM step whose END is fewer than 3 cycles after the previous step's END overwrites the parked signature of that step | Only a user program with no element on the ROM lane has such a short step. An abort in the 3 cycles after a step's END skips that step's compare. |
