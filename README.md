@@ -428,12 +428,12 @@ table.
 | ECC_CORRECT tolerates at most four cells per instance and one per code word | The table's size is the specification's (section 23.8). Every further cell fails and is repaired. |
 | The ECC block reaches instance numbers up to 47 | The block fills 0x500 to 0x7FF below the log block. The tile has 40 instances of shapes A and B. |
 | Mutant M075 is waived, not proved, for the SRAM collars of the layout build | eqy proves the register file collar unchanged. In the layout collars the mutant changes the fail vector only in cycles without `dyn_fail` or `fail_valid`, and its proof there was not completed (section 3 of the verification plan). |
-| The layout build has not been routed with the fuse broadcast's RTL or with the slew and load margins | `make pnr` was started on 33a9d50 (the broadcast's RTL before its last fixes, with the link's acknowledge rule) and stopped by hand in the first detailed-route iteration to free memory for the CI run. After global route it had no max slew, capacitance or fanout violation (worst slew slack +41.4 ps against 320 ps, 12.9%), no setup or hold violation and a worst setup slack of +169.7 ps, with the parasitics of the global route. The routed figures of section 6 are of f025662. |
+| The layout build has not been routed with the fuse broadcast's RTL or with the slew and load margins | Two `make pnr` runs of the broadcast's RTL were stopped in detailed route to free the machine for a CI run. The second, on c661ed4, had after global route 88,202 cells at 64% utilization, setup +177.9 ps at WC, no hold, capacitance or fanout violation, and one max slew violation, the input of a clock-tree leaf buffer at 340.0 ps against 320 ps. Its detailed route went from 30,387 violations after the first iteration to 3,846 after the third and 2,835 at 30% of the fourth, at 60 minutes for the first iteration on a shared machine, when it was stopped. The first run, on 33a9d50, had +169.7 ps and no slew violation after global route. The routed figures of section 6 are of f025662. |
 | A secondary that requests a frame while the primary programs waits for the end of the programming and can give up with `repair_error` when the programming lasts longer than four no-progress limits | The primary serves requests after a programming (section 24.8 of the interface specification). A later reset of the secondary reloads it. |
 | An image of more than 255 words can be programmed only on a ring of full tiles | A reduced tile has six repairable instances, so 16 reduced tiles give at most 194 words. `ring_program_words_over_255` programs 322 words on a ring of four full tiles in `tb_full`. |
 | TOO_LARGE, COUNT and TIMEOUT of a ring programming are reached in the tests through a stuck link bit | A ring of reduced tiles cannot hold more than 511 records, and a working ring never loses a record. |
 | The link skew rule between tiles is an integration constraint | The block constrains only its own link ports (section 24.2 of the interface specification gives the rule for the chip's routes). |
-| The full tile has not been synthesized with the timing-margin sweep | `make synth` on 0231f1a, the final RTL, was stopped after its first hour, before the flat ABC mapping, because the machine was shared with a layout run, another full-tile synthesis and the CI run, and the mapping alone took 3 hours there at c661ed4. The reduced build with the sweep meets 533 MHz (+68.1 ps at WC). |
+| The full tile has not been synthesized with the timing-margin sweep | `make synth` on 0231f1a, the final RTL, was stopped after 80 minutes, before the flat ABC mapping, because the machine was shared with a layout run, another full-tile synthesis and the CI run, and the mapping alone took 3 hours there at c661ed4. The reduced build with the sweep meets 533 MHz (+68.1 ps at WC). |
 | A margin step switch changes the pins at the step's main-pass END, not in the first idle cycle after its last operation | A lane knows that a step has ended only when it executes END. The idle cycles of a trailing LOOP or PAUSE come before the change, and a step gap and a PAUSE at a program boundary add (section 25.4 of the interface specification). |
 | After an abort of a sweep the margin pins return one cycle after the collar leaves test, at most 3 cycles after the abort's edge, even when the pins were already idle earlier | A collar sees an abort only as its test select falling. The architecture asked for the first idle cycle after the abort; the specification states the rule the RTL keeps, and the gap is counted from that change. |
 | A ROM step whose END is fewer than 3 cycles after the previous step's END overwrites the parked signature of that step | Only a user program with no element on the ROM lane has such a short step. An abort in the 3 cycles after a step's END skips that step's compare. |
