@@ -268,46 +268,56 @@ SMB_TEST(margin_rom_step_signature, CFG_REDUCED) {
 SMB_TEST(margin_cycle_counts, CFG_REDUCED) {
   ctx.check(wait_repair_ready(tb, kReadyWait), "repair_ready low");
   clear_faults(tb);
-  const int masks[4] = {0xF, 0x5, 0xA, 0xE};
   const int read[4] = {1, 2, 3, 0}, write[4] = {3, 1, 0, 2};
   int index = 0;
+
+  // one group against the model and the formula, from the plain cost of the
+  // slowest lane
+  auto run_counted = [&](const std::vector<int>& members, int mask, int gap) {
+    MarginRun run;
+    run.plan = march_group(index % NUM_CTRL, (3 * index + 2) % 16, members, 2);
+    run.plan.bg_count = 1 + index % 2;
+    run.plan.bg_kind[1] = 4;
+    run.plan.seed = 0x1234567u + static_cast<uint32_t>(index);
+    if (members.size() == 1 && tb.shape_of(members[0]) == Shape::D) run.plan.prog = reg::PROG_ROM_READ;
+    run.sweep.mask = mask;
+    run.sweep.gap = gap;
+    for (int s = 0; s < 4; ++s) run.sweep.table[s] = margin_table(read, write) ^ (0x1111u * s);
+    ++index;
+    if (!margin_run(tb, ctx, run)) return false;
+    margin_check(tb, ctx, run);
+
+    uint64_t run_cost = 0;
+    for (int inst : members) {
+      MarchGroup plan = run.plan;
+      run_cost = std::max(run_cost, lane_cost(march_lane_cfg(plan, tb.shape_of(inst))));
+    }
+    const uint64_t count = margin_steps(run.sweep.mask).size();
+    const uint64_t e = run.s + count * run_cost + (count - 1) * (gap - 1) - 1;
+    ctx.check(tb.done_rise_cycle() == e + kDoneDelay,
+              "G %d mask %x, %zu members: done in %llu, formula %llu (s %llu, C %llu)", gap,
+              run.sweep.mask, members.size(), as_ull(tb.done_rise_cycle()),
+              as_ull(e + kDoneDelay), as_ull(run.s), as_ull(run_cost));
+    if (ctx.failures()) {
+      ctx.note("G %d, mask %x, group of %zu members", gap, mask, members.size());
+      return false;
+    }
+    return true;
+  };
+
+  const int masks[4] = {0xF, 0x5, 0xA, 0xE};
   for (int gap = 1; gap <= 4; ++gap) {
     std::vector<std::vector<int>> groups;
     for (Shape shape : {Shape::A, Shape::B, Shape::C, Shape::D})
       groups.push_back({tb.first_of(shape) + (gap - 1) % tb.num_of(shape)});
     groups.push_back(everyone(tb));
-    for (const std::vector<int>& members : groups) {
-      MarginRun run;
-      run.plan = march_group(index % NUM_CTRL, (3 * index + 2) % 16, members, 2);
-      run.plan.bg_count = 1 + index % 2;
-      run.plan.bg_kind[1] = 4;
-      run.plan.seed = 0x1234567u + static_cast<uint32_t>(index);
-      if (members.size() == 1 && tb.shape_of(members[0]) == Shape::D) run.plan.prog = reg::PROG_ROM_READ;
-      run.sweep.mask = masks[gap - 1];
-      run.sweep.gap = gap;
-      for (int s = 0; s < 4; ++s) run.sweep.table[s] = margin_table(read, write) ^ (0x1111u * s);
-      ++index;
-      if (!margin_run(tb, ctx, run)) return;
-      margin_check(tb, ctx, run);
-
-      // the formula, from the plain cost of the slowest lane
-      uint64_t run_cost = 0;
-      for (int inst : members) {
-        MarchGroup plan = run.plan;
-        run_cost = std::max(run_cost, lane_cost(march_lane_cfg(plan, tb.shape_of(inst))));
-      }
-      const uint64_t count = margin_steps(run.sweep.mask).size();
-      const uint64_t e = run.s + count * run_cost + (count - 1) * (gap - 1) - 1;
-      ctx.check(tb.done_rise_cycle() == e + kDoneDelay,
-                "G %d mask %x, %zu members: done in %llu, formula %llu (s %llu, C %llu)", gap,
-                run.sweep.mask, members.size(), as_ull(tb.done_rise_cycle()),
-                as_ull(e + kDoneDelay), as_ull(run.s), as_ull(run_cost));
-      if (ctx.failures()) {
-        ctx.note("G %d, group of %zu members", gap, members.size());
-        return;
-      }
-    }
+    for (const std::vector<int>& members : groups)
+      if (!run_counted(members, masks[gap - 1], gap)) return;
   }
+
+  // a single step at each setting, every shape at once
+  for (int bit = 0; bit < 4; ++bit)
+    if (!run_counted(everyone(tb), 1 << bit, 4 - bit)) return;
 }
 
 // ============================================================================
