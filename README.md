@@ -69,8 +69,8 @@ results of the tree are given in the following table.
 
 | Check | Result | Commit | Measured by |
 |---|---|---|---|
-| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage | pass in 1,587 s on 8 cores shared with a layout run and a full-tile synthesis, 663 tests passed and 0 failed, 708 of 715 (99.0%) blocks, 875 of 880 (99.4%) branches, 53 of 53 cover points, 12 of 12 proofs, 67 of 74 mutants killed and the others waived or equivalent | 7b0bb5c | `bash .ci/run` |
-| The same on an idle machine | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed | c439e1f | `bash .ci/run` |
+| Lint, elaboration, formal proofs, mutants, gate-level testbenches on the RTL, every test with coverage, with the timing-margin sweep | 780 tests passed and 0 failed, 841 of 850 (98.9%) blocks, 1,119 of 1,134 (98.7%) branches, 81 of 82 cover points, 18 of 18 proofs, 87 of 96 mutants killed and the others waived or equivalent; the run failed only on the cover point of a one-step sweep, which no test then ran. A one-step case was then added to `margin_cycle_counts`, which passes; the coverage run was not repeated | ac24ebd | `bash .ci/run` (31 minutes on 8 cores shared with a layout run and a full-tile synthesis) |
+| The same on an idle machine, before the fuse broadcast and the sweep | pass in 745 s (12 minutes) on 8 cores, 661 tests passed and 0 failed | c439e1f | `bash .ci/run` |
 | Full tile at 533 MHz, with the fuse image broadcast | 816,974 cells, 110,704.7 um2, setup +125.9 ps at WC (APB select to the CSR group enable), hold +36.2 ps at BC, no failing endpoint | c661ed4 | `make synth` |
 | Full tile at 533 MHz, with the timing-margin sweep | not measured: the run on 0231f1a was stopped in its first hour to free the machine for the CI run (section 8) | | `make synth` |
 | Reduced build at 533 MHz and its netlist from X in Icarus, with the timing-margin sweep | 267,209 cells, 36,846.6 um2, setup +68.1 ps at WC (APB select to the CSR), hold +36.2 ps at BC, no failing endpoint; netlist pass in 1,334 cycles, every control output known from cycle 3 on | 0231f1a | `make synth SMB_CONFIG=reduced`, `make gatesim` |
@@ -388,7 +388,7 @@ pass at 7b0bb5c too. The results are given in the following table.
 | Short resets of one tile at random points of a broadcast, a poll and a collection | every tile ends with the model's repair, or the programming ends with a link error, the header unwritten and a successful programming afterwards; a register read in the first cycle after each reset | `make test` (`ring_reset_*`) |
 | Fuse link: no word lost, repeated or changed with both ends out of reset, and progress within a bound | proved at clock ratios up to 4:1 in both directions (6 PDR tasks, unbounded); words exactly once and in order on a ring of three link units under random resets, bypass and route delays | `make formal` (`fuse_link`), `make test` (`tb_link`) |
 | Timing-margin sweep: each margin fault is found at exactly the steps the model gives, on every shape, with the model's log and bitmap records (step field), MARGIN_FAIL, INST_FAIL, SPARE_FAIL and RA result; weak spare rows and columns never allocated; a ROM signature compared and restarted at every step | met on the reduced build | `make test` (`margin_sweep_every_shape`, `margin_weak_spares`, `margin_rom_step_signature`, `margin_stream_records`) |
-| Sweep cycle count: entry gap, then S x C + (S - 1) x (G - 1) cycles to the last END, done 8 cycles later | exact for MARGIN_GAP 1 to 4 on every shape, in a mixed group and with a leading PAUSE | `make test` (`margin_cycle_counts`, `margin_user_leading_pause`, checker `a_builtin_exact`) |
+| Sweep cycle count: entry gap, then S x C + (S - 1) x (G - 1) cycles to the last END, done 8 cycles later | exact for MARGIN_GAP 1 to 4 on every shape, in a mixed group, for a single step at each setting and with a leading PAUSE | `make test` (`margin_cycle_counts`, `margin_user_leading_pause`, checker `a_builtin_exact`) |
 | Margin pins change only in idle cycles, MARGIN_GAP idle cycles follow every change, and the pins are the plain pipeline when not owned | no checker fired; holds, log stops and aborts (held and not) inside gaps and at a step's last operation, a functional write issued at done, a clk reset inside a step, MARGIN zero with the functional margin changing every cycle | `make test` (margin and collar checkers, `margin_hold_in_gap`, `margin_stop_resume`, `margin_abort_*`, `margin_rf_write_at_done`, `margin_reset_in_step`, `margin_zero_functional_pipeline`) |
 | 533 MHz (1.876 ns) at the slow corner | full tile: 816,974 cells, 110,704.7 um2, worst setup slack +125.9 ps at WC (APB select to the CSR group enable) and worst hold slack +36.2 ps at BC, no failing endpoint, at c661ed4 (the fuse broadcast, before the margin sweep); reduced build: 267,209 cells, +68.1 ps at WC, +36.2 ps at BC, no failing endpoint, at 0231f1a (with the margin sweep); both unplaced with ideal clocks (c661ed4 reduced: +80.0 ps at WC; f025662: +105.7 ps and +132.3 ps at WC; 4b92323: +107.0 ps and +172.2 ps at WC; 1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at f025662: 0 unrouted nets, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC with the parasitics of the routed wires, 83,965 cells (section 6) | `make pnr` |
