@@ -733,14 +733,19 @@ File                     Blocks           Branches
 ``smb_data_gen.v``       27/33            24/26
 ``smb_diag_log.v``       16/16            43/44
 ``smb_ecc_regs.v``       11/11            6/8
-``smb_fuse_ctrl.v``      37/38            54/54
-every file               708/715 (99.0%)  875/880 (99.4%)
+``smb_fuse_ctrl.v``      32/33            52/54
+``smb_fuse_ring.v``      26/28            60/66
+``smb_fuse_second.v``    9/9              30/32
+every file               841/850 (98.9%)  1119/1134 (98.7%)
 =======================  ===============  ===============
 
-Every cover point was hit in that run. The fewest hits were 1 for each of
-``c_tp_abort_prediction``, ``c_tp_abort_wait``, ``c_tp_abort_pause`` and
-``c_tp_abort_held``, whose tests each make one such abort, and 2 for
-``c_fuse_boot_timeout``.
+The figures are of the CI run at ac24ebd, with the timing-margin sweep. In
+that run 81 of the 82 cover points were hit, and ``c_margin_steps_1`` was
+not, because no test ran a sweep of one step. ``margin_cycle_counts`` then
+gained a one-step sweep at each setting, which passes, and the coverage run
+has not been repeated since. The fewest hits of the others were 1 for
+``c_margin_abort_in_gap`` and for each of ``c_tp_abort_prediction``,
+``c_tp_abort_wait``, ``c_tp_abort_pause`` and ``c_tp_abort_held``.
 
 6 Not covered
 =============

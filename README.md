@@ -355,7 +355,8 @@ hold +23.3 ps at BC, and that of the release, with 70,405 cells, setup
 
 The targets are the requirements' figures. Each result names the make target
 that measured it. The `make test`, `make formal`, `make mutants` and coverage
-results are of 7b0bb5c, from its CI run on 8 cores. The log figures are
+results are of ac24ebd, from its CI run on 8 cores, and the margin tests
+pass at the final commit. The log figures are
 from the named tests run alone with `--verbose` at ffe9f3e, and those tests
 pass at 7b0bb5c too. The results are given in the following table.
 
@@ -393,8 +394,8 @@ pass at 7b0bb5c too. The results are given in the following table.
 | 533 MHz (1.876 ns) at the slow corner | full tile: 816,974 cells, 110,704.7 um2, worst setup slack +125.9 ps at WC (APB select to the CSR group enable) and worst hold slack +36.2 ps at BC, no failing endpoint, at c661ed4 (the fuse broadcast, before the margin sweep); reduced build: 267,209 cells, +68.1 ps at WC, +36.2 ps at BC, no failing endpoint, at 0231f1a (with the margin sweep); both unplaced with ideal clocks (c661ed4 reduced: +80.0 ps at WC; f025662: +105.7 ps and +132.3 ps at WC; 4b92323: +107.0 ps and +172.2 ps at WC; 1d5626c: +96.9 ps and +172.2 ps at WC; 5eab3e9: +156.4 ps and +297.3 ps at WC; a082034: +20.9 ps and +225.6 ps; the release, dd04aeb: +105.2 ps and +81.6 ps) | `make synth`, `make synth SMB_CONFIG=reduced` |
 | Layout of one controller with eight collars around ASAP7 SRAM macros: every net routed, no router violation, no negative setup slack at WC or hold slack at BC | met at f025662: 0 unrouted nets, 0 router violations, setup +250.6 ps at WC, hold +22.6 ps at BC with the parasitics of the routed wires, 83,965 cells (section 6) | `make pnr` |
 | Formal proofs at small sizes: arbiter grants and progress, log accounting, RA search result, I/O set order and pair matrices, scheduler budget and spacing, TAP crossing, fuse link order and bounds | 18 of 18 tasks proved (k-induction to depths 3 to 16, PDR unbounded for the crossing and the fuse link), the longest in 631 s (`bash .ci/run` at efd77cb on a loaded machine) | `make formal` |
-| Mutants caught | 67 of 74 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076 and M077 proved equivalent with eqy, each with its reason in the table | `make mutants` |
-| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 708 of 715 (99.0%) statement blocks, which Verilator reports as line points, 875 of 880 (99.4%) branches, one exclusion (a branch of the RA slice that a formal proof shows unreachable), 53 of 53 cover points hit | `make test COVERAGE=1` |
+| Mutants caught | 87 of 96 deliberate one-line faults killed by their named tests, M046 and M075 waived and M055, M066, M067, M076, M077, M089 and M095 proved equivalent, each with its reason in the table (ac24ebd) | `make mutants` |
+| Coverage: 90% of the RTL's lines and branches, every exclusion with a reason, the test plan's cover points | 841 of 850 (98.9%) statement blocks, which Verilator reports as line points, 1,119 of 1,134 (98.7%) branches, one exclusion (a branch of the RA slice that a formal proof shows unreachable), 81 of 82 cover points hit at ac24ebd; the missing one-step sweep was added to a test afterwards and the run not repeated | `make test COVERAGE=1` |
 | The synthesized netlist passes one top-level test and leaves reset with every control output known, from X in Icarus | reduced netlist of f025662: 27 control outputs known from the first reset edge, a fault-free and a stuck-at March C+ run and a ROM run equal to the specification, same 1,334 cycles as the RTL | `make gatesim` |
 | The same for the layout build, on its RTL with the ASAP7 RAM body and the project's macro models | four runs (March C+ fault-free, main-array and spare-row stuck-at cells, a user program across 15 holds) equal to the specification cycle by cycle at the macro pins, every control output known from the first reset edge, on the RTL and on the routed netlist of f025662 that `make pnr` left (8,673 cycles each) | `make gatesim GATE_CONFIG=layout`, with `GATE_SOURCE=rtl` |
 
