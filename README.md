@@ -358,7 +358,7 @@ that measured it. The `make test`, `make formal`, `make mutants` and coverage
 results are of ac24ebd, from its CI run on 8 cores, and the margin tests
 pass at the final commit. The log figures are
 from the named tests run alone with `--verbose` at ffe9f3e, and those tests
-pass at 7b0bb5c too. The results are given in the following table.
+pass at ac24ebd too. The results are given in the following table.
 
 | Target | Result | Measured by |
 |---|---|---|
