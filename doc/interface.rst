@@ -1991,11 +1991,12 @@ instruction up to the next LOOP or END, and stops at that restore point
 without looping or comparing. Every word then holds d again. The pass that
 an abort finds is the lane's own, which runs up to 3 cycles ahead of the
 macro pins (section 11.3). An abort at the edge that starts one of the last
-3 cycles of the prediction pass at the pins can therefore find the lane in
-its test pass, and is then deferred to the restore point. Lanes of other
-shapes and other controllers stop at once. A freeze delays the deferred
-lanes as usual. Abort ends log stops and credit holds, so only
-``mbist_hold`` and HOLD can keep a deferred lane frozen.
+4 cycles of the prediction pass at the pins can therefore find the lane in
+its test pass, because the abort reaches the lanes one cycle after its edge,
+and is then deferred to the restore point. Lanes of other shapes and other
+controllers stop at once. A freeze delays the deferred lanes as usual.
+Abort ends log stops and credit holds, so only ``mbist_hold`` and HOLD can
+keep a deferred lane frozen.
 
 The group is reported aborted. Its members keep ``mbist_test_active`` until
 its controller's deferred lanes have reached their restore points and
